@@ -1,0 +1,18 @@
+rtl/mel_pkg.sv
+rtl/prim/mel_sync.sv
+rtl/prim/mel_reset_sync.sv
+rtl/prim/mel_fifo.sv
+rtl/prim/mel_prio_enc.sv
+rtl/prim/mel_tmr_reg.sv
+rtl/mel_cmd_decoder.sv
+rtl/mel_timebase.sv
+rtl/mel_reconfig.sv
+rtl/mel_config.sv
+rtl/mel_monitor.sv
+rtl/mel_match_buffer.sv
+rtl/mel_dc_buffer.sv
+rtl/mel_strip_group.sv
+rtl/mel_validation_table.sv
+rtl/mel_event_builder.sv
+rtl/mel_output_framer.sv
+rtl/mel_top.sv
