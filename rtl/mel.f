@@ -12,6 +12,9 @@ rtl/mel_monitor.sv
 rtl/mel_match_buffer.sv
 rtl/mel_dc_buffer.sv
 rtl/mel_strip_group.sv
+rtl/mel_vt_slicer.sv
+rtl/mel_vt_self.sv
+rtl/mel_vt_horizon.sv
 rtl/mel_validation_table.sv
 rtl/mel_event_builder.sv
 rtl/mel_output_framer.sv

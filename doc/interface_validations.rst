@@ -1,0 +1,321 @@
+Validations and events
+----------------------
+
+The validation table turns every validation into a slot. It holds up to 16
+slots in the order in which it accepted them, broadcasts each slot to all
+sources once its windows are complete, and hands the slots to the event
+builder in the same order. The builder turns each slot into one event: a
+header, the claimed hits source by source, loss words, a trailer and the run
+records that the slot carries. Validations that get no slot of their own are
+reported in run records, so every event number of every kind appears in the
+stream exactly once.
+
+In this section ``now`` is the 18-bit internal tick count of the timebase
+(see Command line and timebase), and every window below is given on that
+timeline. A hit ``(T, e)`` lies at ``T_x = now - ((ts[e] - T) mod 2^16)``,
+counted at its acceptance, and a window of epoch index ``e`` with start ``S``
+and width ``w`` claims it when ``(T_x - S) mod 2^18 <= w``. Ticks named
+below are the ticks at which a request reaches the validation table.
+
+Validation kinds
+~~~~~~~~~~~~~~~~
+
+There are three kinds of validation, and each claims hits only of the live
+epochs whose mode uses it. A validation claims every such epoch at once,
+each with its own bank, so one validation can claim old-epoch and new-epoch
+hits under two different rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 26
+
+   * - Kind
+     - Source and ``V_x``
+     - Claims, window of epoch ``e``
+     - Event number
+   * - VALIDATE (0)
+     - A VALIDATE command. ``V_x`` and ``v_ts`` come from the timebase.
+     - Every live epoch in validated mode. Start ``V_x - L_e - W_e``, width
+       ``W_e``.
+     - The 6-bit tag
+   * - Self-validation (1)
+     - The strip OR at pin tick ``t``. ``V_x = now(t) + SELF_DELAY``.
+     - Every live epoch in self-validation mode. Start ``V_x - L_e - W_e``,
+       width ``W_e``.
+     - 16-bit self-validation counter
+   * - Slice (2)
+     - The next tile of a triggerless epoch. ``V_x`` is its first tick.
+     - Its own epoch only. Start ``V_x``, width equal to the slice length
+       minus one.
+     - 16-bit slice counter
+
+Both counters are zero after reset and count every validation of their
+kind, refused ones included. The tag of a VALIDATE comes from the host, and
+the tags missing from its sequence are reported as lost (see Refusals and
+runs).
+
+VALIDATE
+~~~~~~~~
+
+A VALIDATE that leaves the timebase at tick ``n`` is placed at tick ``n +
+2``, or at ``n + 3`` when it carries lost tags, which are placed first. The
+claimed epochs are those live and in validated mode at that tick, and the
+header takes the epoch number and lane count of the epoch current at that
+tick. When no live epoch is in validated mode, the VALIDATE is refused with
+the no-epoch reason. Otherwise, when all 16 slots are in use, it is refused
+as full.
+
+Self-validation
+~~~~~~~~~~~~~~~
+
+The strip OR is the OR of the unmasked prompt bits of every strip group, as
+seen on the pins at tick ``t``. The table looks at it at tick ``t + 3``, and
+takes the pulse when the epoch current at ``t + 3`` is in self-validation
+mode and no hold-off is running. ``SELF_DELAY`` and ``SELF_HOLDOFF`` are
+taken from that epoch's bank. A pulse that is taken starts a hold-off, and
+pulses at pin ticks ``t + 1`` up to ``t + max(SELF_HOLDOFF, 1)`` are ignored.
+An ignored pulse gets no event number. Note that a hold-off of zero acts as
+one, so at most one self-validation is taken every two ticks.
+
+A pulse taken at pin tick ``t`` is placed at tick ``t + 5``. The header
+gives the epoch number and lane count of the epoch current at ``t + 3``,
+and ``V`` in that epoch's timeline, ``(V_x - base) mod 2^16``. The claims
+are made for the epochs live and in self-validation mode at ``t + 5``.
+``V_x`` normally lies in the future, and the slot simply waits for its
+windows to complete.
+
+For example, with ``SELF_DELAY`` = 4,200, ``L`` = 4,000 and ``W`` = 100, a
+strip OR at internal tick 10,000 gives ``V_x`` = 14,200 and claims the hits
+from 10,100 to 10,200.
+
+Slices
+~~~~~~
+
+A live epoch in triggerless mode is cut into slices of ``SLICE_LEN`` ticks
+(256 to 1,024) of its own bank, with no gap and no overlap. The first slice
+starts at the epoch's first tick: internal tick 0 after reset, and the tick
+``X`` at which the epoch became current after a switch or a timestamp reset.
+When the epoch stops being current at ``X'``, its last slice ends at
+``X' - 1`` and is shorter when the tiling does not fit. A slice is complete
+at the first tick at which ``now >= start + length - 1 + D_fe + M_IN`` (with
+the slice's own ``D_fe``), and it is placed on the tick after that.
+
+The header gives the slice's own epoch number and lane count, and ``V`` is
+the first tick of the slice in that epoch's timeline. A slice never claims
+hits of the other epoch, even when both are triggerless.
+
+For example, with ``SLICE_LEN`` = 512, ``D_fe`` = 320 and a switch at
+internal tick 1,300, the old epoch gives slices [0, 511], [512, 1,023] and
+[1,024, 1,299], and the new epoch starts with [1,300, 1,811]. The first slice
+is placed at tick 848.
+
+Slots
+~~~~~
+
+Each validation that is not refused takes the next free slot. The table
+decides one request per tick. When requests of several kinds are ready on
+the same tick, a self-validation goes first, then a VALIDATE (its lost tags,
+then the validation itself), then a slice of the epoch that is not current,
+then a slice of the current epoch. A request that loses waits for the next
+tick and keeps its event number order, because numbers are given when a
+request is decided.
+
+A slot holds the kind, the event number, the VALIDATE source, ``V`` for the
+header, the epoch number and lane count for the header, and for each epoch
+index a claim flag, the window start and the width. It also holds the
+nonempty bits returned by the sources and three runs (see Refusals and
+runs). A slot is freed on the tick after the builder has handed its last
+word to the framer. A slot freed on the tick of a decision does not count as
+free for that decision.
+
+Broadcast and completeness
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot is complete when, for every epoch index ``e`` that it claims,
+``now >= S_e + w_e + D_fe(e) + M_IN``. Slots are broadcast strictly in slot
+order. The oldest slot that has not been broadcast waits until it is
+complete, and no younger slot passes it, even one that is already complete.
+Run-only slots (below) are never broadcast.
+
+There are at least four ticks between two broadcasts, and a broadcast is
+sent only when every source has room in its match queue. Every source
+reports, for each broadcast, whether it matched a hit or has a loss count for
+the claimed windows. The builder visits exactly those sources. Because the
+order of events is the order of slots, a slow slot holds back every younger
+one, but it never changes what they contain.
+
+Refusals and runs
+~~~~~~~~~~~~~~~~~
+
+A validation that gets no slot still uses its event number. Such numbers are
+gathered into runs: a first number, a count and the reasons. Each slot has
+one run per kind (VALIDATE, self-validation, slice), and the run is sent
+after the slot's event. A refusal, or a group of lost tags, is added to the
+run of its kind in the youngest slot. When the table is empty, or the
+builder has already started the youngest slot, it takes a new slot of its
+own, a run-only slot, which has no event and no broadcast.
+
+Numbers of one kind that go into the same run are always consecutive, so
+the run's count simply grows. VALIDATE numbers count modulo 64, and a run
+count saturates at 65,535. The reasons of a run are the OR of the reasons
+of the numbers in it.
+
+.. list-table:: Run reasons
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reason
+     - Cause
+   * - Full
+     - All 16 slots were in use at the decision. Applies to every kind.
+   * - Lost
+     - The tags from ``tag - lost_cnt`` to ``tag - 1`` (modulo 64) never
+       arrived. They are added as one group before the VALIDATE that reported
+       them.
+   * - No epoch
+     - A VALIDATE arrived while no live epoch was in validated mode.
+
+When all 16 slots are in use the youngest slot cannot have been started,
+because the builder works on the oldest one, so a refusal always has a
+place.
+
+For example, suppose tag 9 holds the youngest slot and the builder has not
+reached it. Tag 10 is refused as full, which opens the VALIDATE run of that
+slot with first 10 and count 1. Tag 13 then arrives with ``lost_cnt`` = 2
+and is refused as full too. The lost tags 11 and 12 and then tag 13 join
+the run, which ends as first 10, count 4, with the full and lost reasons.
+
+Event composition
+~~~~~~~~~~~~~~~~~
+
+The builder takes slots in slot order and builds one at a time. A slot with
+an event gives these words in this order:
+
+1. The header.
+2. For every source whose nonempty bit is set, in increasing source number:
+   its hit words, then a loss word when its overflow count or its truncated
+   count is not zero.
+3. The trailer.
+4. One run word for each run of the slot that is not empty, in kind order
+   (VALIDATE, self-validation, slice).
+
+A run-only slot gives its run words only. Words of two slots never
+interleave, so the last word of one slot is followed by the first word of
+the next.
+
+.. list-table:: Header fields
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - Kind
+     - Kind of the validation
+   * - VALIDATE source
+     - Source bit of the VALIDATE, zero for the other kinds
+   * - Epoch number
+     - The epoch current when the slot was placed (VALIDATE), when the pulse
+       was taken (self-validation), or the slice's own epoch
+   * - Event number
+     - Tag zero-extended to 16 bits, or the kind's counter
+   * - ``V``
+     - ``v_ts`` of the VALIDATE, or ``(V_x - base) mod 2^16`` in the timeline
+       of the header's epoch
+
+Hit words are the sources' own pixel and strip words, unchanged. The
+builder sends at most 255 of them per event (``HIT_CAP``). Hits matched after
+the 255th sent one are read from their sources and counted, per source, as
+truncated, and nothing else happens to them. The cap counts hits of all
+sources together, so with 250 hits from double column 3 and 10 from double
+column 7, column 7 sends 5 and truncates 5.
+
+.. list-table:: Loss word and trailer fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - Loss, source
+     - Source number of the output words (double column ``d``, or ``64 + g``)
+   * - Loss, overflow
+     - The source's overflow count for this slot's windows
+   * - Loss, truncated
+     - Hits of this source not sent because of the cap (saturating)
+   * - Trailer, truncated flag
+     - Set when any hit of the event was truncated
+   * - Trailer, overflow flag
+     - Set when any loss word of the event has a non-zero overflow count
+   * - Trailer, hits sent
+     - Hit words in the event, 0 to 255
+   * - Trailer, event number
+     - As in the header
+   * - Trailer, hits matched
+     - Every hit read from the sources for this event, sent or truncated,
+       saturating at 65,535
+
+.. list-table:: Run word fields
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - Kind
+     - Kind of the run
+   * - Reasons
+     - OR of the reasons of its numbers (full, lost, no epoch)
+   * - First
+     - First event number of the run (a tag zero-extended for VALIDATE)
+   * - Count
+     - Number of consecutive event numbers, saturating at 65,535
+
+The lane count of the header's epoch goes to the framer with the first word
+of each event. A run-only slot carries no lane count.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Two VALIDATEs with the same ``V`` (a gamma and a focal-plane validation with
+different compensation, for example) reach the table in different ticks,
+because the command line carries one frame at a time. Each takes its own
+slot in arrival order, both claim the same hits, and each hit appears in
+both events.
+
+A self-validation, a VALIDATE and a slice that are ready on the same tick
+are placed one per tick in the order given under Slots. Only the epochs'
+mode settings decide which kinds can be ready at once, so this happens only
+while an old epoch in one mode and a new epoch in another are both live.
+
+A refusal that arrives on the tick at which the builder starts the youngest
+slot goes to a new run-only slot, and the started slot keeps the runs it had
+on the tick before. The run-only slot is then sent right after that slot.
+
+A slot that is complete while an older slot is not waits for it. Its hits
+stay in the sources, which cannot expire them, so it loses nothing by the
+wait.
+
+Expiry horizon
+~~~~~~~~~~~~~~
+
+The table tells every source, for each live epoch, the earliest window start
+that a pending or future validation can still use. A hit before that point
+can never be claimed, and the source drops it as expired. A slot keeps its
+windows in the horizon until its nonempty bits are back from every source.
+Future validations are covered with these bounds, in ticks before ``now``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Mode of the epoch
+     - Earliest window start of a future validation
+   * - Validated
+     - ``now - 32 - max(comp_gamma, comp_focal) - L - W``
+   * - Self-validation
+     - ``now - 8 + SELF_DELAY - L - W``, or ``now`` when that lies later
+   * - Triggerless
+     - The start of the epoch's next slice, or ``now`` after its last slice
+   * - Off
+     - ``now``
+
+A hit counted as expired is therefore one that no validation claimed and
+none could still claim.

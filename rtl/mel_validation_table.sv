@@ -1,0 +1,790 @@
+// Validation table
+//
+// VALIDATEs, strip-OR self-validations and triggerless slices are decided one
+// per tick and either take a slot or join a run of refused numbers. Slots are
+// broadcast strictly in slot order, each once its windows are complete and
+// every source has a match-queue credit, and the nonempty vector that comes
+// back tells the builder which sources to visit.
+module mel_validation_table
+  import mel_pkg::*;
+#(
+    parameter int unsigned NUM_SRC = NUM_SRC_MAX,
+    parameter int unsigned NUM_SG  = NUM_SG_MAX,
+    parameter type         req_t   = val_req_t,
+    parameter type         slot_t  = slot_info_t,
+    parameter type         bcast_t = mel_pkg::bcast_t
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  cfg_t                     cfg_i,
+    input  time_info_t               time_info_i,
+    input  req_t                     val_req_i,
+    input  logic       [ NUM_SG-1:0] prompt_i,
+    output bcast_t                   bcast_o,
+    input  logic       [NUM_SRC-1:0] credit_i,
+    input  logic       [NUM_SRC-1:0] ne_i,
+    output horizon_t                 horizon_o,
+    output slot_t                    slot_o,
+    input  logic                     slot_start_i,
+    input  logic                     slot_done_i,
+    output glb_evt_t                 glb_evt_o
+);
+
+  localparam int unsigned PTR_W = SLOT_W + 1;
+  localparam int unsigned CREDIT_W = $clog2(MATCH_Q_DEPTH + 1);
+  localparam int unsigned BCAST_GAP = 4;
+
+  // Covers the frame, decode and our own request pipeline for a VALIDATE
+  localparam int unsigned VAL_MARGIN = 32;
+
+  // Covers the prompt pipeline up to the slot write for a self-validation
+  localparam int unsigned SELF_MARGIN = 8;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  typedef struct packed {
+    tsx_t                        now;
+    logic                        cur_idx;
+    logic [1:0]                  live;
+    logic [1:0][TS_W-1:0]        base;
+    logic [1:0][EPOCH_NUM_W-1:0] epoch_num;
+  } tinfo_t;
+
+  typedef struct packed {
+    kind_e                 kind;
+    logic                  vsrc;
+    logic [EVT_NUM_W-1:0]  evt_num;
+    ts_t                   v_ts;
+    logic                  idx;
+    logic [1:0]            claim;
+    tsx_t [1:0]            start;
+    logic [1:0][WIN_W-1:0] width;
+  } alloc_t;
+
+  // Time and bank constants
+  tinfo_t       tinfo_q;
+  logic         cur_prev_q;
+  logic         epoch_switch;
+  tsx_t   [1:0] lw_q;
+  tsx_t   [1:0] dfe_m_q;
+  tsx_t   [1:0] fixed_age_q;
+  logic   [1:0] mode_validated;
+  logic   [1:0] mode_self;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tinfo_q    <= '0;
+      cur_prev_q <= 1'b0;
+    end else begin
+      tinfo_q.now       <= time_info_i.now;
+      tinfo_q.cur_idx   <= time_info_i.cur_idx;
+      tinfo_q.live      <= time_info_i.live;
+      tinfo_q.base      <= time_info_i.base;
+      tinfo_q.epoch_num <= time_info_i.epoch_num;
+      cur_prev_q        <= tinfo_q.cur_idx;
+    end
+  end
+
+  assign epoch_switch = (tinfo_q.cur_idx != cur_prev_q);
+
+  // Epoch timestamps are not needed, every time here is on the internal timeline
+  logic unused_ts;
+  assign unused_ts = ^time_info_i.ts;
+
+  for (genvar e = 0; e < 2; e++) begin : g_bank
+    tsx_t comp_max;
+    tsx_t self_age;
+
+    assign mode_validated[e] = tinfo_q.live[e] && (cfg_i.bank[e].mode == MODE_VALIDATED);
+    assign mode_self[e] = tinfo_q.live[e] && (cfg_i.bank[e].mode == MODE_SELF);
+    assign comp_max = (cfg_i.glb.comp_gamma > cfg_i.glb.comp_focal) ?
+                      tsx_t'(cfg_i.glb.comp_gamma) : tsx_t'(cfg_i.glb.comp_focal);
+    assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN) - tsx_t'(cfg_i.bank[e].self_delay);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lw_q[e]        <= '0;
+        dfe_m_q[e]     <= '0;
+        fixed_age_q[e] <= '0;
+      end else begin
+        lw_q[e]    <= tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
+        dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
+        case (cfg_i.bank[e].mode)
+          MODE_VALIDATED: fixed_age_q[e] <= lw_q[e] + comp_max + tsx_t'(VAL_MARGIN);
+          MODE_SELF:      fixed_age_q[e] <= self_age[TSX_W-1] ? '0 : self_age;
+          default:        fixed_age_q[e] <= '0;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Request sources
+  // ---------------------------------------------------------------------
+
+  // VALIDATE capture and window starts
+  req_t             val_in_q;
+  logic             val_pend_q;
+  logic             val_lost_pend_q;
+  logic             val_vsrc_q;
+  logic [TAG_W-1:0] val_tag_q;
+  logic [TAG_W-1:0] val_lost_q;
+  ts_t              val_v_ts_q;
+  tsx_t [      1:0] val_start_q;
+  logic             val_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      val_in_q <= '0;
+    end else begin
+      val_in_q <= val_req_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      val_pend_q      <= 1'b0;
+      val_lost_pend_q <= 1'b0;
+      val_vsrc_q      <= 1'b0;
+      val_tag_q       <= '0;
+      val_lost_q      <= '0;
+      val_v_ts_q      <= '0;
+      val_start_q     <= '0;
+    end else begin
+      if (val_take) begin
+        if (val_lost_pend_q) begin
+          val_lost_pend_q <= 1'b0;
+        end else begin
+          val_pend_q <= 1'b0;
+        end
+      end
+      if (val_in_q.valid) begin
+        val_pend_q      <= 1'b1;
+        val_lost_pend_q <= (val_in_q.lost_cnt != '0);
+        val_vsrc_q      <= val_in_q.vsrc;
+        val_tag_q       <= val_in_q.tag;
+        val_lost_q      <= val_in_q.lost_cnt;
+        val_v_ts_q      <= val_in_q.v_ts;
+        for (int e = 0; e < 2; e++) begin
+          val_start_q[e] <= val_in_q.v - lw_q[e];
+        end
+      end
+    end
+  end
+
+  // Strip-OR self-validation
+  logic       self_valid;
+  ts_t        self_v_ts;
+  logic       self_idx;
+  tsx_t [1:0] self_start;
+
+  mel_vt_self #(
+      .NUM_SG(NUM_SG)
+  ) u_self (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .prompt_i   (prompt_i),
+      .now_i      (tinfo_q.now),
+      .cur_idx_i  (tinfo_q.cur_idx),
+      .bank_i     (cfg_i.bank),
+      .base_i     (tinfo_q.base),
+      .lw_i       (lw_q),
+      .req_valid_o(self_valid),
+      .req_v_ts_o (self_v_ts),
+      .req_idx_o  (self_idx),
+      .req_start_o(self_start)
+  );
+
+  // Triggerless slices, one generator per epoch index
+  logic [1:0]            slice_valid;
+  logic [1:0]            slice_take;
+  tsx_t [1:0]            slice_start;
+  logic [1:0][WIN_W-1:0] slice_width;
+  ts_t  [1:0]            slice_v_ts;
+  logic [1:0]            slice_next_valid;
+  tsx_t [1:0]            slice_next_start;
+
+  for (genvar e = 0; e < 2; e++) begin : g_slicer
+    mel_vt_slicer #(
+        .IDX(1'(e))
+    ) u_slicer (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .now_i       (tinfo_q.now),
+        .cur_idx_i   (tinfo_q.cur_idx),
+        .switch_i    (epoch_switch),
+        .live_i      (tinfo_q.live[e]),
+        .mode_i      (cfg_i.bank[e].mode),
+        .slice_len_i (cfg_i.bank[e].slice_len),
+        .dfe_i       (cfg_i.bank[e].dfe),
+        .base_i      (tinfo_q.base[e]),
+        .req_valid_o (slice_valid[e]),
+        .req_take_i  (slice_take[e]),
+        .req_start_o (slice_start[e]),
+        .req_width_o (slice_width[e]),
+        .req_v_ts_o  (slice_v_ts[e]),
+        .next_valid_o(slice_next_valid[e]),
+        .next_start_o(slice_next_start[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------
+  // Slot storage
+  // ---------------------------------------------------------------------
+
+  logic   [NUM_SLOTS-1:0]                  used_q;
+  logic   [NUM_SLOTS-1:0]                  run_only_q;
+  logic   [NUM_SLOTS-1:0]                  started_q;
+  logic   [NUM_SLOTS-1:0]                  ne_back_q;
+  alloc_t [NUM_SLOTS-1:0]                  info_q;
+  logic   [NUM_SLOTS-1:0][            1:0] lanes_q;
+  logic   [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_q;
+  logic   [NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_q;
+  run_t   [NUM_SLOTS-1:0][            2:0] runs_q;
+
+  ptr_t                                    head_q;
+  ptr_t                                    tail_q;
+  ptr_t                                    bptr_q;
+  ptr_t                                    count;
+  ptr_t                                    youngest;
+  logic                                    full;
+  logic                                    youngest_started;
+
+  assign count = tail_q - head_q;
+  assign full = (count == ptr_t'(NUM_SLOTS));
+  assign youngest = tail_q - ptr_t'(1);
+  assign youngest_started = started_q[youngest[SLOT_W-1:0]] ||
+                            (slot_start_i && (youngest == head_q));
+
+  // ---------------------------------------------------------------------
+  // Decision: one request per tick
+  // ---------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    DEC_NONE,
+    DEC_SELF,
+    DEC_LOST,
+    DEC_VALIDATE,
+    DEC_SLICE_OLD,
+    DEC_SLICE_CUR
+  } decision_e;
+
+  decision_e                  decision;
+  logic                       old_idx;
+  logic                       do_alloc;
+  logic                       do_run;
+  kind_e                      run_kind;
+  logic      [ EVT_NUM_W-1:0] run_first;
+  logic      [ RUN_CNT_W-1:0] run_count;
+  logic      [RUN_FLAG_W-1:0] run_flags;
+  alloc_t                     alloc;
+  logic      [ EVT_NUM_W-1:0] self_cnt_q;
+  logic      [ EVT_NUM_W-1:0] slice_cnt_q;
+
+  assign old_idx = !tinfo_q.cur_idx;
+
+  always_comb begin
+    if (self_valid) begin
+      decision = DEC_SELF;
+    end else if (val_pend_q && val_lost_pend_q) begin
+      decision = DEC_LOST;
+    end else if (val_pend_q) begin
+      decision = DEC_VALIDATE;
+    end else if (slice_valid[old_idx]) begin
+      decision = DEC_SLICE_OLD;
+    end else if (slice_valid[tinfo_q.cur_idx]) begin
+      decision = DEC_SLICE_CUR;
+    end else begin
+      decision = DEC_NONE;
+    end
+  end
+
+  assign val_take = (decision == DEC_LOST) || (decision == DEC_VALIDATE);
+
+  always_comb begin
+    slice_take = '0;
+    if (decision == DEC_SLICE_OLD) begin
+      slice_take[old_idx] = 1'b1;
+    end
+    if (decision == DEC_SLICE_CUR) begin
+      slice_take[tinfo_q.cur_idx] = 1'b1;
+    end
+  end
+
+  // Request fields
+  always_comb begin
+    alloc = '0;
+    case (decision)
+      DEC_SELF: begin
+        alloc.kind    = KIND_SELF;
+        alloc.evt_num = self_cnt_q;
+        alloc.v_ts    = self_v_ts;
+        alloc.idx     = self_idx;
+        alloc.claim   = mode_self;
+        alloc.start   = self_start;
+        for (int e = 0; e < 2; e++) begin
+          alloc.width[e] = cfg_i.bank[e].window;
+        end
+      end
+      DEC_SLICE_OLD, DEC_SLICE_CUR: begin
+        alloc.kind             = KIND_SLICE;
+        alloc.evt_num          = slice_cnt_q;
+        alloc.idx              = (decision == DEC_SLICE_OLD) ? old_idx : tinfo_q.cur_idx;
+        alloc.v_ts             = slice_v_ts[alloc.idx];
+        alloc.claim[alloc.idx] = 1'b1;
+        alloc.start[alloc.idx] = slice_start[alloc.idx];
+        alloc.width[alloc.idx] = slice_width[alloc.idx];
+      end
+      default: begin
+        alloc.kind    = KIND_VALIDATE;
+        alloc.vsrc    = val_vsrc_q;
+        alloc.evt_num = EVT_NUM_W'(val_tag_q);
+        alloc.v_ts    = val_v_ts_q;
+        alloc.idx     = tinfo_q.cur_idx;
+        alloc.claim   = mode_validated;
+        alloc.start   = val_start_q;
+        for (int e = 0; e < 2; e++) begin
+          alloc.width[e] = cfg_i.bank[e].window;
+        end
+      end
+    endcase
+  end
+
+  // Allocation or refusal
+  always_comb begin
+    do_alloc  = 1'b0;
+    do_run    = 1'b0;
+    run_kind  = alloc.kind;
+    run_first = alloc.evt_num;
+    run_count = RUN_CNT_W'(1);
+    run_flags = '0;
+    case (decision)
+      DEC_NONE: ;
+      DEC_LOST: begin
+        do_run    = 1'b1;
+        run_first = EVT_NUM_W'(TAG_W'(val_tag_q - val_lost_q));
+        run_count = RUN_CNT_W'(val_lost_q);
+        run_flags[RUN_LOST] = 1'b1;
+      end
+      DEC_VALIDATE: begin
+        if (mode_validated == '0) begin
+          do_run = 1'b1;
+          run_flags[RUN_NO_EPOCH] = 1'b1;
+        end else if (full) begin
+          do_run = 1'b1;
+          run_flags[RUN_FULL] = 1'b1;
+        end else begin
+          do_alloc = 1'b1;
+        end
+      end
+      default: begin
+        if (full) begin
+          do_run = 1'b1;
+          run_flags[RUN_FULL] = 1'b1;
+        end else begin
+          do_alloc = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // Event counters of self-validations and slices
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_cnt_q  <= '0;
+      slice_cnt_q <= '0;
+    end else begin
+      if (decision == DEC_SELF) begin
+        self_cnt_q <= self_cnt_q + 1'b1;
+      end
+      if (slice_take != '0) begin
+        slice_cnt_q <= slice_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Slot updates
+  // ---------------------------------------------------------------------
+
+  logic               run_new_slot;
+  logic [ SLOT_W-1:0] run_target;
+  logic [ SLOT_W-1:0] tail_idx;
+  logic [ SLOT_W-1:0] head_idx;
+  run_t               run_old;
+  run_t               run_next;
+  logic [RUN_CNT_W:0] run_sum;
+  logic               ne_capture;
+  logic [ SLOT_W-1:0] ne_slot;
+
+  assign tail_idx     = tail_q[SLOT_W-1:0];
+  assign head_idx     = head_q[SLOT_W-1:0];
+  assign run_new_slot = do_run && ((count == '0) || youngest_started);
+  assign run_target   = run_new_slot ? tail_idx : youngest[SLOT_W-1:0];
+  assign run_old      = runs_q[run_target][run_kind];
+  assign run_sum      = {1'b0, run_old.count} + {1'b0, run_count};
+
+  always_comb begin
+    run_next = run_old;
+    if (run_new_slot || !run_old.valid) begin
+      run_next.valid = 1'b1;
+      run_next.first = run_first;
+      run_next.count = run_count;
+      run_next.flags = run_flags;
+    end else begin
+      run_next.count = run_sum[RUN_CNT_W] ? '1 : run_sum[RUN_CNT_W-1:0];
+      run_next.flags = run_old.flags | run_flags;
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (do_alloc || run_new_slot) begin
+        tail_q <= tail_q + ptr_t'(1);
+      end
+      if (slot_done_i) begin
+        head_q <= head_q + ptr_t'(1);
+      end
+    end
+  end
+
+  // Slot control bits and runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q     <= '0;
+      run_only_q <= '0;
+      started_q  <= '0;
+      ne_back_q  <= '0;
+      runs_q     <= '0;
+      nonempty_q <= '0;
+    end else begin
+      if (slot_start_i) begin
+        started_q[head_idx] <= 1'b1;
+      end
+      if (slot_done_i) begin
+        used_q[head_idx] <= 1'b0;
+      end
+      if (ne_capture) begin
+        ne_back_q[ne_slot]  <= 1'b1;
+        nonempty_q[ne_slot] <= ne_i;
+      end
+      if (do_alloc || run_new_slot) begin
+        used_q[tail_idx]     <= 1'b1;
+        run_only_q[tail_idx] <= run_new_slot;
+        started_q[tail_idx]  <= 1'b0;
+        ne_back_q[tail_idx]  <= 1'b0;
+        runs_q[tail_idx]     <= '0;
+      end
+      if (do_run) begin
+        runs_q[run_target][run_kind] <= run_next;
+      end
+    end
+  end
+
+  // Slot payload, qualified by used_q
+  always_ff @(posedge clk) begin
+    if (do_alloc) begin
+      info_q[tail_idx]      <= alloc;
+      lanes_q[tail_idx]     <= cfg_i.bank[alloc.idx].lanes_m1;
+      epoch_num_q[tail_idx] <= tinfo_q.epoch_num[alloc.idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Broadcast
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  valid;
+    logic [SLOT_W-1:0]     slot;
+    logic [1:0]            claim;
+    tsx_t [1:0]            start;
+    logic [1:0][WIN_W-1:0] width;
+  } bc_stage_t;
+
+  bc_stage_t                             stage_a_q;
+  bc_stage_t                             stage_b_q;
+  bc_stage_t                             stage_c_q;
+  bc_stage_t                             stage_d_q;
+  tsx_t      [        1:0]               end_b_q;
+  tsx_t      [        1:0]               due_c_q;
+  logic                                  complete_d_q;
+  logic      [ SLOT_W-1:0]               bptr_idx;
+  logic                                  bcast_pending;
+  logic                                  bptr_skip;
+  logic                                  bcast_fire;
+  logic      [        1:0]               gap_q;
+  logic      [NUM_SRC-1:0][CREDIT_W-1:0] credit_q;
+  logic      [NUM_SRC-1:0]               credit_nonzero;
+  logic                                  credit_ok_q;
+  bcast_t                                bcast_q;
+
+  assign bptr_idx = bptr_q[SLOT_W-1:0];
+  assign bcast_pending = (bptr_q != tail_q);
+  assign bptr_skip = bcast_pending && run_only_q[bptr_idx];
+  assign bcast_fire    = stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx) &&
+                         (gap_q == '0) && credit_ok_q;
+
+  // Completeness pipeline of the oldest slot not yet broadcast
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_a_q    <= '0;
+      stage_b_q    <= '0;
+      stage_c_q    <= '0;
+      stage_d_q    <= '0;
+      end_b_q      <= '0;
+      due_c_q      <= '0;
+      complete_d_q <= 1'b0;
+    end else begin
+      stage_a_q.valid <= bcast_pending && !run_only_q[bptr_idx] && !bcast_fire;
+      stage_a_q.slot <= bptr_idx;
+      stage_a_q.claim <= info_q[bptr_idx].claim;
+      stage_a_q.start <= info_q[bptr_idx].start;
+      stage_a_q.width <= info_q[bptr_idx].width;
+
+      stage_b_q <= stage_a_q;
+      stage_c_q <= stage_b_q;
+      stage_d_q <= stage_c_q;
+      for (int e = 0; e < 2; e++) begin
+        end_b_q[e] <= stage_a_q.start[e] + tsx_t'(stage_a_q.width[e]);
+        due_c_q[e] <= end_b_q[e] + dfe_m_q[e];
+      end
+      complete_d_q <= (!stage_c_q.claim[0] || !tsx_before(
+          tinfo_q.now, due_c_q[0]
+      )) && (!stage_c_q.claim[1] || !tsx_before(
+          tinfo_q.now, due_c_q[1]
+      ));
+
+      if (bcast_fire) begin
+        stage_b_q.valid <= 1'b0;
+        stage_c_q.valid <= 1'b0;
+        stage_d_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Broadcast pointer, spacing and output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bptr_q  <= '0;
+      gap_q   <= '0;
+      bcast_q <= '0;
+    end else begin
+      bcast_q.valid <= 1'b0;
+      if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+      if (bcast_fire) begin
+        bcast_q.valid <= 1'b1;
+        bcast_q.slot  <= bptr_idx;
+        for (int e = 0; e < 2; e++) begin
+          bcast_q.win[e].claim <= stage_d_q.claim[e];
+          bcast_q.win[e].start <= stage_d_q.start[e];
+          bcast_q.win[e].width <= stage_d_q.width[e];
+          bcast_q.win[e].base  <= tinfo_q.base[e];
+        end
+        bptr_q <= bptr_q + ptr_t'(1);
+        gap_q  <= 2'(BCAST_GAP - 1);
+      end else if (bptr_skip) begin
+        bptr_q <= bptr_q + ptr_t'(1);
+      end
+    end
+  end
+
+  assign bcast_o = bcast_q;
+
+  // Credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q    <= {NUM_SRC{CREDIT_W'(MATCH_Q_DEPTH)}};
+      credit_ok_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        credit_q[s] <= credit_q[s] + CREDIT_W'(credit_i[s]) - CREDIT_W'(bcast_fire);
+      end
+      credit_ok_q <= &credit_nonzero;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit
+    assign credit_nonzero[s] = (credit_q[s] != '0);
+  end
+
+  // Nonempty return
+  logic [NE_LATENCY-1:0]             ne_wait_q;
+  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ne_wait_q <= '0;
+      ne_slot_q <= '0;
+    end else begin
+      ne_wait_q[0] <= bcast_q.valid;
+      ne_slot_q[0] <= bcast_q.slot;
+      for (int i = 1; i < NE_LATENCY; i++) begin
+        ne_wait_q[i] <= ne_wait_q[i-1];
+        ne_slot_q[i] <= ne_slot_q[i-1];
+      end
+    end
+  end
+
+  assign ne_capture = ne_wait_q[NE_LATENCY-1];
+  assign ne_slot    = ne_slot_q[NE_LATENCY-1];
+
+  // ---------------------------------------------------------------------
+  // Horizon
+  // ---------------------------------------------------------------------
+
+  logic [NUM_SLOTS-1:0][1:0] hz_valid;
+  tsx_t [NUM_SLOTS-1:0][1:0] hz_start;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int e = 0; e < 2; e++) begin
+        hz_valid[i][e] = used_q[i] && !run_only_q[i] && !ne_back_q[i] && info_q[i].claim[e];
+        hz_start[i][e] = info_q[i].start[e];
+      end
+    end
+  end
+
+  mel_vt_horizon #(
+      .NUM_CAND(NUM_SLOTS)
+  ) u_horizon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_i       (tinfo_q.now),
+      .live_i      (tinfo_q.live),
+      .cand_valid_i(hz_valid),
+      .cand_start_i(hz_start),
+      .next_valid_i(slice_next_valid),
+      .next_start_i(slice_next_start),
+      .fixed_age_i (fixed_age_q),
+      .horizon_o   (horizon_o)
+  );
+
+  // ---------------------------------------------------------------------
+  // Oldest slot toward the builder, monitor pulses
+  // ---------------------------------------------------------------------
+
+  slot_t slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      slot_q.valid     <= used_q[head_idx] && (run_only_q[head_idx] || ne_back_q[head_idx]) &&
+                          !slot_done_i;
+      slot_q.slot <= head_idx;
+      slot_q.run_only <= run_only_q[head_idx];
+      slot_q.kind <= info_q[head_idx].kind;
+      slot_q.vsrc <= info_q[head_idx].vsrc;
+      slot_q.epoch_num <= epoch_num_q[head_idx];
+      slot_q.evt_num <= info_q[head_idx].evt_num;
+      slot_q.v_ts <= info_q[head_idx].v_ts;
+      slot_q.lanes_m1 <= lanes_q[head_idx];
+      slot_q.nonempty <= NUM_SRC_MAX'(nonempty_q[head_idx]);
+      slot_q.runs <= runs_q[head_idx];
+    end
+  end
+
+  assign slot_o = slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glb_evt_o <= '0;
+    end else begin
+      glb_evt_o.validation <= do_alloc;
+      glb_evt_o.busy       <= do_run && run_flags[RUN_FULL];
+      glb_evt_o.lost       <= (decision == DEC_LOST) ? val_lost_q : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic                 any_bcast_q;
+  logic [NUM_SLOTS-1:0] sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      if (do_alloc) begin
+        sent_q[tail_idx] <= 1'b0;
+      end
+      if (bcast_fire) begin
+        sent_q[bptr_idx] <= 1'b1;
+      end
+    end
+  end
+
+  logic [2:0] since_bcast_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_bcast_q   <= 1'b0;
+      since_bcast_q <= '1;
+    end else begin
+      if (bcast_q.valid) begin
+        any_bcast_q   <= 1'b1;
+        since_bcast_q <= 3'd1;
+      end else if (since_bcast_q != '1) begin
+        since_bcast_q <= since_bcast_q + 1'b1;
+      end
+    end
+  end
+
+  // A broadcast never passes an older slot that still needs one
+  a_bcast_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bcast_fire && (bptr_q != head_q)) |->
+    (run_only_q[bptr_idx-1'b1] || sent_q[bptr_idx-1'b1]));
+
+  a_bcast_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> (&credit_nonzero));
+
+  a_bcast_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bcast_q.valid && any_bcast_q) |-> (since_bcast_q >= 3'(BCAST_GAP)));
+
+  a_bcast_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bcast_fire |-> (used_q[bptr_idx] && !run_only_q[bptr_idx]));
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit_assert
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_q[s] <= CREDIT_W'(MATCH_Q_DEPTH));
+
+    a_credit_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bcast_fire && !credit_i[s]) |-> (credit_q[s] != '0));
+  end
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= ptr_t'(NUM_SLOTS));
+
+  a_bptr_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((bptr_q - head_q) <= count) && ((tail_q - bptr_q) <= count));
+
+  a_no_alloc_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) !(full && (do_alloc || run_new_slot)));
+
+  a_start_on_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_start_i |-> (slot_q.valid && !started_q[head_idx]));
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_done_i |-> started_q[head_idx]);
+
+  a_ne_on_broadcast_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
+
+  a_val_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) val_in_q.valid |-> !val_pend_q);
+`endif
+
+endmodule

@@ -1,0 +1,110 @@
+// Expiry horizon: earliest window start still usable, per epoch index
+//
+// Every candidate becomes an age (ticks before now, zero for a start in the
+// future), and a registered tree keeps the largest age. Each level holds one
+// compare, and the result is subtracted from the now of the first stage, so
+// the horizon only lags and never runs ahead of a candidate.
+module mel_vt_horizon
+  import mel_pkg::*;
+#(
+    parameter int unsigned NUM_CAND = NUM_SLOTS
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  tsx_t                         now_i,
+    input  logic     [         1:0]      live_i,
+    input  logic     [NUM_CAND-1:0][1:0] cand_valid_i,
+    input  tsx_t     [NUM_CAND-1:0][1:0] cand_start_i,
+    input  logic     [         1:0]      next_valid_i,
+    input  tsx_t     [         1:0]      next_start_i,
+    input  tsx_t     [         1:0]      fixed_age_i,
+    output horizon_t                     horizon_o
+);
+
+  localparam int unsigned AGE_W = TSX_W - 1;
+  localparam int unsigned LEVELS = $clog2(NUM_CAND + 2);
+  localparam int unsigned LEAVES = 2 ** LEVELS;
+  localparam int unsigned DEPTH = LEVELS + 1;
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  function automatic age_t age_of(tsx_t now, tsx_t start);
+    tsx_t diff;
+    diff = now - start;
+    return diff[TSX_W-1] ? '0 : diff[AGE_W-1:0];
+  endfunction
+
+  function automatic age_t max_age(age_t a, age_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  age_t [      1:0][LEVELS:0][LEAVES-1:0] tree_q;
+  tsx_t [DEPTH-1:0]                       now_q;
+  logic [DEPTH-1:0][     1:0]             live_q;
+
+  // Now and live along the tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q  <= '0;
+      live_q <= '0;
+    end else begin
+      now_q[0]  <= now_i;
+      live_q[0] <= live_i;
+      for (int d = 1; d < DEPTH; d++) begin
+        now_q[d]  <= now_q[d-1];
+        live_q[d] <= live_q[d-1];
+      end
+    end
+  end
+
+  // Leaves and tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_q <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        for (int i = 0; i < LEAVES; i++) begin
+          if (i < NUM_CAND) begin
+            tree_q[e][0][i] <= cand_valid_i[i][e] ? age_of(now_i, cand_start_i[i][e]) : '0;
+          end else if (i == NUM_CAND) begin
+            tree_q[e][0][i] <= next_valid_i[e] ? age_of(now_i, next_start_i[e]) : '0;
+          end else if (i == NUM_CAND + 1) begin
+            tree_q[e][0][i] <= fixed_age_i[e][AGE_W-1:0];
+          end else begin
+            tree_q[e][0][i] <= '0;
+          end
+        end
+        for (int l = 1; l <= LEVELS; l++) begin
+          for (int i = 0; i < (LEAVES >> l); i++) begin
+            tree_q[e][l][i] <= max_age(tree_q[e][l-1][2*i], tree_q[e][l-1][2*i+1]);
+          end
+        end
+      end
+    end
+  end
+
+  // Registered output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horizon_o <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        horizon_o.valid[e]  <= live_q[DEPTH-1][e];
+        horizon_o.time_x[e] <= now_q[DEPTH-1] - tsx_t'(tree_q[e][LEVELS][0]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < 2; e++) begin : g_assert
+    a_fixed_age_range :
+    assert property (@(posedge clk) disable iff (!rst_n) !fixed_age_i[e][TSX_W-1]);
+
+    a_horizon_not_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n) horizon_o.valid[e] |-> !tsx_before(
+        now_q[0], horizon_o.time_x[e]
+    ));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,153 @@
+// Triggerless slice generator of one epoch index
+//
+// We keep the next slice of the epoch and offer it once its window is
+// complete. After every change of the slice we walk a short settle sequence
+// (end, clamp to the epoch's last tick, due time) before offering it again,
+// which is cheap because slices are at least 256 ticks apart.
+module mel_vt_slicer
+  import mel_pkg::*;
+#(
+    parameter logic IDX = 1'b0
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  tsx_t                now_i,
+    input  logic                cur_idx_i,
+    input  logic                switch_i,
+    input  logic                live_i,
+    input  mode_e               mode_i,
+    input  logic  [SLICE_W-1:0] slice_len_i,
+    input  logic  [  DFE_W-1:0] dfe_i,
+    input  ts_t                 base_i,
+    output logic                req_valid_o,
+    input  logic                req_take_i,
+    output tsx_t                req_start_o,
+    output logic  [  WIN_W-1:0] req_width_o,
+    output ts_t                 req_v_ts_o,
+    output logic                next_valid_o,
+    output tsx_t                next_start_o
+);
+
+  typedef enum logic [1:0] {
+    STEP_READY,
+    STEP_END,
+    STEP_CLAMP,
+    STEP_DUE
+  } step_e;
+
+  step_e             step_q;
+  tsx_t              start_q;
+  tsx_t              end_q;
+  tsx_t              due_q;
+  tsx_t              limit_q;
+  logic              limit_valid_q;
+  logic              final_q;
+  logic              done_q;
+  logic              ready_q;
+  logic  [WIN_W-1:0] width_q;
+  ts_t               v_ts_q;
+  tsx_t              len_m1_q;
+  tsx_t              dfe_m_q;
+  logic              enable;
+
+  assign enable = live_i && (mode_i == MODE_TRIGGERLESS) && !done_q;
+
+  // Bank constants
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_m1_q <= '0;
+      dfe_m_q  <= '0;
+    end else begin
+      len_m1_q <= tsx_t'(slice_len_i) - tsx_t'(1);
+      dfe_m_q  <= tsx_t'(dfe_i) + tsx_t'(M_IN);
+    end
+  end
+
+  // Slice state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q        <= STEP_END;
+      start_q       <= '0;
+      end_q         <= '0;
+      due_q         <= '0;
+      limit_q       <= '0;
+      limit_valid_q <= 1'b0;
+      final_q       <= 1'b0;
+      done_q        <= 1'b0;
+      ready_q       <= 1'b0;
+      width_q       <= '0;
+      v_ts_q        <= '0;
+    end else begin
+      ready_q <= 1'b0;
+
+      case (step_q)
+        STEP_END: begin
+          end_q  <= start_q + len_m1_q;
+          step_q <= STEP_CLAMP;
+        end
+        STEP_CLAMP: begin
+          if (limit_valid_q && !tsx_before(end_q, limit_q)) begin
+            end_q   <= limit_q;
+            final_q <= 1'b1;
+          end
+          step_q <= STEP_DUE;
+        end
+        STEP_DUE: begin
+          due_q   <= end_q + dfe_m_q;
+          width_q <= WIN_W'(end_q - start_q);
+          v_ts_q  <= start_q[TS_W-1:0] - base_i;
+          step_q  <= STEP_READY;
+        end
+        default: begin
+          ready_q <= enable && !req_take_i && !tsx_before(now_i, due_q);
+        end
+      endcase
+
+      // Slice taken
+      if (req_take_i) begin
+        if (final_q) begin
+          done_q <= 1'b1;
+        end else begin
+          start_q <= end_q + tsx_t'(1);
+          step_q  <= STEP_END;
+        end
+      end
+
+      // Epoch switch
+      if (switch_i && (cur_idx_i == IDX)) begin
+        start_q       <= now_i;
+        limit_valid_q <= 1'b0;
+        final_q       <= 1'b0;
+        done_q        <= 1'b0;
+        ready_q       <= 1'b0;
+        step_q        <= STEP_END;
+      end else if (switch_i) begin
+        limit_q       <= now_i - tsx_t'(1);
+        limit_valid_q <= 1'b1;
+        ready_q       <= 1'b0;
+        step_q        <= STEP_END;
+      end
+    end
+  end
+
+  assign req_valid_o  = ready_q;
+  assign req_start_o  = start_q;
+  assign req_width_o  = width_q;
+  assign req_v_ts_o   = v_ts_q;
+  assign next_valid_o = enable;
+  assign next_start_o = start_q;
+
+`ifndef SYNTHESIS
+  a_take_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take_i |-> ready_q);
+
+  a_slice_fits_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_q |-> ((end_q - start_q) < tsx_t'(2 ** WIN_W)));
+
+  a_final_on_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ready_q && final_q) |-> (limit_valid_q && (end_q == limit_q)));
+`endif
+
+endmodule
