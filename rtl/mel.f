@@ -11,11 +11,13 @@ rtl/mel_config.sv
 rtl/mel_monitor.sv
 rtl/mel_match_buffer.sv
 rtl/mel_dc_buffer.sv
+rtl/mel_cluster_table.sv
 rtl/mel_strip_group.sv
 rtl/mel_vt_slicer.sv
 rtl/mel_vt_self.sv
 rtl/mel_vt_horizon.sv
 rtl/mel_validation_table.sv
 rtl/mel_event_builder.sv
+rtl/mel_framer_lane.sv
 rtl/mel_output_framer.sv
 rtl/mel_top.sv

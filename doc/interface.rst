@@ -1,0 +1,469 @@
+Melodica-ROC interface specification
+====================================
+
+Melodica-ROC is the digital periphery of a hybrid pixel-strip readout chip.
+It serves 64 double columns of 256 pixels and 8 strip groups of 32 strips.
+Every hit is held in its source's buffer until an external validation claims
+it, and only claimed hits leave the chip. The output is a stream of events,
+each a header, the claimed hits, loss words, a trailer and run records,
+packed into scrambled 64b/66b blocks on one to four lanes.
+
+This document specifies what is seen at the ports. Together with the parts
+included below it is the reference for the reference model and every test.
+Record layouts are the packed structs of ``mel_pkg``, and their bit positions
+are repeated here in tables.
+
+Ports
+-----
+
+One clock drives the whole block. The clock period is also the timestamp
+tick (3.0 ns at 333.33 MHz).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - System clock and timestamp tick
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, released through a two-stage synchronizer
+   * - ``cmd_serial``
+     - in
+     - 1
+     - Command line, one bit per clock (see Command line)
+   * - ``time_bus``
+     - out
+     - 17
+     - Bit 16 is the current epoch index, bits 15:0 the current timestamp
+   * - ``col_valid[d]``, ``col_ready[d]``
+     - in, out
+     - 1 each per double column
+     - Column bus handshake
+   * - ``col_hit[d]``
+     - in
+     - 33 per double column
+     - ``col_hit_t``: address [32:25], epoch index [24], ``T`` [23:8], ToT [7:0]
+   * - ``strip_valid[g]``, ``strip_ready[g]``
+     - in, out
+     - 1 each per strip group
+     - Strip bus handshake
+   * - ``strip_hit[g]``
+     - in
+     - 30 per strip group
+     - ``strip_hit_t``: strip [29:25], epoch index [24], ``T`` [23:8], ToT [7:0]
+   * - ``strip_prompt[g]``
+     - in
+     - 32 per strip group
+     - Prompt discriminator bits, one tick long, bit ``i`` for strip ``i``
+   * - ``lane_strobe[l]``
+     - in
+     - 4
+     - The serializer of lane ``l`` takes ``lane_block[l]`` at this edge
+   * - ``lane_block[l]``
+     - out
+     - 4 x 66
+     - Sync header and scrambled payload (see Output lanes)
+
+The parameters ``NUM_DC`` (64) and ``NUM_SG`` (8) set the number of double
+columns and strip groups. A smaller build keeps the source numbering of the
+output words: double column ``d`` is source ``d`` and strip group ``g`` is
+source ``64 + g``.
+
+Reset
+-----
+
+``rst_n`` low resets every control register of the block at once. While the
+block is in reset and until the first clock edge after the synchronized
+release, ``col_ready`` and ``strip_ready`` are low, ``time_bus`` is zero and
+every lane carries ``IDLE_BLOCK`` (sync header ``10``, payload ``0x1E`` in
+bits 7:0 and zero elsewhere, unscrambled). The synchronizer releases the
+reset on the second rising edge after ``rst_n`` rises. In the first cycle
+after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
+line is unlocked, both configuration banks hold their reset values and every
+buffer, queue, slot and counter is empty or zero. A handshake on a column or
+strip bus in the first cycle that shows ``col_ready`` high is accepted as in
+any other cycle.
+
+The block has one clock domain, so a reset always resets all of it. A reset
+in mid-traffic discards every buffered hit, pending validation and partly
+sent block. The lanes return to ``IDLE_BLOCK`` at once, and the receiver
+must resynchronize on the alignment blocks that follow.
+
+Front-end interface
+-------------------
+
+The time bus is a registered output that changes only after a rising edge,
+so during cycle ``k`` it shows tick ``k``. The front ends must capture it on
+a clock edge: a pixel's or strip's leading edge is first synchronized to
+``clk`` and then enables the capture of all 17 bits of ``time_bus`` at one
+rising edge. The captured ``T`` is therefore always a value the bus really
+held, never a mixture of two values in transition. The fixed delay of that
+synchronizer is the same for every hit and for the strip prompt bits, and it
+is absorbed in the latency setting. Asynchronous capture of ``time_bus`` is
+not supported.
+
+A hit is offered on its bus with ``valid`` high and is accepted at the rising
+edge at which ``valid`` and ``ready`` are both high. The acceptance tick is
+the timestamp on ``time_bus`` during that cycle, in the timeline of the hit's
+epoch (see Epochs). ``valid`` and the hit must stay stable until accepted.
+
+A double column accepts at most one hit every two cycles. ``col_ready`` is
+low in the cycle after an accepted hit and otherwise high once out of reset.
+A full buffer does not lower ``col_ready``. The hit is accepted and counted
+as lost to overflow (see Loss accounting).
+
+A strip group accepts at most one strip per cycle. ``strip_ready`` is low
+only in reset and while the group's cluster input stage is busy merging, so
+the strip bus must honor it.
+
+Time and the matching rule
+--------------------------
+
+Timestamps are 16 bits and wrap every 65,536 ticks. Every comparison of two
+times is modular: ``a`` is before ``b`` when ``(b - a) mod 2^16`` lies in
+``[1, 2^15 - 1]``.
+
+Each epoch has its own latency ``L`` (0 to 4,095 ticks), window ``W`` (0 to
+1,023, the window is ``W + 1`` ticks long), late limit ``D_fe`` (0 to 1,023
+ticks, 320 after reset), mode, masks and lane count. A validation at time
+``V`` claims the hit ``(T, e)`` when
+
+::
+
+    (V + off_e - L_e - T) mod 2^16 <= W_e
+
+so the validation arrives between ``L`` and ``L + W`` ticks after the hit,
+with both edges inclusive, and the window always lies in the past of ``V``.
+Here ``V`` is in the timeline of the epoch that is current when the
+validation arrives, and ``off_e`` maps it to the timeline of the hit's epoch.
+``off_e`` is zero unless a timestamp reset lies between the hit's epoch and
+the current one, in which case it is the timestamp ``R`` that the old
+timeline had reached at the first tick of the new one (see Epochs).
+
+Checks at acceptance, in this order:
+
+1. The hit's epoch index names no live epoch: the hit is discarded and
+   counted as a no-epoch discard.
+2. The hit's pixel or strip is masked in the mask bank of its epoch: the hit
+   is discarded and counted as masked.
+3. Late check: with ``a`` the acceptance tick in the hit's epoch timeline,
+   the hit is discarded and counted as late when ``(a - T) mod 2^16`` is
+   greater than ``D_fe`` of its epoch. A hit whose ``T`` lies after ``a``
+   therefore counts as late too.
+
+A hit that passes is stored. The specification's input depth ``M_IN`` is
+16 ticks: a hit accepted at tick ``a`` can be matched from tick ``a + M_IN``
+on. A validation is broadcast to the sources only when its window is
+complete for every epoch that it claims, that is when the current tick in
+that epoch's timeline has reached ``V - L + D_fe + M_IN``. A validation with
+a short latency therefore waits, and at the maximum latency it is complete
+on arrival.
+
+Epochs
+------
+
+An epoch is a period with one configuration. The configuration has two
+banks, one per epoch index, and the bank of the current epoch is active.
+Register writes to epoch fields and mask writes land in the other bank, the
+shadow. An EPOCH_SWITCH command names a future timestamp ``X`` of the current
+timeline. From its acceptance the shadow is locked. At tick ``X`` the epoch
+index on ``time_bus`` toggles, the shadow becomes the active bank of the new
+epoch, and the epoch number (8 bits, 0 after reset) is incremented. From
+then on two epochs are live. Every hit carries the epoch index that the
+front end captured with its ``T``, and it is judged by the bank of that
+index only: its mask, ``D_fe``, latency and window.
+
+The old epoch is released once two things hold. Every old-epoch hit has
+arrived, which is ``D_fe + M_IN`` ticks after ``X - 1`` (with the old
+epoch's ``D_fe``), and no pending or future validation can claim an
+old-epoch hit any more. At release the sources drop whatever old-epoch hits
+and drop records remain (counting unclaimed hits as expired), the active
+bank is copied into the shadow, and the lock clears. A hit that still
+arrives with the released index later is discarded as a no-epoch discard.
+
+While the shadow is locked, a second EPOCH_SWITCH, a TS_RESET, and every
+write to an epoch field or a mask are refused and counted. An EPOCH_SWITCH
+whose ``X`` is less than ``MIN_SWITCH_LEAD`` (64) ticks ahead, or not
+before the current tick plus 2^15, is refused and counted as well.
+
+A timestamp reset is an epoch switch that takes effect at a fixed delay
+after its command (see Command line) and also restarts the timeline: the
+new epoch's first tick has timestamp 0. If the old timeline had reached
+timestamp ``R - 1`` on the tick before, the old epoch gets ``off = R``: a
+validation at ``V`` in the new timeline lies at ``V + R`` in the old one.
+
+A validation claims the hits of both live epochs, each under its own
+epoch's rule, but only of epochs whose mode uses its kind: VALIDATE commands
+claim hits of epochs in validated mode, self-validations claim hits of
+epochs in self-validation mode, and a slice claims hits of its own
+triggerless epoch only. The lane count of an epoch takes effect at the first
+event of that epoch (see Output lanes).
+
+Modes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Value
+     - Validations
+   * - Validated
+     - 0
+     - VALIDATE commands from the gamma array or the focal plane
+   * - Triggerless
+     - 1
+     - Contiguous slices of ``SLICE_LEN`` ticks, so every hit is streamed
+   * - Self-validation
+     - 2
+     - The OR of the unmasked strip prompt bits, with a hold-off
+   * - Off
+     - 3
+     - None, every hit expires
+
+Ordering
+--------
+
+Events leave in the order in which their validations were accepted into the
+validation table (see Validations). Inside an event, sources appear in
+increasing source number: double columns 0 to 63, then strip groups 64 to
+71. Inside one double column, hits appear in the order in which they were
+accepted at the column bus. Inside one strip group, clusters appear in
+increasing ``T`` (in acceptance order of epochs when ``T`` is equal across
+an epoch switch) and, for equal ``T``, in increasing first strip.
+
+A hit can be claimed by any number of validations and appears once in every
+event whose window contains it. No hit appears twice in one event.
+
+Strip clusters
+--------------
+
+A strip group merges strips of one epoch with the same ``T`` into clusters.
+Two strips belong to one cluster when they are adjacent (strip numbers
+differ by one) or joined by a chain of adjacent strips of the same ``T``
+and epoch. A strip number that arrives twice for one ``T`` and epoch is
+merged into its cluster. A cluster reports its first (lowest) and last
+(highest) strip, ``T``, the epoch index and the largest ToT of its strips.
+Strips do not merge across strip groups.
+
+A strip is accepted at most ``D_fe`` ticks after its ``T`` (the late check),
+and its cluster closes ``D_fe + CLUSTER_CLOSE`` (4) ticks after ``T``, so a
+strip accepted on the last legal tick still joins it. At most eight clusters
+can be open in a group at once. A strip that needs a new cluster while eight
+are open is lost to overflow.
+
+Loss accounting
+---------------
+
+A hit lost to overflow (a full double-column buffer of 32 entries, a full
+strip buffer of 64 clusters, or a full cluster table) is counted in its
+source's overflow counter and in a drop record of its source. A drop record
+holds the epoch index, the earliest and the latest ``T`` of the hits it
+covers and their count. A source keeps two drop records per epoch index.
+A drop that finds both records of its epoch index in use merges into the
+newer one and widens its range, so a record can count hits that no window
+would have claimed, but it never counts fewer than were lost.
+
+When a validation's window of epoch ``e`` overlaps the ``[earliest, latest]``
+range of a drop record of that epoch, the record's count is added to the
+source's overflow count for that event. A source with a non-zero overflow
+count, or with hits truncated by the 255-hit cap, sends a loss word after
+its hits in that event, and the trailer flags the event. Every hit that the
+reference model expects in an event and that is missing from it must be
+covered in this way.
+
+A hit that no validation claimed is dropped once no pending or future
+validation can claim it, and is counted as expired unclaimed.
+
+Output words
+------------
+
+Every record is a 48-bit word whose bits 47:44 give its type. Reserved bits
+are zero. Numbers are unsigned. A receiver ignores filler words.
+
+.. list-table:: Word types
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Contents
+   * - 0x0
+     - Filler
+     - All 48 bits zero
+   * - 0x1
+     - Header
+     - Opens an event
+   * - 0x2
+     - Pixel hit
+     - One hit of a double column
+   * - 0x3
+     - Strip cluster
+     - One cluster of a strip group
+   * - 0x4
+     - Loss
+     - Overflow and truncation counts of one source in this event
+   * - 0x5
+     - Trailer
+     - Closes an event
+   * - 0x6
+     - Run
+     - Validations without an event of their own
+   * - 0x8
+     - Service header
+     - Opens a service frame
+   * - 0x9
+     - Service data
+     - Counter bits of a service frame
+   * - 0xA
+     - Register read
+     - Answer to a REG_READ command
+
+.. list-table:: Header (0x1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x1
+   * - 43:42
+     - Kind: 0 VALIDATE, 1 self-validation, 2 slice
+   * - 41
+     - VALIDATE source: 0 gamma array, 1 focal plane (0 for other kinds)
+   * - 40
+     - Reserved
+   * - 39:32
+     - Epoch number of the epoch current when the validation was accepted
+   * - 31:16
+     - Event number: the 6-bit tag for a VALIDATE, otherwise the kind's own counter
+   * - 15:0
+     - ``V`` in that epoch's timeline (a slice gives its first tick)
+
+.. list-table:: Pixel hit (0x2)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x2
+   * - 43:37
+     - Source number (double column, 0 to 63)
+   * - 36:29
+     - Pixel address in the double column (0 to 255)
+   * - 28
+     - Epoch index of the hit
+   * - 27:24
+     - Reserved
+   * - 23:16
+     - ToT
+   * - 15:0
+     - ``T``
+
+.. list-table:: Strip cluster (0x3)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x3
+   * - 43:37
+     - Source number (64 + strip group)
+   * - 36:32
+     - First strip
+   * - 31:27
+     - Last strip
+   * - 26
+     - Epoch index of the cluster
+   * - 25:24
+     - Reserved
+   * - 23:16
+     - Largest ToT of the cluster's strips
+   * - 15:0
+     - ``T``
+
+.. list-table:: Loss (0x4)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x4
+   * - 43:37
+     - Source number
+   * - 36:32
+     - Reserved
+   * - 31:16
+     - Overflow count of the drop records that overlap this event's window (saturating)
+   * - 15:0
+     - Hits of this source matched but not sent because of the 255-hit cap
+
+.. list-table:: Trailer (0x5)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x5
+   * - 43
+     - Truncated: at least one hit was not sent because of the cap
+   * - 42
+     - Overflow: at least one loss word carries a non-zero overflow count
+   * - 41:40
+     - Reserved
+   * - 39:32
+     - Hit words sent in this event (0 to 255)
+   * - 31:16
+     - Event number, as in the header
+   * - 15:0
+     - Hits matched, sent or not (saturating)
+
+.. list-table:: Run (0x6)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:44
+     - Type, 0x6
+   * - 43:42
+     - Kind: 0 VALIDATE, 1 self-validation, 2 slice
+   * - 41
+     - Reason: no live epoch in a mode that uses this kind
+   * - 40
+     - Reason: lost on the command line (VALIDATE only)
+   * - 39
+     - Reason: refused because all 16 slots were in use
+   * - 38:32
+     - Reserved
+   * - 31:16
+     - First event number of the run (the first tag for VALIDATE)
+   * - 15:0
+     - Number of consecutive event numbers in the run (tags count modulo 64)
+
+Service frames and register-read words are specified under Registers and
+monitor.
+
+Invariants
+----------
+
+The tests check three invariants on every output stream:
+
+1. Every hit in an event lies inside its own epoch's window relative to the
+   event's validation, by the matching rule above.
+2. No hit appears twice in one event.
+3. Events leave in validation order. The event numbers of one kind are
+   consecutive across events and run records, so no number is skipped
+   unless a run record stands in its place, and no number appears twice.
+
+.. include:: interface_command.rst
+
+.. include:: interface_validations.rst
+
+.. include:: interface_registers.rst
+
+.. include:: interface_lanes.rst

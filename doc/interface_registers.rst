@@ -1,0 +1,501 @@
+Registers, masks and monitor
+----------------------------
+
+Software reaches the block through 256 registers of 16 bits. A REG_WRITE
+command writes one register and a REG_READ command reads one. Every read
+answers with one register-read word in the output stream, and reads answer
+in the order the commands arrived. The configuration itself sits in two
+banks, one per epoch index, and each bank is held three times with a
+bitwise vote every cycle. Writes to epoch fields always land in the shadow
+bank (the bank of the epoch index that is not current), so the active bank
+never changes under running data. An epoch switch makes the shadow active at
+a commanded timestamp.
+
+Commands reach the configuration unit at most once per command frame (16
+cycles), so every access sees the result of all earlier commands. The cycle
+numbers below count from the cycle ``n`` in which the decoded request reaches
+the configuration unit.
+
+Register map
+~~~~~~~~~~~~
+
+Epoch fields at 0x10 to 0x17 address the shadow bank. The same fields of the
+active bank are read at 0x18 to 0x1F. Bits not listed read as zero and
+ignore writes. Reset values are the same for both banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 10 8 10 40
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Access
+     - Scope
+     - Content
+   * - 0x00
+     - ID
+     - 15:0
+     - 0x4D52
+     - RO
+     - global
+     - Block identifier
+   * - 0x01
+     - STATUS
+     - 15:0
+     - see below
+     - RO
+     - global
+     - Command line and epoch state
+   * - 0x02
+     - COMP_GAMMA
+     - 9:0
+     - 0
+     - RW
+     - global
+     - Path-delay compensation of gamma-array VALIDATEs, in ticks
+   * - 0x03
+     - COMP_FOCAL
+     - 9:0
+     - 0
+     - RW
+     - global
+     - Path-delay compensation of focal-plane VALIDATEs, in ticks
+   * - 0x04
+     - SVC_INTERVAL
+     - 15:0
+     - 0
+     - RW
+     - global
+     - Ticks between service frames, 0 turns them off
+   * - 0x05
+     - SVC_MAX_DEFER
+     - 15:0
+     - 0x1000
+     - RW
+     - global
+     - Ticks a service frame may wait behind events
+   * - 0x08
+     - MASK_ADDR
+     - 14:8, 7, 3:0
+     - 0
+     - RW
+     - global
+     - Source, readback bank and word of the mask access
+   * - 0x09
+     - MASK_DATA
+     - 15:0
+     - none
+     - RW
+     - shadow
+     - Mask word at MASK_ADDR
+   * - 0x0A
+     - MON_SEL
+     - 9:0
+     - 0
+     - RW
+     - global
+     - Counter shown in MON_DATA
+   * - 0x0B
+     - MON_DATA_LO
+     - 15:0
+     - 0
+     - RO
+     - global
+     - Bits 15:0 of the selected counter
+   * - 0x0C
+     - MON_DATA_HI
+     - 7:0
+     - 0
+     - RO
+     - global
+     - Bits 23:16 of the selected counter
+   * - 0x10
+     - LATENCY
+     - 11:0
+     - 0xFFF
+     - RW
+     - shadow
+     - Latency ``L`` in ticks
+   * - 0x11
+     - WINDOW
+     - 9:0
+     - 0x14C
+     - RW
+     - shadow
+     - Window ``W``, the window is ``W + 1`` ticks
+   * - 0x12
+     - MODE
+     - 1:0
+     - 0
+     - RW
+     - shadow
+     - 0 validated, 1 triggerless, 2 self-validation, 3 off
+   * - 0x13
+     - LANES
+     - 1:0
+     - 0
+     - RW
+     - shadow
+     - Number of output lanes minus one
+   * - 0x14
+     - DFE
+     - 9:0
+     - 0x140
+     - RW
+     - shadow
+     - Front-end delay bound ``D_fe`` in ticks
+   * - 0x15
+     - SLICE_LEN
+     - 10:0
+     - 0x200
+     - RW
+     - shadow
+     - Triggerless slice length in ticks, 256 to 1,024
+   * - 0x16
+     - SELF_DELAY
+     - 12:0
+     - 0x1068
+     - RW
+     - shadow
+     - Self-validation delay from the strip OR to ``V``
+   * - 0x17
+     - SELF_HOLDOFF
+     - 9:0
+     - 0x40
+     - RW
+     - shadow
+     - Hold-off between strip-OR validations
+   * - 0x18 to 0x1F
+     - ACT_LATENCY to ACT_SELF_HOLDOFF
+     - as 0x10 to 0x17
+     - as 0x10 to 0x17
+     - RO
+     - active
+     - Fields of the active bank
+
+Addresses 0x06, 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
+to SLICE_LEN is clamped to the range 256 to 1,024 before it is stored, so
+writing 100 stores 256 and reads back as 256.
+
+The STATUS fields are sampled in cycle ``n`` of the read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bits
+     - Content
+   * - 0
+     - Command line locked
+   * - 1
+     - Current epoch index
+   * - 2
+     - Shadow lock (an epoch switch or timestamp reset is in progress)
+   * - 3
+     - The old epoch is still live
+   * - 7:4
+     - Zero
+   * - 15:8
+     - Current epoch number
+
+Writes and reads
+~~~~~~~~~~~~~~~~
+
+A write that is carried out changes ``cfg`` in cycle ``n + 1``. A write to
+MASK_DATA drives the mask bus in cycle ``n + 1``, and the source carries it
+out as described in the mask bus section of the microarchitecture.
+
+A read samples the register in cycle ``n``, except MASK_DATA, whose mask
+bus request leaves in cycle ``n + 1``. Its response word enters a four-entry
+response queue in cycle ``n + 3`` and is offered to the framer from cycle
+``n + 4`` when the queue was empty. The framer sends register-read words
+between events and service frames, so a read can wait behind a long event.
+
+The response is one 48-bit word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Content
+   * - 47:44
+     - Word type 0xA
+   * - 43:40
+     - Zero
+   * - 39:32
+     - Register address
+   * - 31:17
+     - Zero
+   * - 16
+     - Invalid flag
+   * - 15:0
+     - Register data, zero when the invalid flag is set
+
+The invalid flag is set for an address that is not mapped, and for a
+MASK_DATA read whose source did not answer (a source number that is not
+present in this build).
+
+Masks
+~~~~~
+
+Every source keeps two mask banks, one per epoch index. A pixel source has
+256 mask bits in 16 words and a strip group has 32 bits in words 0 and 1.
+A set bit masks the pixel or strip, and bit ``b`` of word ``w`` belongs to
+pixel or strip ``16 w + b``. The masks are not triplicated.
+
+Software sets MASK_ADDR first and then reads or writes MASK_DATA:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - MASK_ADDR bits
+     - Content
+   * - 14:8
+     - Source number as in hit words (0 to 63 double columns, 64 to 71 strip groups)
+   * - 7
+     - Bank for readback (epoch index)
+   * - 3:0
+     - Mask word
+
+A MASK_DATA write goes to the shadow bank of the addressed source, whatever
+MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from the bank that
+bit 7 selects, so software can read both the active and the shadow masks.
+For example, to mask pixel 37 of double column 5 in the next epoch while
+the current index is 0, software writes 0x0502 to MASK_ADDR, writes 0x0020
+to MASK_DATA, and can check the result by reading MASK_DATA (bit 7 of
+MASK_ADDR set, since the shadow is bank 1).
+
+Note that a release copies the active configuration bank into the shadow
+but does not copy masks. After a switch, the shadow mask bank still holds the
+masks of the epoch that has just ended. Software must write every mask word
+that differs before it commands the next switch.
+
+Monitor counters
+~~~~~~~~~~~~~~~~
+
+Every counter is 24 bits wide and saturates at 0xFFFFFF. A counter is cleared
+only when a service frame reports it, never by a register read. Each source
+has four counters, numbered 0 to 3 in the table below. The block has
+thirteen global counters.
+
+.. list-table:: Per-source counters
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Counter
+     - Counts
+   * - 0
+     - Hits accepted into the buffer
+   * - 1
+     - Hits lost to a full buffer (overflow)
+   * - 2
+     - Hits that expired without being claimed
+   * - 3
+     - Hits matched but not sent because an event passed 255 hits (truncated)
+
+.. list-table:: Global counters
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Index
+     - Counts
+   * - 0
+     - Validations entered in the validation table
+   * - 1
+     - Validations refused because the table was full (busy)
+   * - 2
+     - Validations lost on the command line (tags missing from the sequence)
+   * - 3
+     - Late hits, summed over all sources
+   * - 4
+     - Masked hits, summed over all sources
+   * - 5
+     - Hits whose epoch index named no live epoch, summed over all sources
+   * - 6
+     - Command frames with a CRC error
+   * - 7
+     - Command frames with a bad opcode
+   * - 8
+     - Broken multi-frame commands
+   * - 9
+     - Losses of command line lock
+   * - 10
+     - Refused epoch switches and timestamp resets
+   * - 11
+     - Refused register accesses
+   * - 12
+     - Configuration bits corrected by the vote
+
+MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
+9 set, bits 3:0 give the global index. With bit 9 clear, bits 8:2 give the
+source number as in hit words and bits 1:0 the per-source counter. An index
+that names no counter reads zero. A MON_DATA read in cycle ``n`` returns the
+counter as it stood in cycle ``n``. The two halves are read by two commands,
+so the counter can move between them. Software that needs a consistent value
+reads HI, LO and HI again and repeats when the two HI reads differ.
+
+An event reaches its counter two cycles after the unit that saw it reports
+it at the monitor. The late, masked and no-epoch sums pass an adder tree
+and reach their counters four cycles after the report.
+
+Service frames
+~~~~~~~~~~~~~~
+
+When SVC_INTERVAL is not zero, a service frame falls due every SVC_INTERVAL
+cycles, the first one SVC_INTERVAL cycles after the write. The monitor builds
+the next frame in rotation one cycle after it falls due, or in the cycle after
+the last word of the previous frame has been accepted if that is later. In that cycle it captures the reported counters and clears
+them, and events arriving at the counters in that same cycle count toward
+the next report. A due time that comes while a frame is still waiting is
+merged with it, so at most one frame is pending. Writing zero stops further
+frames, and a frame that is already due is still sent.
+
+The rotation runs through the source groups and then the global frame. Group
+``g`` holds the sources at internal positions ``8 g`` to ``8 g + 7``, where the
+internal order is the double columns present, then the strip groups present.
+The last group is partial when the number of sources is not a multiple of
+eight. After the last source group comes the global frame (group 15), then
+group 0 again. In the build with 8 double columns and 2 strip groups the
+rotation is group 0 (double columns 0 to 7), group 1 (strip groups 64 and
+65), group 15.
+
+A frame is one head word followed by data words:
+
+.. list-table:: Service head word
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Content
+   * - 47:44
+     - Word type 0x8
+   * - 43:40
+     - Group (15 for the global frame)
+   * - 39:32
+     - Number of data words that follow
+   * - 31:16
+     - Zero
+   * - 15:0
+     - Sequence number, zero for the first frame after reset and one more for each frame
+
+.. list-table:: Service data word
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Content
+   * - 47:44
+     - Word type 0x9
+   * - 43:0
+     - Bits ``44 j + 43`` to ``44 j`` of the counter stream for data word ``j``
+
+The counters of a frame are concatenated into one bit stream, counter ``k``
+at stream bits ``24 k + 23`` to ``24 k``, and stream bits past the last
+counter are zero. In a source group, ``k = 4 p + c`` for the source at
+position ``p`` of the group and per-source counter ``c``. In the global frame
+``k`` is the global index. A full group therefore has 32 counters in 18 data
+words, a partial group of ``s`` sources has ``ceil(96 s / 44)`` data words
+(5 for two sources), and the global frame has 8. For example, the overflow
+count of the source at position 2 is counter 9 at stream bits 239 to 216, so
+its four low bits are bits 43:40 of data word 4 and its upper twenty bits
+are bits 19:0 of data word 5.
+
+The framer sends a frame only between events. It holds a frame back while an
+event is waiting, for at most SVC_MAX_DEFER cycles, and then sends it ahead
+of the next event.
+
+Epoch switches and the shadow lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An epoch switch command names a timestamp ``X`` of the current timeline. It
+is accepted when no handover is in progress and ``(X - t) mod 2^16`` lies
+between 64 and 32,767, where ``t`` is the timestamp of the cycle in which the
+command reaches the reconfiguration unit. A timestamp reset is accepted
+whenever no handover is in progress and takes effect at once.
+
+The shadow lock is set in the cycle after acceptance. The new epoch starts
+at tick ``X`` (or at the tick after the command, for a timestamp reset). The
+old bank is released once ``D_fe + M_in`` ticks (with the old bank's ``D_fe``
+and ``M_in = 16``) have passed since tick ``X - 1`` and the horizon of the old
+epoch has passed ``X - 1``, so no pending or future validation can claim an
+old-epoch hit any more. The lock stays set through the release cycle and
+clears in the cycle after it. The release copies the active configuration
+bank into the shadow bank, so software starts every new set of epoch writes
+from the configuration in force.
+
+Refusals
+~~~~~~~~
+
+A refused request has no effect and is counted:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Request
+     - Refused when
+     - Counter
+   * - Epoch switch
+     - lock set, or ``X`` outside the lead window
+     - global 10
+   * - Timestamp reset
+     - lock set
+     - global 10
+   * - Write to 0x10 to 0x17 or MASK_DATA
+     - lock set
+     - global 11
+   * - Write to a read-only or unmapped address
+     - always
+     - global 11
+   * - Read
+     - response queue full
+     - global 11
+
+A refused read gives no response word, so software sees a gap in its replies
+and the counter tells it why. The refused-access count reaches the monitor
+in cycle ``n + 4`` of the refused request.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+**Counter read and service report in one cycle.** A MON_DATA read in cycle
+``n`` returns the counter of cycle ``n``. When the frame that reports the
+counter is built in that same cycle, the read returns the value that the
+frame carries. A read one cycle later returns the count gathered since.
+
+**Mask write and hit lookup.** A mask write lands in the shadow bank, and
+writes are refused while the lock is set. The shadow bank is therefore never
+the bank of a live epoch when a write reaches it, and no hit is judged by a
+mask that is being written. A readback after a write returns the written
+word.
+
+**Register write and shadow lock.** The lock is tested in cycle ``n`` of the
+write. A write in the cycle that a switch is accepted still lands, because the
+lock is set one cycle later, and it is carried into the new epoch. A write in
+the release cycle is refused, because the lock is still set and the release
+copy would overwrite it.
+
+**Write and vote.** A write replaces all three copies of the configuration
+in the same cycle. An upset in a copy in that cycle is overwritten with the
+rest of the copy, so it is neither corrected nor counted.
+
+Configuration voting
+~~~~~~~~~~~~~~~~~~~~
+
+The three copies are compared bit by bit every cycle. The majority drives
+``cfg``, and every copy is rewritten with it, so one upset bit lasts a single
+cycle. The number of bits that disagreed in a cycle (at most 255) reaches
+the monitor two cycles later and is added to global counter 12 like any other
+event. The registers MASK_ADDR and
+MON_SEL and the read path are not triplicated.
+
+A testbench injects an upset by depositing into
+``u_config.u_tmr.copy_q[k]`` (``k`` from 0 to 2) of the top level. Each copy
+is a packed ``cfg_t``, so the bit positions are those of the configuration
+struct. The next clock edge rewrites the copy with the vote. Because all
+three copies load the same value, synthesis must be told to keep their
+flops, and the synthesis script sets ``keep`` on them.
