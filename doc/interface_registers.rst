@@ -269,10 +269,10 @@ the current index is 0, software writes 0x0502 to MASK_ADDR, writes 0x0020
 to MASK_DATA, and can check the result by reading MASK_DATA (bit 7 of
 MASK_ADDR set, since the shadow is bank 1).
 
-Note that a release copies the active configuration bank into the shadow
-but does not copy masks. After a switch, the shadow mask bank still holds the
-masks of the epoch that has just ended. Software must write every mask word
-that differs before it commands the next switch.
+A release copies the active configuration bank into the shadow, and every
+source copies its active mask bank into its shadow mask bank in the same
+cycle. After a release the shadow therefore starts from the configuration
+and masks in force, and software writes only what it wants to change.
 
 Monitor counters
 ~~~~~~~~~~~~~~~~
