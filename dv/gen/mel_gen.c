@@ -1,0 +1,552 @@
+/* Melodica-ROC stimulus generator */
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define NUM_DC 64
+#define NUM_SG 8
+#define STRIPS 32
+#define PIXELS 256
+#define SYNC_FRAME 0x1B51
+#define PREAMBLE 24
+#define DFE_DEFAULT 320
+#define LATENCY_DEFAULT 4095
+#define WINDOW_DEFAULT 332
+
+enum {
+  REG_COMP_GAMMA = 0x02,
+  REG_COMP_FOCAL = 0x03,
+  REG_MASK_ADDR = 0x08,
+  REG_MASK_DATA = 0x09,
+  REG_LATENCY = 0x10,
+  REG_WINDOW = 0x11,
+  REG_MODE = 0x12,
+  REG_LANES = 0x13,
+  REG_DFE = 0x14,
+  REG_SLICE_LEN = 0x15
+};
+
+static uint64_t rng_state;
+
+static uint64_t rng(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+static double uniform(void) { return (double)(rng() >> 11) / 9007199254740992.0; }
+
+static int below(int n) { return (int)(rng() % (uint64_t)n); }
+
+static double exponential(double mean) { return -mean * log(1.0 - uniform()); }
+
+static int crc4(int data12) {
+  int c = 0;
+  for (int i = 11; i >= 0; i--) {
+    int feedback = ((c >> 3) ^ (data12 >> i)) & 1;
+    c = ((c << 1) & 0xF) ^ (feedback ? 0x3 : 0);
+  }
+  return c;
+}
+
+static int frame(int upper12) { return (upper12 << 4) | crc4(upper12); }
+
+typedef struct {
+  const char *profile;
+  unsigned seed;
+  long ticks;
+  double pixel_mhz;
+  double strip_khz;
+  double validate_khz;
+  int latency;
+  int window;
+  int lanes;
+  int comp_gamma;
+  int comp_focal;
+  double error_rate;
+  int slips;
+  int broken;
+  int reads;
+} knobs_t;
+
+/*
+ * Line and front-end state. line_tick is the absolute tick of the next
+ * frame, origin the absolute tick of the last reset release, and comp the
+ * compensations in force.
+ */
+static long line_tick;
+static long origin;
+static int tag;
+static int comp[2];
+static long pixel_busy[NUM_DC][PIXELS];
+static long strip_busy[NUM_SG][STRIPS];
+
+static void put_frame(int value) {
+  printf("F %ld %04x\n", line_tick, value & 0xFFFF);
+  line_tick += 16;
+}
+
+static void idle_until(long tick) {
+  while (line_tick < tick) put_frame(0);
+}
+
+static void preamble(void) {
+  for (int i = 0; i < PREAMBLE; i++) put_frame(SYNC_FRAME);
+}
+
+static void reg_write(int addr, int data) {
+  put_frame(frame(0x400 | addr));
+  put_frame(frame(0x700 | ((data >> 8) & 0xFF)));
+  put_frame(frame(0x700 | (data & 0xFF)));
+  if (addr == REG_COMP_GAMMA) comp[0] = data;
+  if (addr == REG_COMP_FOCAL) comp[1] = data;
+}
+
+static void reg_read(int addr) { put_frame(frame(0x500 | addr)); }
+
+static int validate_frame(int source, int phase) {
+  int value = frame(0x800 | (source << 10) | (phase << 6) | tag);
+  tag = (tag + 1) & 63;
+  return value;
+}
+
+/* A VALIDATE whose V is the given tick after the last release. V is the stamp of bit 15 plus phase minus compensation. */
+static void validate_at(int source, long v) {
+  long stamp = v + comp[source] + origin;
+  if (line_tick > stamp) {
+    fprintf(stderr, "mel_gen: VALIDATE for V = %ld is too late\n", v);
+    exit(2);
+  }
+  while (line_tick + 15 < stamp) put_frame(0);
+  put_frame(validate_frame(source, (int)(stamp - line_tick)));
+}
+
+/* Switch at a timestamp lead ticks after the end of the command, returned as a local tick */
+static long epoch_switch(long lead) {
+  long x = line_tick + 48 + lead - origin;
+  put_frame(frame(0x300));
+  put_frame(frame(0x700 | (int)((x >> 8) & 0xFF)));
+  put_frame(frame(0x700 | (int)(x & 0xFF)));
+  return x;
+}
+
+/* Particles, with every pixel and strip dead from its hit until its offer */
+static void pixel(long t, int dc, int addr, int tot, int extra) {
+  if (pixel_busy[dc][addr] >= t) return;
+  pixel_busy[dc][addr] = t + tot + 2 + extra;
+  if (extra)
+    printf("P %ld %d %d %d %d\n", t, dc, addr, tot, extra);
+  else
+    printf("P %ld %d %d %d\n", t, dc, addr, tot);
+}
+
+static void strip(long t, int group, int index, int tot, int extra) {
+  if (strip_busy[group][index] >= t) return;
+  strip_busy[group][index] = t + tot + 2 + extra;
+  if (extra)
+    printf("S %ld %d %d %d %d\n", t, group, index, tot, extra);
+  else
+    printf("S %ld %d %d %d\n", t, group, index, tot);
+}
+
+static void particles(const knobs_t *k, long start, long end) {
+  double cluster_rate = k->pixel_mhz / 2.5 * 3e-3;
+  for (double t = start + exponential(1.0 / cluster_rate); cluster_rate > 0 && t < end;
+       t += exponential(1.0 / cluster_rate)) {
+    int dc = below(NUM_DC);
+    int size = 1;
+    while (uniform() > 1.0 / 2.5 && size < 12) size++;
+    int base = below(PIXELS);
+    for (int i = 0; i < size; i++) {
+      int column = dc;
+      if (i > 0 && uniform() < 0.2) column = dc + (below(2) ? 1 : -1);
+      if (column < 0 || column >= NUM_DC) column = dc;
+      int addr = (base + i * (below(2) ? 1 : 2)) & 0xFF;
+      pixel((long)t, column, addr, 4 + below(60), 0);
+    }
+  }
+  double strip_rate = k->strip_khz * STRIPS * NUM_SG * 3e-6;
+  for (double t = start + exponential(1.0 / strip_rate); strip_rate > 0 && t < end; t += exponential(1.0 / strip_rate))
+    strip((long)t, below(NUM_SG), below(STRIPS), 1 + below(255), 0);
+}
+
+/* One good frame, or a copy with one bit flipped at the error rate */
+static void put_checked(int value, double rate) {
+  if (rate > 0 && uniform() < rate) value ^= 1 << below(16);
+  put_frame(value);
+}
+
+/* The line slips one bit, the host forces a new hunt with 79 ones and sends SYNC again */
+static void slip(void) {
+  printf("B %ld 0\n", line_tick);
+  line_tick++;
+  for (int i = 0; i < 5; i++) put_frame(0xFFFF);
+  preamble();
+}
+
+static void commands(const knobs_t *k, long start, long end) {
+  static const int read_addrs[] = {0x00, 0x01, 0x02, 0x10, 0x11, 0x14, 0x18, 0x19, 0x1A, 0x07, 0x20};
+  double rate = k->validate_khz * 3e-6;
+  double next = start + exponential(1.0 / rate);
+  long span = end - start;
+  long read_gap = k->reads ? span / (k->reads + 1) : span;
+  long slip_gap = k->slips ? span / (k->slips + 1) : span;
+  long broken_gap = k->broken ? span / (k->broken + 1) : span;
+  long next_read = k->reads ? start + read_gap : end;
+  long next_slip = k->slips ? start + slip_gap + 137 : end;
+  long next_broken = k->broken ? start + broken_gap + 61 : end;
+  while (line_tick < end) {
+    if (line_tick >= next_slip) {
+      slip();
+      next_slip += slip_gap;
+      continue;
+    }
+    if (line_tick >= next_broken) {
+      /* REG_WRITE cut short by the next VALIDATE, which is still carried out */
+      put_frame(frame(0x400 | REG_WINDOW));
+      put_frame(frame(0x700 | 0x01));
+      put_frame(validate_frame(below(2), below(16)));
+      next_broken += broken_gap;
+      continue;
+    }
+    if (line_tick >= next_read) {
+      reg_read(read_addrs[below((int)(sizeof(read_addrs) / sizeof(read_addrs[0])))]);
+      next_read += read_gap;
+      continue;
+    }
+    if (line_tick >= next) {
+      put_checked(validate_frame(below(2), below(16)), 4 * k->error_rate);
+      next += exponential(1.0 / rate);
+      if (next < line_tick) next = line_tick;
+      continue;
+    }
+    put_checked(0, k->error_rate);
+  }
+}
+
+/* Shadow writes and a switch before traffic, when a knob leaves the defaults; returns the switch tick or -1 */
+static long configure(const knobs_t *k) {
+  if (k->comp_gamma) reg_write(REG_COMP_GAMMA, k->comp_gamma);
+  if (k->comp_focal) reg_write(REG_COMP_FOCAL, k->comp_focal);
+  if (k->latency == LATENCY_DEFAULT && k->window == WINDOW_DEFAULT && k->lanes == 1) return -1;
+  reg_write(REG_LATENCY, k->latency);
+  reg_write(REG_WINDOW, k->window);
+  reg_write(REG_LANES, k->lanes - 1);
+  long x = epoch_switch(150);
+  idle_until(x + 32);
+  return x;
+}
+
+/* The old epoch of a switch at x is released by this tick with every setting used here */
+static long released(long x) { return x + 32 + 1023 + LATENCY_DEFAULT + 1023 + 64; }
+
+/* Directed corner cases */
+
+/* One validation with the hit at each inclusive edge, one with the next ticks outside */
+static void corner_edges(void) {
+  int latency = 200;
+  int window = 20;
+  reg_write(REG_LATENCY, latency);
+  reg_write(REG_WINDOW, window);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long t = line_tick + 100;
+  pixel(t - window - 1, 3, 10, 10, 0);
+  pixel(t - window, 4, 11, 10, 0);
+  pixel(t, 5, 12, 10, 0);
+  pixel(t + 1, 6, 13, 10, 0);
+  pixel(t + window, 7, 14, 10, 0);
+  pixel(t + window + 1, 8, 15, 10, 0);
+  strip(t, 2, 7, 30, 0);
+  strip(t + window, 2, 9, 30, 0);
+  validate_at(0, t + latency);
+  validate_at(1, t + latency + window);
+  idle_until(line_tick + 1200);
+}
+
+/* Gamma and focal-plane VALIDATEs in consecutive frames that land on one V */
+static void corner_same_tick(void) {
+  reg_write(REG_COMP_GAMMA, 40);
+  reg_write(REG_COMP_FOCAL, 60);
+  idle_until(line_tick + 5000);
+
+  /* gamma at phase 5 then focal at phase 9: s + 5 - 40 = s + 16 + 9 - 60 */
+  long stamp = line_tick + 16 * 250;
+  long v = stamp - origin + 5 - 40;
+  for (int i = 0; i < 6; i++) pixel(v - LATENCY_DEFAULT - 30 * i, 9 * i, i, 20, 0);
+  strip(v - LATENCY_DEFAULT - 100, 5, 30, 40, 0);
+  pixel(v - LATENCY_DEFAULT + 1, 60, 99, 20, 0);
+  idle_until(stamp);
+  put_frame(validate_frame(0, 5));
+  put_frame(validate_frame(1, 9));
+  idle_until(line_tick + 6400);
+}
+
+/* Forty hits into double column 9 inside one window, so eight are lost while the match runs */
+static void corner_full_buffer(void) {
+  long t = line_tick + 100;
+  for (int i = 0; i < 40; i++) pixel(t + i, 9, i, 4, i);
+  pixel(t + 5, 10, 5, 4, 0);
+  validate_at(0, t + LATENCY_DEFAULT + 100);
+  validate_at(1, t + LATENCY_DEFAULT + 120);
+  idle_until(line_tick + 600);
+}
+
+/* At short latency, hits and a three-strip cluster accepted exactly D_fe after T on the window edge, and one a tick later */
+static void corner_late(void) {
+  int latency = 100;
+  int window = 50;
+  reg_write(REG_LATENCY, latency);
+  reg_write(REG_WINDOW, window);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long t = line_tick + 100;
+  pixel(t, 11, 1, 10, DFE_DEFAULT - 12);
+  pixel(t, 12, 2, 10, DFE_DEFAULT - 11);
+  pixel(t - window, 13, 3, 10, DFE_DEFAULT - 12);
+  strip(t, 4, 20, 10, DFE_DEFAULT - 14);
+  strip(t, 4, 22, 10, DFE_DEFAULT - 13);
+  strip(t, 4, 21, 10, DFE_DEFAULT - 12);
+  strip(t, 6, 5, 10, DFE_DEFAULT - 11);
+  validate_at(0, t + latency);
+  idle_until(line_tick + 1200);
+}
+
+/* Window straddling the timestamp wrap */
+static void corner_wrap(void) {
+  idle_until(65536 + LATENCY_DEFAULT - 150);
+  long t0 = 65536 - 100;
+  for (int i = 0; i < 20; i++) pixel(t0 + i * 10, i, i, 8, 0);
+  strip(65535, 1, 3, 8, 0);
+  strip(65536, 1, 4, 8, 0);
+  validate_at(0, 65536 + LATENCY_DEFAULT + 100);
+  idle_until(line_tick + 600);
+}
+
+/*
+ * Reset in mid-traffic. A hit captured in reset is offered in the first
+ * cycle after release, and an older hit waits through the reset and is late.
+ */
+static void corner_reset(void) {
+  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0};
+  long start = line_tick;
+  long reset_at = start + 12000;
+  particles(&k, start, reset_at + 200);
+  commands(&k, start, reset_at);
+  pixel(reset_at - 300, 40, 7, 200, 150);
+  int cycles = 5;
+  printf("R %ld %d\n", reset_at, cycles);
+  origin = reset_at + cycles + 2;
+  line_tick = origin;
+  tag = 0;
+  comp[0] = 0;
+  comp[1] = 0;
+  pixel(origin - 2, 41, 8, 0, 0);
+  strip(origin - 2, 3, 17, 0, 0);
+  preamble();
+  long v = LATENCY_DEFAULT + 100;
+  validate_at(0, v);
+  idle_until(line_tick + 40);
+  particles(&k, line_tick, line_tick + 6000);
+  commands(&k, line_tick, line_tick + 6000);
+}
+
+/*
+ * Switch from a short-latency epoch to a shorter one while its windows are
+ * open. The last old-epoch hit is stamped on X - 1 and accepted D_fe later.
+ */
+static void corner_switch_open(void) {
+  reg_write(REG_LATENCY, 300);
+  reg_write(REG_WINDOW, 100);
+  long x1 = epoch_switch(100);
+  idle_until(released(x1));
+  reg_write(REG_LATENCY, 50);
+  reg_write(REG_WINDOW, 50);
+  long x = epoch_switch(600);
+  pixel(x - 250, 29, 5, 10, 0);
+  pixel(x - 50, 31, 6, 10, 0);
+  pixel(x - 1, 30, 7, 10, DFE_DEFAULT - 12);
+  strip(x - 1, 1, 12, 10, DFE_DEFAULT - 12);
+  pixel(x, 32, 8, 10, 0);
+  pixel(x + 260, 33, 9, 10, 0);
+  strip(x + 260, 1, 14, 10, 0);
+  validate_at(0, x + 100);
+  validate_at(1, x + 320);
+  idle_until(line_tick + 5000);
+}
+
+/* Eight strip clusters on the last tick of a window at short latency, the last accepted D_fe after T */
+static void corner_strip_edge(void) {
+  int latency = 60;
+  reg_write(REG_LATENCY, latency);
+  reg_write(REG_WINDOW, 40);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long t = line_tick + 100;
+  for (int i = 0; i < 8; i++) strip(t, 3, 2 * i + 1, 20, DFE_DEFAULT - 22 - (7 - i));
+  pixel(t, 2, 2, 20, 0);
+  validate_at(0, t + latency);
+  idle_until(line_tick + 1200);
+}
+
+/*
+ * Both drop records of the old epoch in use in double column 20, then a
+ * switch, and a new-epoch hit lost in the full buffer right after it.
+ */
+static void corner_loss_switch(void) {
+  long a = line_tick + 100;
+  for (int i = 0; i < 32; i++) pixel(a + 2 * i, 20, i, 4, 0);
+  pixel(a + 70, 20, 40, 4, 0);
+  pixel(a + 200, 20, 41, 4, 0);
+  pixel(a + 210, 20, 42, 4, 0);
+  pixel(a + 70, 21, 40, 4, 0);
+  idle_until(a + 300);
+  long x = epoch_switch(a + 700 - (line_tick + 48));
+  pixel(x + 10, 20, 50, 4, 0);
+  pixel(x + 10, 21, 50, 4, 0);
+  validate_at(0, a + LATENCY_DEFAULT + 100);
+  validate_at(1, x + 10 + LATENCY_DEFAULT);
+  idle_until(line_tick + 600);
+}
+
+/*
+ * Sixteen VALIDATEs that cannot complete fill the table. The next is
+ * refused, the one after is lost to a CRC error, and the third is refused
+ * carrying the lost tag, so one run covers all three.
+ */
+static void corner_table_full(void) {
+  reg_write(REG_LATENCY, 0);
+  reg_write(REG_WINDOW, 20);
+  reg_write(REG_DFE, 1023);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  idle_until(line_tick + 300);
+  long first = line_tick - origin;
+  for (int i = 0; i < 16; i++) pixel(first + 16 * i - 10, i, i, 10, 0);
+  for (int i = 0; i < 19; i++) {
+    int value = validate_frame(i & 1, 0);
+    if (i == 17) value ^= 0x0004;
+    put_frame(value);
+  }
+  idle_until(line_tick + 3000);
+  put_frame(validate_frame(0, 0));
+  idle_until(line_tick + 2000);
+}
+
+/* Self-validation from the strip OR with one prompt bit masked */
+static void profile_self(const knobs_t *k) {
+  reg_write(REG_MASK_ADDR, (64 + 2) << 8);
+  reg_write(REG_MASK_DATA, 0x0001);
+  reg_write(REG_MODE, 2);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long start = line_tick;
+  particles(k, start, start + k->ticks);
+  for (long t = start + 500; t < start + k->ticks; t += 3000) strip(t, 2, 0, 30, 0);
+  commands(k, start, start + k->ticks);
+}
+
+/* Triggerless slices, then back to validated mode so the last slice is cut short */
+static void profile_slices(const knobs_t *k) {
+  reg_write(REG_MODE, 1);
+  reg_write(REG_SLICE_LEN, 300);
+  long x = epoch_switch(100);
+  long start = line_tick;
+  knobs_t quiet = *k;
+  quiet.validate_khz = 0;
+  particles(&quiet, start, start + k->ticks);
+  idle_until(released(x));
+  idle_until(start + k->ticks / 2);
+  reg_write(REG_MODE, 0);
+  long y = epoch_switch(1000 + below(300));
+  idle_until(y + 600);
+  for (int i = 0; i < 4; i++) validate_at(below(2), y + LATENCY_DEFAULT + 100 + 60 * i);
+  idle_until(start + k->ticks);
+}
+
+int main(int argc, char **argv) {
+  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4};
+  for (int i = 1; i + 1 < argc; i += 2) {
+    const char *key = argv[i];
+    const char *value = argv[i + 1];
+    if (!strcmp(key, "--profile")) k.profile = value;
+    else if (!strcmp(key, "--seed")) k.seed = (unsigned)strtoul(value, NULL, 0);
+    else if (!strcmp(key, "--ticks")) k.ticks = strtol(value, NULL, 0);
+    else if (!strcmp(key, "--rate")) k.pixel_mhz = atof(value);
+    else if (!strcmp(key, "--strip-khz")) k.strip_khz = atof(value);
+    else if (!strcmp(key, "--validate-khz")) k.validate_khz = atof(value);
+    else if (!strcmp(key, "--latency")) k.latency = atoi(value);
+    else if (!strcmp(key, "--window")) k.window = atoi(value);
+    else if (!strcmp(key, "--lanes")) k.lanes = atoi(value);
+    else {
+      fprintf(stderr, "mel_gen: unknown option %s\n", key);
+      return 2;
+    }
+  }
+  rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)k.seed * 0x100000001B3ULL);
+  if (!rng_state) rng_state = 1;
+  memset(pixel_busy, 0xFF, sizeof(pixel_busy));
+  memset(strip_busy, 0xFF, sizeof(strip_busy));
+
+  printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld\n", k.profile, k.seed, k.ticks);
+  if (!strcmp(k.profile, "fullload")) {
+    k.pixel_mhz = 20.0;
+    k.strip_khz = 50.0;
+    k.validate_khz = 100.0;
+    k.lanes = 2;
+    printf("CFG exact 0\n");
+  } else if (!strcmp(k.profile, "cmderr")) {
+    k.error_rate = 0.02;
+    k.slips = 2;
+    k.broken = 4;
+    k.validate_khz = 60.0;
+  } else if (!strcmp(k.profile, "self")) {
+    k.validate_khz = 0;
+    k.strip_khz = 2.0;
+    k.reads = 0;
+  }
+  printf("CFG drain 20000\n");
+
+  preamble();
+  static const struct {
+    const char *name;
+    void (*run)(void);
+  } corners[] = {
+      {"corner_edges", corner_edges},
+      {"corner_same_tick", corner_same_tick},
+      {"corner_full_buffer", corner_full_buffer},
+      {"corner_late", corner_late},
+      {"corner_wrap", corner_wrap},
+      {"corner_reset", corner_reset},
+      {"corner_switch_open", corner_switch_open},
+      {"corner_strip_edge", corner_strip_edge},
+      {"corner_loss_switch", corner_loss_switch},
+      {"corner_table_full", corner_table_full},
+  };
+  for (size_t i = 0; i < sizeof(corners) / sizeof(corners[0]); i++) {
+    if (strcmp(k.profile, corners[i].name)) continue;
+    corners[i].run();
+    printf("END %ld\n", line_tick);
+    return 0;
+  }
+  if (!strcmp(k.profile, "self")) {
+    profile_self(&k);
+  } else if (!strcmp(k.profile, "slices")) {
+    profile_slices(&k);
+  } else if (!strcmp(k.profile, "lossfree") || !strcmp(k.profile, "fullload") || !strcmp(k.profile, "cmderr") ||
+             !strcmp(k.profile, "knobs")) {
+    configure(&k);
+    long start = line_tick + 64;
+    idle_until(start);
+    particles(&k, start, start + k.ticks);
+    commands(&k, start, start + k.ticks);
+  } else {
+    fprintf(stderr, "mel_gen: unknown profile %s\n", k.profile);
+    return 2;
+  }
+  printf("END %ld\n", line_tick);
+  return 0;
+}

@@ -1,0 +1,453 @@
+/* Melodica-ROC output stream checker */
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mel_model_int.h"
+
+#define MAX_EVENT_WORDS 1024
+#define MAX_SAMPLES 200000
+
+/* One event number of one kind, as an event or as part of a run */
+typedef struct {
+  int kind;
+  int number;
+  int item;
+  int run_flags;
+} unit_t;
+
+static struct {
+  int exact;
+  int errors;
+  char message[256];
+  long long stat[MEL_STAT_COUNT];
+
+  int item_cursor;
+  int run_offset;
+  int reg_cursor;
+
+  int in_event;
+  uint64_t event[MAX_EVENT_WORDS];
+  int event_words;
+
+  int svc_left;
+  int svc_total;
+  int svc_group;
+  int svc_seq;
+  int svc_sources;
+  uint64_t svc_bits[18];
+
+  int seen_kind[3];
+  int next_number[3];
+
+  long long *samples;
+  int num_samples;
+  long long svc_sum_global[13];
+} c = {.exact = 1};
+
+static int fail(const char *fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(c.message, sizeof(c.message), fmt, ap);
+  va_end(ap);
+  c.errors++;
+  c.stat[MEL_STAT_ERRORS] = c.errors;
+  return 1;
+}
+
+void mel_check_config(int exact) { c.exact = exact; }
+
+const char *mel_check_message(void) { return c.message; }
+
+void mel_check_on_reset(void) {
+  c.item_cursor = 0;
+  c.run_offset = 0;
+  c.reg_cursor = 0;
+  c.in_event = 0;
+  c.event_words = 0;
+  c.svc_left = 0;
+  memset(c.seen_kind, 0, sizeof(c.seen_kind));
+  c.svc_seq = 0;
+}
+
+static int field(uint64_t w, int hi, int lo) { return (int)((w >> lo) & ((1ULL << (hi - lo + 1)) - 1)); }
+
+static int number_mod(int kind) { return kind == 0 ? 64 : 65536; }
+
+/* Invariant 3 on the received stream alone */
+static int check_number(int kind, int number) {
+  if (kind > 2) return fail("record of unknown kind %d", kind);
+  if (c.seen_kind[kind] && number != c.next_number[kind])
+    return fail("kind %d number %d received, %d expected next", kind, number, c.next_number[kind]);
+  c.seen_kind[kind] = 1;
+  c.next_number[kind] = (number + 1) % number_mod(kind);
+  return 0;
+}
+
+/* Next expected unit in stream order */
+static int next_unit(unit_t *u) {
+  while (c.item_cursor < mel_exp.num_items) {
+    mel_item *it = &mel_exp.items[c.item_cursor];
+    if (it->type == ITEM_REG) {
+      c.item_cursor++;
+      continue;
+    }
+    if (!it->final) return 0;
+    u->kind = it->kind;
+    u->item = c.item_cursor;
+    if (it->type == ITEM_EVENT) {
+      u->number = it->evt_num;
+      u->run_flags = 0;
+      return 1;
+    }
+    if (c.run_offset >= it->run_count) {
+      c.item_cursor++;
+      c.run_offset = 0;
+      continue;
+    }
+    u->number = (it->run_first + c.run_offset) % number_mod(it->kind);
+    u->run_flags = it->run_flags;
+    return 1;
+  }
+  return 0;
+}
+
+static void consume_unit(void) {
+  mel_item *it = &mel_exp.items[c.item_cursor];
+  if (it->type == ITEM_EVENT) {
+    it->received = 1;
+    c.item_cursor++;
+    return;
+  }
+  if (++c.run_offset >= it->run_count) {
+    it->received = 1;
+    c.item_cursor++;
+    c.run_offset = 0;
+  }
+}
+
+static const mel_epoch *epoch_prev(const mel_epoch *e) {
+  if (!e || e == mel_exp.epochs) return NULL;
+  return e - 1;
+}
+
+/* Invariant 1: the hit lies in its own epoch's window */
+static int in_window(uint64_t head, uint64_t hit) {
+  int kind = field(head, 43, 42);
+  const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
+  if (!he) return 0;
+  int type = field(hit, 47, 44);
+  int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
+  int t = field(hit, 15, 0);
+  int v = field(head, 15, 0);
+  const mel_epoch *e = he->idx == idx ? he : epoch_prev(he);
+  if (!e || e->idx != idx) return 0;
+  if (kind == KIND_SLICE) {
+    if (e != he) return 0;
+    return ((t - v) & 0xFFFF) <= e->cfg.slice_len - 1;
+  }
+  int ve = (int)((v + he->base - e->base) & 0xFFFF);
+  return ((ve - e->cfg.latency - t) & 0xFFFF) <= e->cfg.window;
+}
+
+static uint64_t hit_key(uint64_t w) { return w & ~(0xFFULL << 16); }
+
+static int strip_covered(const mel_item *it, uint64_t w) {
+  for (int i = 0; i < it->num_hits; i++) {
+    uint64_t e = it->hits[i].word;
+    if (field(e, 47, 37) != field(w, 47, 37) || field(e, 26, 26) != field(w, 26, 26) ||
+        field(e, 15, 0) != field(w, 15, 0))
+      continue;
+    if (field(w, 36, 32) >= field(e, 36, 32) && field(w, 31, 27) <= field(e, 31, 27)) return 1;
+  }
+  return 0;
+}
+
+static void latency_sample(const mel_item *it) {
+  if (it->kind != KIND_VALIDATE || c.num_samples >= MAX_SAMPLES) return;
+  if (!c.samples) c.samples = malloc(sizeof(long long) * MAX_SAMPLES);
+  if (!c.samples) return;
+  c.samples[c.num_samples++] = mel_exp.now - it->line_tick;
+}
+
+/* A hit that the model dropped can still have found room in the chip */
+static int maybe_hit(const mel_item *it, uint64_t w) {
+  for (int i = 0; i < it->num_maybe; i++)
+    if (it->maybe[i] == w) return 1;
+  return 0;
+}
+
+static int check_event(void) {
+  uint64_t head = c.event[0];
+  uint64_t trailer = c.event[c.event_words - 1];
+  int kind = field(head, 43, 42);
+  int number = field(head, 31, 16);
+  int sent = 0;
+  int trunc_sum = 0;
+  int over_any = 0;
+  int trunc_any = 0;
+  int last_src = -1;
+  int overflow[MEL_NUM_SRC] = {0};
+  int truncated[MEL_NUM_SRC] = {0};
+  int has_loss[MEL_NUM_SRC] = {0};
+  int sent_by_src[MEL_NUM_SRC] = {0};
+
+  c.stat[MEL_STAT_EVENTS]++;
+
+  /* Framing and invariant 2 */
+  for (int i = 1; i < c.event_words - 1; i++) {
+    uint64_t w = c.event[i];
+    int type = field(w, 47, 44);
+    int src = field(w, 43, 37);
+    if (src >= MEL_NUM_SRC) return fail("event %d: source %d out of range", number, src);
+    if (src < last_src) return fail("event %d: source %d after source %d", number, src, last_src);
+    if (type == 4) {
+      if (has_loss[src]) return fail("event %d: two loss words for source %d", number, src);
+      has_loss[src] = 1;
+      overflow[src] = field(w, 31, 16);
+      truncated[src] = field(w, 15, 0);
+      if (!overflow[src] && !truncated[src]) return fail("event %d: empty loss word for source %d", number, src);
+      over_any |= overflow[src] > 0;
+      trunc_any |= truncated[src] > 0;
+      trunc_sum += truncated[src];
+      last_src = src + 1;
+      continue;
+    }
+    if ((type == 2 && src >= 64) || (type == 3 && src < 64))
+      return fail("event %d: hit word type %d from source %d", number, type, src);
+    if (!in_window(head, w)) return fail("event %d: hit %012llx outside its window", number, (unsigned long long)w);
+    for (int j = 1; j < i; j++)
+      if (field(c.event[j], 47, 44) != 4 && hit_key(c.event[j]) == hit_key(w))
+        return fail("event %d: hit %012llx twice", number, (unsigned long long)w);
+    sent++;
+    sent_by_src[src]++;
+    last_src = src;
+  }
+  c.stat[MEL_STAT_HITS] += sent;
+  if (field(trailer, 31, 16) != number) return fail("event %d: trailer number %d", number, field(trailer, 31, 16));
+  if (field(trailer, 39, 32) != sent) return fail("event %d: trailer counts %d hits, %d sent", number, field(trailer, 39, 32), sent);
+  if (sent > MEL_HIT_CAP) return fail("event %d: %d hits past the cap", number, sent);
+  if (field(trailer, 43, 43) != trunc_any || field(trailer, 42, 42) != over_any)
+    return fail("event %d: trailer flags %x", number, field(trailer, 43, 40));
+  int matched = sent + trunc_sum > 0xFFFF ? 0xFFFF : sent + trunc_sum;
+  if (field(trailer, 15, 0) != matched) return fail("event %d: trailer matched %d, words give %d", number, field(trailer, 15, 0), matched);
+  if (trunc_any && sent != MEL_HIT_CAP) return fail("event %d: truncated with %d hits sent", number, sent);
+  if (check_number(kind, number)) return 1;
+
+  /* Against the model */
+  unit_t u;
+  if (!next_unit(&u)) return fail("event kind %d number %d not expected (model has nothing final)", kind, number);
+  if (u.kind != kind || u.number != number)
+    return fail("event kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
+  if (u.run_flags) return fail("event %d received, expected in a run with reasons %x", number, u.run_flags);
+  mel_item *it = &mel_exp.items[u.item];
+  consume_unit();
+  latency_sample(it);
+  uint64_t words[MAX_EVENT_WORDS];
+  mel_model_item_words(it, words, MAX_EVENT_WORDS);
+  if (words[0] != head)
+    return fail("event %d: header %012llx, expected %012llx", number, (unsigned long long)head, (unsigned long long)words[0]);
+  c.stat[MEL_STAT_EXPECTED_HITS] += it->num_hits;
+
+  int position = 0;
+  int missing[MEL_NUM_SRC] = {0};
+  int expected_sent = 0;
+  for (int i = 0; i < it->num_hits; i++) {
+    int src = it->hits[i].src;
+    int found = 0;
+    for (int j = 1; j < c.event_words - 1; j++)
+      if (c.event[j] == it->hits[i].word) found = 1;
+    if (!found) missing[src]++;
+    if (expected_sent < MEL_HIT_CAP) expected_sent++;
+  }
+  for (int j = 1; j < c.event_words - 1; j++) {
+    uint64_t w = c.event[j];
+    if (field(w, 47, 44) == 4) continue;
+    int src = field(w, 43, 37);
+    int k;
+    for (k = position; k < it->num_hits; k++)
+      if (it->hits[k].word == w) break;
+    if (k < it->num_hits) {
+      position = k + 1;
+      continue;
+    }
+    if (!c.exact && field(w, 47, 44) == 3 && has_loss[src] && overflow[src] && strip_covered(it, w)) continue;
+    if (!c.exact && maybe_hit(it, w)) continue;
+    return fail("event %d: hit %012llx not expected here", number, (unsigned long long)w);
+  }
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    int gone = missing[s];
+    c.stat[MEL_STAT_MISSING_HITS] += missing[s];
+    c.stat[MEL_STAT_OVERFLOW] += overflow[s];
+    c.stat[MEL_STAT_TRUNCATED] += truncated[s];
+    if (c.exact) {
+      if (overflow[s] < it->overflow_lo[s] || overflow[s] > it->overflow_hi[s])
+        return fail("event %d: source %d overflow %d, expected %d to %d", number, s, overflow[s], it->overflow_lo[s], it->overflow_hi[s]);
+    } else if (gone > overflow[s] + truncated[s]) {
+      return fail("event %d: source %d misses %d hits, loss word covers %d", number, s, gone, overflow[s] + truncated[s]);
+    }
+  }
+  if (c.exact) {
+    int n = mel_model_item_words(it, words, MAX_EVENT_WORDS);
+    int hits_only = 0;
+    for (int i = 1; i < n - 1; i++)
+      if (field(words[i], 47, 44) != 4) hits_only++;
+    if (hits_only != sent) return fail("event %d: %d hits sent, %d expected", number, sent, hits_only);
+    for (int s = 0; s < MEL_NUM_SRC; s++) {
+      int want = 0;
+      for (int i = 1; i < n - 1; i++)
+        if (field(words[i], 47, 44) == 4 && field(words[i], 43, 37) == s) want = field(words[i], 15, 0);
+      if (truncated[s] != want) return fail("event %d: source %d truncated %d, expected %d", number, s, truncated[s], want);
+    }
+    if (field(trailer, 15, 0) != (it->num_hits > 0xFFFF ? 0xFFFF : it->num_hits))
+      return fail("event %d: trailer matched %d, expected %d", number, field(trailer, 15, 0), it->num_hits);
+  }
+  return 0;
+}
+
+static int check_run(uint64_t w) {
+  int kind = field(w, 43, 42);
+  int flags = field(w, 41, 39);
+  int first = field(w, 31, 16);
+  int count = field(w, 15, 0);
+  c.stat[MEL_STAT_RUNS]++;
+  if (!flags) return fail("run %d+%d without a reason", first, count);
+  if (!count) return fail("run %d of length zero", first);
+  for (int i = 0; i < count; i++) {
+    int number = (first + i) % number_mod(kind);
+    if (check_number(kind, number)) return 1;
+    unit_t u;
+    if (!next_unit(&u)) return fail("run kind %d number %d not expected", kind, number);
+    if (u.kind != kind || u.number != number)
+      return fail("run kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
+    if (u.run_flags) {
+      if ((u.run_flags & flags) != u.run_flags)
+        return fail("run number %d reasons %x, expected %x", number, flags, u.run_flags);
+    } else if (!(flags & RUN_FULL) || (c.exact && !mel_exp.items[u.item].may_refuse)) {
+      return fail("number %d arrived in a run with reasons %x, an event was expected", number, flags);
+    }
+    consume_unit();
+  }
+  return 0;
+}
+
+static int check_reg(uint64_t w) {
+  c.stat[MEL_STAT_REG_READS]++;
+  while (c.reg_cursor < mel_exp.num_items && mel_exp.items[c.reg_cursor].type != ITEM_REG) c.reg_cursor++;
+  if (c.reg_cursor >= mel_exp.num_items) return fail("register-read word %012llx not expected", (unsigned long long)w);
+  uint64_t want = mel_exp.items[c.reg_cursor++].reg_word;
+  if (w != want) return fail("register read %012llx, expected %012llx", (unsigned long long)w, (unsigned long long)want);
+  return 0;
+}
+
+/* Service frames */
+static int svc_sources(int group, int words) {
+  if (group == 15) return words == 8 ? 0 : -1;
+  for (int sources = 1; sources <= 8; sources++)
+    if ((96 * sources + 43) / 44 == words) return sources;
+  return -1;
+}
+
+static int svc_close(void) {
+  int counters = c.svc_group == 15 ? 13 : 4 * c.svc_sources;
+  for (int bit = counters * 24; bit < c.svc_total * 44; bit++)
+    if ((c.svc_bits[bit / 44] >> (bit % 44)) & 1) return fail("service frame %d: stream bit %d past the counters", c.svc_seq - 1, bit);
+  if (c.svc_group == 15)
+    for (int k = 0; k < 13; k++) {
+      long long v = 0;
+      for (int b = 0; b < 24; b++) v |= (long long)((c.svc_bits[(24 * k + b) / 44] >> ((24 * k + b) % 44)) & 1) << b;
+      c.svc_sum_global[k] += v;
+    }
+  return 0;
+}
+
+static int check_svc_head(uint64_t w) {
+  int group = field(w, 43, 40);
+  int words = field(w, 39, 32);
+  int seq = field(w, 15, 0);
+  c.stat[MEL_STAT_SVC_FRAMES]++;
+  if (field(w, 31, 16)) return fail("service head %012llx with reserved bits", (unsigned long long)w);
+  if (seq != (c.svc_seq & 0xFFFF)) return fail("service frame sequence %d, expected %d", seq, c.svc_seq & 0xFFFF);
+  c.svc_seq++;
+  int sources = svc_sources(group, words);
+  if (sources < 0) return fail("service frame group %d with %d data words", group, words);
+  c.svc_group = group;
+  c.svc_total = words;
+  c.svc_left = words;
+  c.svc_sources = sources;
+  memset(c.svc_bits, 0, sizeof(c.svc_bits));
+  return 0;
+}
+
+int mel_check_word(long long word) {
+  uint64_t w = (uint64_t)word & 0xFFFFFFFFFFFFULL;
+  int type = field(w, 47, 44);
+  c.stat[MEL_STAT_WORDS]++;
+  if (c.svc_left) {
+    if (type != 9) return fail("service data word expected, got %012llx", (unsigned long long)w);
+    c.svc_bits[c.svc_total - c.svc_left] = w & 0xFFFFFFFFFFFULL;
+    if (--c.svc_left == 0) return svc_close();
+    return 0;
+  }
+  if (c.in_event) {
+    if (c.event_words >= MAX_EVENT_WORDS) return fail("event longer than %d words", MAX_EVENT_WORDS);
+    c.event[c.event_words++] = w;
+    if (type == 2 || type == 3 || type == 4) return 0;
+    c.in_event = 0;
+    if (type == 5) return check_event();
+    return fail("word %012llx inside an event", (unsigned long long)w);
+  }
+  switch (type) {
+    case 0: return 0;
+    case 1:
+      c.in_event = 1;
+      c.event[0] = w;
+      c.event_words = 1;
+      return 0;
+    case 6: return check_run(w);
+    case 8: return check_svc_head(w);
+    case 0xA: return check_reg(w);
+    default: return fail("word %012llx outside an event", (unsigned long long)w);
+  }
+}
+
+static int compare_ll(const void *a, const void *b) {
+  long long x = *(const long long *)a;
+  long long y = *(const long long *)b;
+  return (x > y) - (x < y);
+}
+
+int mel_check_end(void) {
+  unit_t u;
+  if (c.in_event) fail("stream ended inside an event");
+  if (c.svc_left) fail("stream ended inside a service frame");
+  while (next_unit(&u)) {
+    fail("kind %d number %d never received", u.kind, u.number);
+    consume_unit();
+  }
+  while (c.reg_cursor < mel_exp.num_items) {
+    if (mel_exp.items[c.reg_cursor].type == ITEM_REG) {
+      fail("register read %012llx never received", (unsigned long long)mel_exp.items[c.reg_cursor].reg_word);
+    }
+    c.reg_cursor++;
+  }
+  for (int k = 0; k < 13; k++)
+    if (k != 3 && k != 4 && k != 5 && k != 12 && c.svc_sum_global[k] > mel_exp.global_count[k] && c.exact)
+      fail("global counter %d reported %lld, model counts %lld", k, c.svc_sum_global[k], mel_exp.global_count[k]);
+  if (c.num_samples) {
+    qsort(c.samples, (size_t)c.num_samples, sizeof(long long), compare_ll);
+    c.stat[MEL_STAT_LATENCY_P50] = c.samples[c.num_samples / 2];
+    c.stat[MEL_STAT_LATENCY_P99] = c.samples[(c.num_samples * 99) / 100];
+    c.stat[MEL_STAT_LATENCY_MAX] = c.samples[c.num_samples - 1];
+  }
+  c.stat[MEL_STAT_LATENCY_SAMPLES] = c.num_samples;
+  return c.errors;
+}
+
+int mel_check_stat(int which) {
+  if (which < 0 || which >= MEL_STAT_COUNT) return 0;
+  long long v = c.stat[which];
+  return v > 0x7FFFFFFF ? 0x7FFFFFFF : (int)v;
+}

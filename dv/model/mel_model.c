@@ -1,0 +1,1323 @@
+/* Melodica-ROC transaction-level reference model */
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mel_model_int.h"
+
+#define TS_MASK 0xFFFF
+#define NEVER INT64_MAX
+#define SYNC_FRAME 0x1B51
+#define LOCK_SYNCS 4
+#define UNLOCK_ERRORS 4
+#define DECODE_DELAY 5
+#define TIMEBASE_DELAY 3
+#define HORIZON_MARGIN 32
+#define STALE_TICKS 70000
+
+mel_expect mel_exp;
+
+typedef struct {
+  int64_t acc;
+  int64_t tx;
+  int addr;
+  int last;
+  int tot;
+  int epoch;
+  int claimed;
+  int64_t hold;
+} mel_entry;
+
+typedef struct {
+  mel_entry *list;
+  int num;
+  int cap;
+} mel_entries;
+
+/* Drop record of one epoch, kept on the tick count */
+typedef struct {
+  int epoch;
+  int64_t first;
+  int64_t last;
+  int count;
+  int used;
+} mel_record;
+
+#define RECORDS_PER_SOURCE 4
+
+typedef struct {
+  int epoch;
+  int64_t tx;
+  int first;
+  int last;
+  int tot;
+  int64_t close_tick;
+} mel_cluster;
+
+typedef struct {
+  int64_t tick;
+  int kind;
+  int prio;
+  long long seq;
+  int vsrc;
+  int tag;
+  int lost;
+  int lost_only;
+  int64_t v_abs;
+  int v_ts;
+  int epoch_num;
+  int lanes_m1;
+  int epoch;
+  int64_t slice_start;
+  int slice_width;
+  int64_t line_tick;
+} mel_request;
+
+typedef struct {
+  int64_t tick;
+  int what;
+  int a;
+  int b;
+  int c;
+  int64_t line_tick;
+} mel_action;
+
+enum { ACT_CMD, ACT_WRITE_APPLY, ACT_LOCK, ACT_UNLOCK, ACT_VALREQ, ACT_TOGGLE };
+enum { CMD_VALIDATE, CMD_TS_RESET, CMD_SWITCH, CMD_WRITE, CMD_READ };
+
+static struct {
+  int num_dc;
+  int num_sg;
+  int64_t origin;
+  int origin_known;
+  int64_t done;
+  int64_t pending_tick;
+  long long seq;
+
+  /* decoder */
+  uint32_t shift;
+  int locked;
+  int64_t next_check;
+  int sync_count;
+  int crc_errors;
+  int open_op;
+  int open_payload;
+  int open_count;
+  int open_data;
+  int expected_tag;
+
+  /* registers and banks */
+  int comp_gamma;
+  int comp_focal;
+  int svc_interval;
+  int svc_max_defer;
+  int mask_addr;
+  int mon_sel;
+  mel_bank bank[2];
+  uint16_t mask[2][MEL_NUM_SRC][16];
+  int lock;
+
+  /* timebase */
+  int cur_idx;
+  int epoch_of_idx[2];
+
+  /* sources */
+  mel_entries entries[MEL_NUM_SRC];
+  mel_entries drops[MEL_NUM_SRC];
+  mel_record records[MEL_NUM_SRC][RECORDS_PER_SOURCE];
+  mel_cluster clusters[MEL_NUM_SG_MAX][MEL_CLUSTER_TABLE];
+  int num_clusters[MEL_NUM_SG_MAX];
+  mel_cluster closing[MEL_NUM_SG_MAX][256];
+  int num_closing[MEL_NUM_SG_MAX];
+  long long src_count[MEL_NUM_SRC][4];
+
+  /* validations */
+  int self_counter;
+  int slice_counter;
+  int64_t holdoff_until;
+  mel_request *requests;
+  int num_requests;
+  int cap_requests;
+  int num_prompts;
+  int64_t prompt_tick[64];
+  int prompt_bits[64][MEL_NUM_SG_MAX];
+
+  /* inputs waiting for their tick */
+  mel_action *actions;
+  int num_actions;
+  int cap_actions;
+  struct {
+    int64_t tick;
+    int src;
+    int addr;
+    int epoch_idx;
+    int t;
+    int tot;
+  } *hits;
+  int num_hits;
+  int cap_hits;
+  int8_t *bits;
+  int64_t bits_from;
+  int num_bits;
+  int cap_bits;
+
+  /* export cursor for mel_model_next_word */
+  int export_item;
+  int export_word;
+} m;
+
+/* Helpers */
+static void *grow(void *ptr, int *cap, int need, size_t size) {
+  if (need <= *cap) return ptr;
+  int next = *cap ? *cap * 2 : 64;
+  while (next < need) next *= 2;
+  void *p = realloc(ptr, (size_t)next * size);
+  if (!p) abort();
+  *cap = next;
+  return p;
+}
+
+static int crc4(int data12) {
+  int c = 0;
+  for (int i = 11; i >= 0; i--) {
+    int fb = ((c >> 3) ^ (data12 >> i)) & 1;
+    c = ((c << 1) & 0xF) ^ (fb ? 0x3 : 0);
+  }
+  return c;
+}
+
+static mel_epoch *epoch_at(int id) { return id >= 0 ? &mel_exp.epochs[id] : NULL; }
+
+static int ts_of(int id, int64_t tick) { return (int)((tick - mel_exp.epochs[id].base) & TS_MASK); }
+
+static int live_at(int id, int64_t tick) {
+  mel_epoch *e = epoch_at(id);
+  return e && e->first_tick <= tick && tick < e->release_tick;
+}
+
+static int cur_epoch(void) { return m.epoch_of_idx[m.cur_idx]; }
+
+static int max_comp(void) { return m.comp_gamma > m.comp_focal ? m.comp_gamma : m.comp_focal; }
+
+static void schedule(int64_t tick, int what, int a, int b, int c, int64_t line_tick) {
+  m.actions = grow(m.actions, &m.cap_actions, m.num_actions + 1, sizeof(*m.actions));
+  mel_action *act = &m.actions[m.num_actions++];
+  act->tick = tick;
+  act->what = what;
+  act->a = a;
+  act->b = b;
+  act->c = c;
+  act->line_tick = line_tick;
+}
+
+static mel_item *new_item(int type) {
+  mel_exp.items = grow(mel_exp.items, &mel_exp.cap_items, mel_exp.num_items + 1, sizeof(mel_item));
+  mel_item *it = &mel_exp.items[mel_exp.num_items++];
+  memset(it, 0, sizeof(*it));
+  it->type = type;
+  return it;
+}
+
+static int new_epoch(int idx, int64_t first_tick, int64_t base, int num) {
+  mel_exp.epochs = realloc(mel_exp.epochs, sizeof(mel_epoch) * (size_t)(mel_exp.num_epochs + 1));
+  if (!mel_exp.epochs) abort();
+  int id = mel_exp.num_epochs++;
+  mel_epoch *e = &mel_exp.epochs[id];
+  memset(e, 0, sizeof(*e));
+  e->num = num & 0xFF;
+  e->idx = idx;
+  e->base = base;
+  e->first_tick = first_tick;
+  e->end_tick = NEVER;
+  e->release_tick = NEVER;
+  e->live = 1;
+  e->cfg = m.bank[idx];
+  memcpy(e->mask, m.mask[idx], sizeof(e->mask));
+  e->next_slice = first_tick;
+  m.epoch_of_idx[idx] = id;
+  return id;
+}
+
+const mel_epoch *mel_model_epoch_by_num(int num) {
+  for (int i = mel_exp.num_epochs - 1; i >= 0; i--)
+    if (mel_exp.epochs[i].num == (num & 0xFF)) return &mel_exp.epochs[i];
+  return NULL;
+}
+
+/* Reset */
+static void free_state(void) {
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    free(m.entries[s].list);
+    free(m.drops[s].list);
+  }
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    free(mel_exp.items[i].hits);
+    free(mel_exp.items[i].maybe);
+  }
+  free(mel_exp.items);
+  free(mel_exp.epochs);
+  free(m.requests);
+  free(m.actions);
+  free(m.hits);
+  free(m.bits);
+}
+
+static const mel_bank bank_default = {4095, 332, MODE_VALIDATED, 0, 320, 512, 4200, 64};
+
+void mel_model_reset(int num_dc, int num_sg) {
+  free_state();
+  memset(&m, 0, sizeof(m));
+  memset(&mel_exp, 0, sizeof(mel_exp));
+  m.num_dc = num_dc > MEL_NUM_DC_MAX ? MEL_NUM_DC_MAX : num_dc;
+  m.num_sg = num_sg > MEL_NUM_SG_MAX ? MEL_NUM_SG_MAX : num_sg;
+  m.done = -1;
+  m.next_check = 12;
+  m.svc_max_defer = 0x1000;
+  m.bank[0] = bank_default;
+  m.bank[1] = bank_default;
+  m.epoch_of_idx[1] = -1;
+  new_epoch(0, 0, 0, 0);
+  m.holdoff_until = -1;
+  mel_check_on_reset();
+}
+
+static int64_t local_tick(long long tick) {
+  if (!m.origin_known) {
+    m.origin = tick;
+    m.origin_known = 1;
+  }
+  return tick - m.origin;
+}
+
+/* Registers */
+static int reg_mapped(int addr) {
+  return addr <= 0x05 || (addr >= 0x08 && addr <= 0x0C) || (addr >= 0x10 && addr <= 0x1F);
+}
+
+static int bank_field(const mel_bank *b, int field) {
+  switch (field) {
+    case 0: return b->latency;
+    case 1: return b->window;
+    case 2: return b->mode;
+    case 3: return b->lanes_m1;
+    case 4: return b->dfe;
+    case 5: return b->slice_len;
+    case 6: return b->self_delay;
+    default: return b->self_holdoff;
+  }
+}
+
+static void bank_write(mel_bank *b, int field, int data) {
+  switch (field) {
+    case 0: b->latency = data & 0xFFF; break;
+    case 1: b->window = data & 0x3FF; break;
+    case 2: b->mode = data & 3; break;
+    case 3: b->lanes_m1 = data & 3; break;
+    case 4: b->dfe = data & 0x3FF; break;
+    case 5: {
+      int v = data & 0x7FF;
+      b->slice_len = v < 256 ? 256 : v > 1024 ? 1024 : v;
+      break;
+    }
+    case 6: b->self_delay = data & 0x1FFF; break;
+    default: b->self_holdoff = data & 0x3FF; break;
+  }
+}
+
+static int src_present(int src) {
+  return (src < MEL_NUM_DC_MAX && src < m.num_dc) || (src >= 64 && src < 64 + m.num_sg);
+}
+
+static long long counter_value(int sel) {
+  if (sel & 0x200) {
+    int idx = sel & 0xF;
+    return idx < 13 ? mel_exp.global_count[idx] : 0;
+  }
+  int src = (sel >> 2) & 0x7F;
+  if (!src_present(src)) return 0;
+  return m.src_count[src][sel & 3];
+}
+
+static void reg_read(int64_t n, int addr, int64_t line_tick) {
+  int data = 0;
+  int invalid = 0;
+  mel_epoch *cur = epoch_at(cur_epoch());
+  if (!reg_mapped(addr)) {
+    invalid = 1;
+  } else if (addr == 0x00) {
+    data = 0x4D52;
+  } else if (addr == 0x01) {
+    int old = m.epoch_of_idx[!m.cur_idx];
+    data = 1 | (m.cur_idx << 1) | (m.lock << 2) | (live_at(old, n) << 3) | (cur->num << 8);
+  } else if (addr == 0x02) {
+    data = m.comp_gamma;
+  } else if (addr == 0x03) {
+    data = m.comp_focal;
+  } else if (addr == 0x04) {
+    data = m.svc_interval;
+  } else if (addr == 0x05) {
+    data = m.svc_max_defer;
+  } else if (addr == 0x08) {
+    data = m.mask_addr;
+  } else if (addr == 0x09) {
+    int src = (m.mask_addr >> 8) & 0x7F;
+    int word = m.mask_addr & 0xF;
+    if (!src_present(src))
+      invalid = 1;
+    else if (src < 64 || word < 2)
+      data = m.mask[(m.mask_addr >> 7) & 1][src][word];
+  } else if (addr == 0x0A) {
+    data = m.mon_sel;
+  } else if (addr == 0x0B || addr == 0x0C) {
+    long long v = counter_value(m.mon_sel);
+    data = addr == 0x0B ? (int)(v & 0xFFFF) : (int)((v >> 16) & 0xFF);
+  } else if (addr >= 0x10 && addr <= 0x17) {
+    data = bank_field(&m.bank[!m.cur_idx], addr - 0x10);
+  } else {
+    data = bank_field(&m.bank[m.cur_idx], addr - 0x18);
+  }
+  mel_item *it = new_item(ITEM_REG);
+  it->reg_word = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) |
+                 (uint64_t)(invalid ? 0 : data);
+  it->line_tick = line_tick;
+  it->final = 1;
+}
+
+static void reg_write(int64_t n, int addr, int data) {
+  int epoch_field = (addr >= 0x10 && addr <= 0x17) || addr == 0x09;
+  int writable = addr == 0x02 || addr == 0x03 || addr == 0x04 || addr == 0x05 || addr == 0x08 ||
+                 addr == 0x09 || addr == 0x0A || (addr >= 0x10 && addr <= 0x17);
+  if (!writable || (epoch_field && m.lock)) {
+    mel_exp.global_count[11]++;
+    return;
+  }
+  schedule(n + 1, ACT_WRITE_APPLY, addr, data, 0, 0);
+}
+
+static void reg_write_apply(int addr, int data) {
+  switch (addr) {
+    case 0x02: m.comp_gamma = data & 0x3FF; break;
+    case 0x03: m.comp_focal = data & 0x3FF; break;
+    case 0x04: m.svc_interval = data & 0xFFFF; break;
+    case 0x05: m.svc_max_defer = data & 0xFFFF; break;
+    case 0x08: m.mask_addr = data & 0x7F8F; break;
+    case 0x0A: m.mon_sel = data & 0x3FF; break;
+    case 0x09: {
+      int src = (m.mask_addr >> 8) & 0x7F;
+      int word = m.mask_addr & 0xF;
+      if (src_present(src) && (src < 64 || word < 2)) m.mask[!m.cur_idx][src][word] = (uint16_t)data;
+      break;
+    }
+    default: bank_write(&m.bank[!m.cur_idx], addr - 0x10, data); break;
+  }
+}
+
+/* Epochs */
+
+/* Release is placed at the earliest tick the specification allows. */
+static int64_t release_tick_for(int id, int64_t first_new) {
+  mel_epoch *e = epoch_at(id);
+  int64_t arrive = first_new - 1 + e->cfg.dfe + MEL_M_IN + 1;
+  int64_t horizon = first_new;
+  int span = e->cfg.latency + e->cfg.window;
+  if (e->cfg.mode == MODE_VALIDATED)
+    horizon = first_new + HORIZON_MARGIN + max_comp() + span + 1;
+  else if (e->cfg.mode == MODE_SELF)
+    horizon = first_new + 8 + span - e->cfg.self_delay + 1;
+  else if (e->cfg.mode == MODE_TRIGGERLESS)
+    horizon = first_new + e->cfg.dfe + MEL_M_IN + 2;
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_EVENT) continue;
+    for (int c = 0; c < it->num_claims; c++)
+      if (it->claim[c].epoch == id && it->ready_tick + 8 > horizon) horizon = it->ready_tick + 8;
+  }
+  return arrive > horizon ? arrive : horizon;
+}
+
+static void start_epoch(int64_t tick, int ts_reset) {
+  int old = cur_epoch();
+  int idx = !m.cur_idx;
+  mel_epoch *o = epoch_at(old);
+  int64_t base = ts_reset ? tick : o->base;
+  int id = new_epoch(idx, tick, base, o->num + 1);
+  m.cur_idx = idx;
+  o = epoch_at(old);
+  o->end_tick = tick;
+  o->release_tick = release_tick_for(old, tick);
+  (void)id;
+}
+
+static void release_epoch(int id) {
+  mel_epoch *e = epoch_at(id);
+  e->live = 0;
+  m.bank[e->idx] = m.bank[m.cur_idx];
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    mel_entries *list = &m.entries[s];
+    for (int i = 0; i < list->num; i++)
+      if (list->list[i].epoch == id && !list->list[i].claimed) m.src_count[s][2]++;
+    for (int r = 0; r < RECORDS_PER_SOURCE; r++)
+      if (m.records[s][r].used && m.records[s][r].epoch == id) m.records[s][r].used = 0;
+  }
+}
+
+/* Hits */
+static int64_t hold_until(int id, int64_t tx) {
+  mel_epoch *e = epoch_at(id);
+  int span = e->cfg.latency + e->cfg.window;
+  switch (e->cfg.mode) {
+    case MODE_VALIDATED: return tx + span + max_comp() + HORIZON_MARGIN;
+    case MODE_SELF: return tx + span - e->cfg.self_delay + 8;
+    case MODE_TRIGGERLESS: return tx + e->cfg.slice_len + e->cfg.dfe + MEL_M_IN;
+    default: return -1;
+  }
+}
+
+static int certain_occupancy(int src, int64_t tick) {
+  int count = 0;
+  mel_entries *list = &m.entries[src];
+  for (int i = 0; i < list->num; i++)
+    if (list->list[i].hold >= tick && live_at(list->list[i].epoch, tick)) count++;
+  return count;
+}
+
+static void push_entry(mel_entries *list, const mel_entry *en) {
+  list->list = grow(list->list, &list->cap, list->num + 1, sizeof(mel_entry));
+  list->list[list->num++] = *en;
+}
+
+/* Two records per epoch. A third drop merges into the newer record, never across epochs. */
+static void record_drop(int src, int id, int64_t tx) {
+  mel_record *older = NULL;
+  mel_record *newer = NULL;
+  mel_record *free_record = NULL;
+  for (int i = 0; i < RECORDS_PER_SOURCE; i++) {
+    mel_record *r = &m.records[src][i];
+    if (!r->used) {
+      if (!free_record) free_record = r;
+      continue;
+    }
+    if (r->epoch != id) continue;
+    if (!older) {
+      older = r;
+    } else if (r->used > older->used) {
+      newer = r;
+    } else {
+      newer = older;
+      older = r;
+    }
+  }
+  if (older && newer) {
+    if (tx < newer->first) newer->first = tx;
+    if (tx > newer->last) newer->last = tx;
+    newer->count++;
+    return;
+  }
+  if (!free_record) abort();
+  static int age;
+  free_record->used = ++age;
+  free_record->epoch = id;
+  free_record->first = tx;
+  free_record->last = tx;
+  free_record->count = 1;
+}
+
+static void drop_hit(int src, const mel_entry *hit, int64_t tick) {
+  mel_entry en = *hit;
+  en.acc = tick;
+  push_entry(&m.drops[src], &en);
+  record_drop(src, hit->epoch, hit->tx);
+  m.src_count[src][1]++;
+}
+
+static void store_entry(int src, mel_entry *en, int depth, int64_t tick) {
+  en->hold = hold_until(en->epoch, en->tx);
+  if (certain_occupancy(src, tick) >= depth) {
+    drop_hit(src, en, tick);
+    return;
+  }
+  push_entry(&m.entries[src], en);
+  m.src_count[src][0]++;
+}
+
+static void close_clusters(int group, int64_t tick) {
+  mel_cluster *table = m.clusters[group];
+  int n = m.num_clusters[group];
+  mel_cluster ready[MEL_CLUSTER_TABLE];
+  int num_ready = 0;
+  for (int i = 0; i < n;) {
+    if (table[i].close_tick <= tick) {
+      ready[num_ready++] = table[i];
+      table[i] = table[--n];
+    } else {
+      i++;
+    }
+  }
+  m.num_clusters[group] = n;
+  for (int i = 1; i < num_ready; i++)
+    for (int j = i; j > 0 && (ready[j].tx < ready[j - 1].tx ||
+                              (ready[j].tx == ready[j - 1].tx && ready[j].first < ready[j - 1].first));
+         j--) {
+      mel_cluster t = ready[j];
+      ready[j] = ready[j - 1];
+      ready[j - 1] = t;
+    }
+  for (int i = 0; i < num_ready; i++) {
+    mel_entry en;
+    memset(&en, 0, sizeof(en));
+    en.acc = tick;
+    en.tx = ready[i].tx;
+    en.addr = ready[i].first;
+    en.last = ready[i].last;
+    en.tot = ready[i].tot;
+    en.epoch = ready[i].epoch;
+    store_entry(64 + group, &en, MEL_SG_DEPTH, tick);
+  }
+}
+
+static void strip_arrive(int group, int strip, int id, int64_t tx, int tot, int64_t tick) {
+  mel_cluster *table = m.clusters[group];
+  int n = m.num_clusters[group];
+  int hit[2];
+  int num_hit = 0;
+  for (int i = 0; i < n; i++)
+    if (table[i].epoch == id && table[i].tx == tx && strip >= table[i].first - 1 &&
+        strip <= table[i].last + 1 && num_hit < 2)
+      hit[num_hit++] = i;
+  if (num_hit == 0) {
+    if (n >= MEL_CLUSTER_TABLE) {
+      mel_entry lost;
+      memset(&lost, 0, sizeof(lost));
+      lost.tx = tx;
+      lost.epoch = id;
+      lost.addr = strip;
+      lost.last = strip;
+      lost.tot = tot;
+      drop_hit(64 + group, &lost, tick);
+      return;
+    }
+    mel_cluster *c = &table[n];
+    c->epoch = id;
+    c->tx = tx;
+    c->first = strip;
+    c->last = strip;
+    c->tot = tot;
+    c->close_tick = tx + epoch_at(id)->cfg.dfe + MEL_CLUSTER_CLOSE;
+    m.num_clusters[group] = n + 1;
+    return;
+  }
+  mel_cluster *c = &table[hit[0]];
+  if (strip < c->first) c->first = strip;
+  if (strip > c->last) c->last = strip;
+  if (tot > c->tot) c->tot = tot;
+  if (num_hit == 2) {
+    mel_cluster *d = &table[hit[1]];
+    if (d->first < c->first) c->first = d->first;
+    if (d->last > c->last) c->last = d->last;
+    if (d->tot > c->tot) c->tot = d->tot;
+    *d = table[n - 1];
+    m.num_clusters[group] = n - 1;
+  }
+}
+
+static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, int tot) {
+  if (src < 0 || src >= MEL_NUM_SRC || !src_present(src)) return;
+  int id = m.epoch_of_idx[epoch_idx & 1];
+  if (!live_at(id, tick)) {
+    mel_exp.global_count[5]++;
+    return;
+  }
+  mel_epoch *e = epoch_at(id);
+  int bit = src < 64 ? addr & 0xFF : addr & 0x1F;
+  if ((e->mask[src][bit >> 4] >> (bit & 15)) & 1) {
+    mel_exp.global_count[4]++;
+    return;
+  }
+  int age = (ts_of(id, tick) - t) & TS_MASK;
+  if (age > e->cfg.dfe) {
+    mel_exp.global_count[3]++;
+    return;
+  }
+  int64_t tx = tick - age;
+  if (src < 64) {
+    mel_entry en;
+    memset(&en, 0, sizeof(en));
+    en.acc = tick;
+    en.tx = tx;
+    en.addr = addr & 0xFF;
+    en.tot = tot & 0xFF;
+    en.epoch = id;
+    store_entry(src, &en, MEL_DC_DEPTH, tick);
+  } else {
+    strip_arrive(src - 64, addr & 0x1F, id, tx, tot & 0xFF, tick);
+  }
+}
+
+static void prune(int64_t tick) {
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    mel_entries *lists[2] = {&m.entries[s], &m.drops[s]};
+    for (int l = 0; l < 2; l++) {
+      mel_entries *list = lists[l];
+      int k = 0;
+      for (int i = 0; i < list->num; i++) {
+        mel_entry *en = &list->list[i];
+        if (en->tx + STALE_TICKS < tick) {
+          if (l == 0 && !en->claimed && live_at(en->epoch, tick)) m.src_count[s][2]++;
+          continue;
+        }
+        list->list[k++] = *en;
+      }
+      list->num = k;
+    }
+  }
+}
+
+/* Events */
+static uint64_t hit_word(int src, const mel_entry *en) {
+  int t = ts_of(en->epoch, en->tx);
+  int idx = epoch_at(en->epoch)->idx;
+  if (src < 64)
+    return (0x2ULL << 44) | ((uint64_t)src << 37) | ((uint64_t)en->addr << 29) | ((uint64_t)idx << 28) |
+           ((uint64_t)en->tot << 16) | (uint64_t)t;
+  return (0x3ULL << 44) | ((uint64_t)src << 37) | ((uint64_t)en->addr << 32) | ((uint64_t)en->last << 27) |
+         ((uint64_t)idx << 26) | ((uint64_t)en->tot << 16) | (uint64_t)t;
+}
+
+static int in_claim(const mel_item *it, int id, int64_t tx) {
+  for (int c = 0; c < it->num_claims; c++)
+    if (it->claim[c].epoch == id && tx >= it->claim[c].start && tx <= it->claim[c].start + it->claim[c].width)
+      return 1;
+  return 0;
+}
+
+static int cluster_before(const mel_entry *a, const mel_entry *b) {
+  if (a->tx != b->tx) return a->tx < b->tx;
+  if (a->epoch != b->epoch) return a->epoch < b->epoch;
+  return a->addr < b->addr;
+}
+
+static void finalize_event(mel_item *it) {
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    if (!src_present(s)) continue;
+    mel_entries *list = &m.entries[s];
+    int first = it->num_hits;
+    for (int i = 0; i < list->num; i++) {
+      mel_entry *en = &list->list[i];
+      if (!in_claim(it, en->epoch, en->tx)) continue;
+      en->claimed = 1;
+      it->hits = grow(it->hits, &it->hit_cap, it->num_hits + 1, sizeof(mel_hit_word));
+      it->hits[it->num_hits].src = s;
+      it->hits[it->num_hits].word = hit_word(s, en);
+      it->num_hits++;
+    }
+    if (s >= 64) {
+      /* Clusters are stored in closing order, which follows D_fe, so sort by (T, epoch, first strip). */
+      int n = it->num_hits - first;
+      mel_entry tmp[512];
+      int idx[512];
+      int k = 0;
+      for (int i = 0; i < list->num && k < 512; i++)
+        if (in_claim(it, list->list[i].epoch, list->list[i].tx)) {
+          tmp[k] = list->list[i];
+          idx[k] = k;
+          k++;
+        }
+      for (int i = 1; i < k; i++)
+        for (int j = i; j > 0 && cluster_before(&tmp[idx[j]], &tmp[idx[j - 1]]); j--) {
+          int t = idx[j];
+          idx[j] = idx[j - 1];
+          idx[j - 1] = t;
+        }
+      for (int i = 0; i < k && i < n; i++) it->hits[first + i].word = hit_word(s, &tmp[idx[i]]);
+    }
+    /* The overflow count lies between the drops inside the window and the records that overlap it */
+    int lo = 0;
+    int hi = 0;
+    mel_entries *drops = &m.drops[s];
+    for (int i = 0; i < drops->num; i++) {
+      mel_entry *d = &drops->list[i];
+      if (!in_claim(it, d->epoch, d->tx)) continue;
+      lo++;
+      if (s < 64) {
+        it->maybe = grow(it->maybe, &it->maybe_cap, it->num_maybe + 1, sizeof(uint64_t));
+        it->maybe[it->num_maybe++] = hit_word(s, d);
+      }
+    }
+    for (int r = 0; r < RECORDS_PER_SOURCE; r++) {
+      mel_record *rec = &m.records[s][r];
+      if (!rec->used) continue;
+      for (int c = 0; c < it->num_claims; c++) {
+        mel_claim *cl = &it->claim[c];
+        if (cl->epoch == rec->epoch && rec->first <= cl->start + cl->width && rec->last >= cl->start) {
+          hi += rec->count;
+          break;
+        }
+      }
+    }
+    if (hi < lo) hi = lo;
+    it->overflow_lo[s] = lo > 0xFFFF ? 0xFFFF : lo;
+    it->overflow_hi[s] = hi > 0xFFFF ? 0xFFFF : hi;
+  }
+  int sent = 0;
+  for (int i = 0; i < it->num_hits; i++)
+    if (sent++ >= MEL_HIT_CAP) m.src_count[it->hits[i].src][3]++;
+  it->final = 1;
+}
+
+int mel_model_item_words(const mel_item *it, uint64_t *words, int max_words) {
+  int n = 0;
+  if (it->type == ITEM_REG) {
+    if (max_words > 0) words[0] = it->reg_word;
+    return 1;
+  }
+  if (it->type == ITEM_RUN) {
+    if (max_words > 0)
+      words[0] = (0x6ULL << 44) | ((uint64_t)it->kind << 42) | ((uint64_t)it->run_flags << 39) |
+                 ((uint64_t)it->run_first << 16) | (uint64_t)(it->run_count > 0xFFFF ? 0xFFFF : it->run_count);
+    return 1;
+  }
+#define PUT(w)                        \
+  do {                                \
+    if (n < max_words) words[n] = (w); \
+    n++;                              \
+  } while (0)
+  PUT((0x1ULL << 44) | ((uint64_t)it->kind << 42) | ((uint64_t)it->vsrc << 41) | ((uint64_t)it->epoch_num << 32) |
+      ((uint64_t)it->evt_num << 16) | (uint64_t)it->v_ts);
+  int sent = 0;
+  int truncated_any = 0;
+  int overflow_any = 0;
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    int trunc = 0;
+    for (int i = 0; i < it->num_hits; i++) {
+      if (it->hits[i].src != s) continue;
+      if (sent < MEL_HIT_CAP) {
+        PUT(it->hits[i].word);
+        sent++;
+      } else {
+        trunc++;
+      }
+    }
+    int over = it->overflow_lo[s];
+    if (over || trunc) {
+      PUT((0x4ULL << 44) | ((uint64_t)s << 37) | ((uint64_t)over << 16) | (uint64_t)(trunc > 0xFFFF ? 0xFFFF : trunc));
+      truncated_any |= trunc > 0;
+      overflow_any |= over > 0;
+    }
+  }
+  int matched = it->num_hits > 0xFFFF ? 0xFFFF : it->num_hits;
+  PUT((0x5ULL << 44) | ((uint64_t)truncated_any << 43) | ((uint64_t)overflow_any << 42) | ((uint64_t)sent << 32) |
+      ((uint64_t)it->evt_num << 16) | (uint64_t)matched);
+#undef PUT
+  return n;
+}
+
+/* Validation requests */
+static void add_request(const mel_request *r) {
+  m.requests = grow(m.requests, &m.cap_requests, m.num_requests + 1, sizeof(mel_request));
+  m.requests[m.num_requests] = *r;
+  m.requests[m.num_requests].seq = m.seq++;
+  m.num_requests++;
+}
+
+/*
+ * Slot occupancy as far as the ports fix it. A slot is surely held until one
+ * tick past its completeness, and behind any older slot that is held. It is
+ * surely free once the checker has its last word. The builder cannot have
+ * started a slot that is not yet complete or that waits behind an older one.
+ */
+typedef struct {
+  int held;
+  int possible;
+  int youngest_waiting;
+  int any;
+} mel_slots;
+
+static mel_slots slot_bounds(int64_t tick) {
+  mel_slots b = {0, 0, 0, 0};
+  int older_held = 0;
+  int older_waiting = 0;
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_REG || !it->own_slot) continue;
+    int event = it->type == ITEM_EVENT;
+    int waiting = older_waiting || (event && tick <= it->ready_tick);
+    int held = older_held || (event && tick <= it->ready_tick + 1);
+    if (held && event) b.held++;
+    if (!it->received) {
+      b.possible++;
+      b.any = 1;
+    }
+    older_held |= held;
+    older_waiting |= waiting;
+    b.youngest_waiting = waiting;
+  }
+  return b;
+}
+
+static void add_run(int kind, int flags, int first, int count, int64_t line_tick) {
+  mel_slots b = slot_bounds(mel_exp.now);
+
+  /* Join the run of this kind that the youngest slot already carries */
+  if (b.any && b.youngest_waiting) {
+    for (int i = mel_exp.num_items - 1; i >= 0; i--) {
+      mel_item *prev = &mel_exp.items[i];
+      if (prev->type == ITEM_REG) continue;
+      if (prev->type != ITEM_RUN || !prev->joined) break;
+      if (prev->kind != kind) continue;
+      int modulus = kind == KIND_VALIDATE ? 64 : 65536;
+      if ((prev->run_first + prev->run_count) % modulus != first) break;
+      prev->run_count += count;
+      prev->run_flags |= flags;
+      return;
+    }
+  }
+
+  mel_item *it = new_item(ITEM_RUN);
+  it->joined = b.any && b.youngest_waiting;
+  it->own_slot = !it->joined;
+  it->kind = kind;
+  it->run_flags = flags;
+  it->run_first = first;
+  it->run_count = count;
+  it->line_tick = line_tick;
+  it->final = 1;
+}
+
+static int table_full(int64_t tick, int kind, int number, int64_t line_tick, int *may_refuse) {
+  mel_slots b = slot_bounds(tick);
+  *may_refuse = b.possible >= MEL_NUM_SLOTS;
+  if (b.held < MEL_NUM_SLOTS) return 0;
+  mel_exp.global_count[1]++;
+  add_run(kind, RUN_FULL, number, 1, line_tick);
+  return 1;
+}
+
+static void make_claim(mel_item *it, int id, int64_t start, int width) {
+  mel_epoch *e = epoch_at(id);
+  mel_claim *c = &it->claim[it->num_claims++];
+  c->epoch = id;
+  c->start = start;
+  c->width = width;
+  int64_t ready = start + width + e->cfg.dfe + MEL_M_IN;
+  if (ready > it->ready_tick) it->ready_tick = ready;
+}
+
+static void place(mel_request *r, int64_t tick) {
+  if (r->kind == KIND_VALIDATE && r->lost_only) {
+    mel_exp.global_count[2] += r->lost;
+    add_run(KIND_VALIDATE, RUN_LOST, (r->tag - r->lost) & 63, r->lost, r->line_tick);
+    return;
+  }
+  int may_refuse = 0;
+  if (r->kind == KIND_SLICE) {
+    int number = m.slice_counter++ & 0xFFFF;
+    if (table_full(tick, KIND_SLICE, number, tick, &may_refuse)) return;
+    mel_epoch *e = epoch_at(r->epoch);
+    mel_item *it = new_item(ITEM_EVENT);
+    it->own_slot = 1;
+    it->may_refuse = may_refuse;
+    it->kind = KIND_SLICE;
+    it->epoch_num = e->num;
+    it->evt_num = number;
+    it->v_ts = ts_of(r->epoch, r->slice_start);
+    it->v_abs = r->slice_start;
+    it->lanes_m1 = e->cfg.lanes_m1;
+    it->line_tick = tick;
+    make_claim(it, r->epoch, r->slice_start, r->slice_width);
+    mel_exp.global_count[0]++;
+    return;
+  }
+  int mode = r->kind == KIND_VALIDATE ? MODE_VALIDATED : MODE_SELF;
+  int ids[2];
+  int num = 0;
+  for (int i = 0; i < 2; i++) {
+    int id = m.epoch_of_idx[i];
+    if (live_at(id, tick) && epoch_at(id)->cfg.mode == mode) ids[num++] = id;
+  }
+  int evt = r->kind == KIND_VALIDATE ? r->tag : (m.self_counter++ & 0xFFFF);
+  if (num == 0) {
+    add_run(r->kind, RUN_NO_EPOCH, evt, 1, r->line_tick);
+    return;
+  }
+  if (table_full(tick, r->kind, evt, r->line_tick, &may_refuse)) return;
+  mel_item *it = new_item(ITEM_EVENT);
+  it->own_slot = 1;
+  it->may_refuse = may_refuse;
+  it->kind = r->kind;
+  it->vsrc = r->kind == KIND_VALIDATE ? r->vsrc : 0;
+  it->evt_num = evt;
+  it->v_abs = r->v_abs;
+  it->line_tick = r->line_tick;
+  if (r->kind == KIND_VALIDATE) {
+    mel_epoch *cur = epoch_at(cur_epoch());
+    it->epoch_num = cur->num;
+    it->lanes_m1 = cur->cfg.lanes_m1;
+    it->v_ts = r->v_ts;
+  } else {
+    it->epoch_num = r->epoch_num;
+    it->lanes_m1 = r->lanes_m1;
+    it->v_ts = r->v_ts;
+  }
+  for (int i = 0; i < num; i++) {
+    mel_epoch *e = epoch_at(ids[i]);
+    make_claim(it, ids[i], r->v_abs - e->cfg.latency - e->cfg.window, e->cfg.window);
+  }
+  mel_exp.global_count[0]++;
+}
+
+static void decide(int64_t tick) {
+  int best = -1;
+  for (int i = 0; i < m.num_requests; i++) {
+    mel_request *r = &m.requests[i];
+    if (r->tick > tick) continue;
+    if (best < 0 || r->prio < m.requests[best].prio ||
+        (r->prio == m.requests[best].prio && r->seq < m.requests[best].seq))
+      best = i;
+  }
+  if (best < 0) return;
+  mel_request r = m.requests[best];
+  memmove(&m.requests[best], &m.requests[best + 1], sizeof(mel_request) * (size_t)(m.num_requests - best - 1));
+  m.num_requests--;
+  place(&r, tick);
+}
+
+static void slice_requests(int64_t tick) {
+  for (int i = 0; i < 2; i++) {
+    int id = m.epoch_of_idx[i];
+    mel_epoch *e = epoch_at(id);
+    if (!e || !e->live || e->cfg.mode != MODE_TRIGGERLESS) continue;
+    int64_t start = e->next_slice;
+    if (start >= e->end_tick) continue;
+    int64_t end = start + e->cfg.slice_len - 1;
+    if (end >= e->end_tick) end = e->end_tick - 1;
+    if (end + e->cfg.dfe + MEL_M_IN > tick) continue;
+    mel_request r;
+    memset(&r, 0, sizeof(r));
+    r.tick = tick + 1;
+    r.kind = KIND_SLICE;
+    r.prio = id == cur_epoch() ? 3 : 2;
+    r.epoch = id;
+    r.slice_start = start;
+    r.slice_width = (int)(end - start);
+    add_request(&r);
+    e->next_slice = end + 1;
+  }
+}
+
+static void self_pulse(int64_t pin_tick) {
+  int64_t tick = pin_tick + 3;
+  int id = cur_epoch();
+  mel_epoch *e = epoch_at(id);
+  if (e->cfg.mode != MODE_SELF || pin_tick <= m.holdoff_until) return;
+  int or_bits = 0;
+  for (int p = 0; p < m.num_prompts; p++) {
+    if (m.prompt_tick[p] != pin_tick) continue;
+    for (int g = 0; g < m.num_sg; g++) {
+      uint32_t mask = (uint32_t)e->mask[64 + g][0] | ((uint32_t)e->mask[64 + g][1] << 16);
+      if ((uint32_t)m.prompt_bits[p][g] & ~mask) or_bits = 1;
+    }
+  }
+  if (!or_bits) return;
+  int hold = e->cfg.self_holdoff > 1 ? e->cfg.self_holdoff : 1;
+  m.holdoff_until = pin_tick + hold;
+  mel_request r;
+  memset(&r, 0, sizeof(r));
+  r.tick = pin_tick + 5;
+  r.kind = KIND_SELF;
+  r.prio = 0;
+  r.v_abs = pin_tick + e->cfg.self_delay;
+  r.v_ts = (int)((r.v_abs - e->base) & TS_MASK);
+  r.epoch_num = e->num;
+  r.lanes_m1 = e->cfg.lanes_m1;
+  r.line_tick = pin_tick;
+  (void)tick;
+  add_request(&r);
+}
+
+/* Command line */
+static void frame_done(int64_t k, int frame) {
+  int good = crc4(frame >> 4) == (frame & 0xF);
+  if (!good) {
+    mel_exp.global_count[6]++;
+    if (m.open_op) mel_exp.global_count[8]++;
+    m.open_op = 0;
+    if (++m.crc_errors >= UNLOCK_ERRORS) {
+      mel_exp.global_count[9]++;
+      m.locked = 0;
+      m.sync_count = 0;
+      m.crc_errors = 0;
+      m.next_check = k + 17;
+    }
+    return;
+  }
+  m.crc_errors = 0;
+  int is_data = !(frame & 0x8000) && ((frame >> 12) & 7) == 7;
+  if (m.open_op && !is_data) {
+    mel_exp.global_count[8]++;
+    m.open_op = 0;
+  }
+  if (frame & 0x8000) {
+    schedule(k + DECODE_DELAY, ACT_CMD, CMD_VALIDATE, (frame >> 4) & 0x7FF, 0, k);
+    return;
+  }
+  int op = (frame >> 12) & 7;
+  int payload = (frame >> 4) & 0xFF;
+  switch (op) {
+    case 0: break;
+    case 1:
+      if (payload != 0xB5) mel_exp.global_count[7]++;
+      break;
+    case 2: schedule(k + DECODE_DELAY, ACT_CMD, CMD_TS_RESET, 0, 0, k); break;
+    case 3:
+    case 4:
+      m.open_op = op;
+      m.open_payload = payload;
+      m.open_count = 0;
+      m.open_data = 0;
+      break;
+    case 5: schedule(k + DECODE_DELAY, ACT_CMD, CMD_READ, payload, 0, k); break;
+    case 6: mel_exp.global_count[7]++; break;
+    default:
+      if (!m.open_op) {
+        mel_exp.global_count[7]++;
+        break;
+      }
+      m.open_data = (m.open_data << 8) | payload;
+      if (++m.open_count == 2) {
+        if (m.open_op == 3)
+          schedule(k + DECODE_DELAY, ACT_CMD, CMD_SWITCH, m.open_data, 0, k);
+        else
+          schedule(k + DECODE_DELAY, ACT_CMD, CMD_WRITE, m.open_payload, m.open_data, k);
+        m.open_op = 0;
+      }
+      break;
+  }
+}
+
+static void line_bit(int64_t k, int bit) {
+  m.shift = ((m.shift << 1) | (uint32_t)(bit & 1)) & 0xFFFF;
+  if (k != m.next_check) return;
+  int frame = (int)m.shift;
+  if (!m.locked) {
+    if (frame == SYNC_FRAME) {
+      m.next_check = k + 16;
+      if (++m.sync_count >= LOCK_SYNCS) {
+        m.locked = 1;
+        m.crc_errors = 0;
+        m.open_op = 0;
+      }
+    } else {
+      m.sync_count = 0;
+      m.next_check = k + 17;
+    }
+    return;
+  }
+  m.next_check = k + 16;
+  frame_done(k, frame);
+}
+
+static void command(int64_t n, const mel_action *act) {
+  int64_t k = act->line_tick;
+  switch (act->a) {
+    case CMD_VALIDATE: schedule(n + TIMEBASE_DELAY, ACT_VALREQ, act->b, 0, 0, k); break;
+    case CMD_TS_RESET:
+      if (m.lock) {
+        mel_exp.global_count[10]++;
+        break;
+      }
+      schedule(n + 1, ACT_LOCK, 0, 0, 0, k);
+      schedule(n + 3, ACT_TOGGLE, 1, 0, 0, k);
+      break;
+    case CMD_SWITCH: {
+      int lead = (act->b - ts_of(cur_epoch(), n)) & TS_MASK;
+      if (m.lock || lead < 64 || lead > 32767) {
+        mel_exp.global_count[10]++;
+        break;
+      }
+      schedule(n + 1, ACT_LOCK, 0, 0, 0, k);
+      schedule(n + lead, ACT_TOGGLE, 0, 0, 0, k);
+      break;
+    }
+    case CMD_WRITE: reg_write(n, act->b, act->c); break;
+    default: reg_read(n, act->b, k); break;
+  }
+}
+
+static void validate_request(int64_t n, int fields, int64_t k) {
+  int vsrc = (fields >> 10) & 1;
+  int phase = (fields >> 6) & 0xF;
+  int tag = fields & 0x3F;
+  int lost = (tag - m.expected_tag) & 63;
+  m.expected_tag = (tag + 1) & 63;
+  int64_t stamp = k - 15;
+  int comp = vsrc ? m.comp_focal : m.comp_gamma;
+  mel_request r;
+  memset(&r, 0, sizeof(r));
+  r.kind = KIND_VALIDATE;
+  r.prio = 1;
+  r.vsrc = vsrc;
+  r.tag = tag;
+  r.lost = lost;
+  r.v_abs = stamp + phase - comp;
+  r.v_ts = (int)((r.v_abs - epoch_at(cur_epoch())->base) & TS_MASK);
+  r.line_tick = k;
+  r.tick = n + 2;
+  if (lost) {
+    r.lost_only = 1;
+    add_request(&r);
+    r.lost_only = 0;
+    r.tick = n + 3;
+  }
+  add_request(&r);
+}
+
+/* Tick loop */
+static void run_actions(int64_t tick) {
+  for (int i = 0; i < m.num_actions;) {
+    mel_action act = m.actions[i];
+    if (act.tick != tick) {
+      i++;
+      continue;
+    }
+    m.actions[i] = m.actions[--m.num_actions];
+    switch (act.what) {
+      case ACT_CMD: command(tick, &act); break;
+      case ACT_WRITE_APPLY: reg_write_apply(act.a, act.b); break;
+      case ACT_LOCK: m.lock = 1; break;
+      case ACT_UNLOCK: m.lock = 0; break;
+      case ACT_VALREQ: validate_request(tick, act.a, act.line_tick); break;
+      default: start_epoch(tick, act.a); break;
+    }
+    i = 0;
+  }
+}
+
+static void step(int64_t tick) {
+  int old = m.epoch_of_idx[!m.cur_idx];
+  mel_epoch *o = epoch_at(old);
+  if (o && o->live && o->release_tick == tick) {
+    release_epoch(old);
+    schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
+  }
+  run_actions(tick);
+
+  for (int i = 0; i < m.num_hits;) {
+    if (m.hits[i].tick == tick) {
+      hit_arrive(tick, m.hits[i].src, m.hits[i].addr, m.hits[i].epoch_idx, m.hits[i].t, m.hits[i].tot);
+      m.hits[i] = m.hits[--m.num_hits];
+    } else {
+      i++;
+    }
+  }
+  for (int g = 0; g < m.num_sg; g++) close_clusters(g, tick);
+
+  if (tick >= 3) self_pulse(tick - 3);
+  slice_requests(tick);
+  decide(tick);
+
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_EVENT && !it->final && it->ready_tick <= tick) finalize_event(it);
+  }
+
+  int64_t bit_index = tick - m.bits_from;
+  if (bit_index >= 0 && bit_index < m.num_bits) line_bit(tick, m.bits[bit_index]);
+  if ((tick & 4095) == 0) prune(tick);
+}
+
+static void advance_to(int64_t tick) {
+  while (m.done < tick) {
+    mel_exp.now = m.done + 1;
+    step(++m.done);
+  }
+  int64_t keep = m.done + 1 - m.bits_from;
+  if (keep > m.num_bits) keep = m.num_bits;
+  if (keep > 4096) {
+    memmove(m.bits, m.bits + keep, (size_t)(m.num_bits - keep));
+    m.num_bits -= (int)keep;
+    m.bits_from += keep;
+  }
+  int p = 0;
+  for (int i = 0; i < m.num_prompts; i++)
+    if (m.prompt_tick[i] + 8 > m.done) {
+      m.prompt_tick[p] = m.prompt_tick[i];
+      memcpy(m.prompt_bits[p], m.prompt_bits[i], sizeof(m.prompt_bits[i]));
+      p++;
+    }
+  m.num_prompts = p;
+}
+
+/* DPI entry points */
+void mel_model_cmd_bit(long long tick, int bit) {
+  int64_t k = local_tick(tick);
+  if (m.num_bits == 0) m.bits_from = k;
+  int64_t index = k - m.bits_from;
+  if (index < 0) return;
+  m.bits = grow(m.bits, &m.cap_bits, (int)index + 1, 1);
+  while (m.num_bits <= index) m.bits[m.num_bits++] = 0;
+  m.bits[index] = (int8_t)(bit & 1);
+}
+
+void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot) {
+  m.hits = grow(m.hits, &m.cap_hits, m.num_hits + 1, sizeof(*m.hits));
+  m.hits[m.num_hits].tick = local_tick(tick);
+  m.hits[m.num_hits].src = src;
+  m.hits[m.num_hits].addr = addr_or_strip;
+  m.hits[m.num_hits].epoch_idx = epoch_idx;
+  m.hits[m.num_hits].t = t & TS_MASK;
+  m.hits[m.num_hits].tot = tot;
+  m.num_hits++;
+}
+
+void mel_model_prompt(long long tick, int group, int bits) {
+  int64_t k = local_tick(tick);
+  if (group < 0 || group >= MEL_NUM_SG_MAX) return;
+  int p;
+  for (p = 0; p < m.num_prompts; p++)
+    if (m.prompt_tick[p] == k) break;
+  if (p == m.num_prompts) {
+    if (p >= 64) return;
+    m.num_prompts++;
+    m.prompt_tick[p] = k;
+    memset(m.prompt_bits[p], 0, sizeof(m.prompt_bits[p]));
+  }
+  m.prompt_bits[p][group] |= bits;
+}
+
+void mel_model_advance(long long tick) { advance_to(local_tick(tick)); }
+
+int mel_model_time_bus(long long tick) {
+  int64_t k = local_tick(tick);
+  advance_to(k - 1);
+  int idx = m.cur_idx;
+  int64_t base = epoch_at(cur_epoch())->base;
+  for (int i = 0; i < m.num_actions; i++)
+    if (m.actions[i].what == ACT_TOGGLE && m.actions[i].tick == k) {
+      idx = !idx;
+      if (m.actions[i].a) base = k;
+    }
+  return (idx << 16) | (int)((k - base) & TS_MASK);
+}
+
+void mel_model_finish(void) {
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_EVENT && !it->final) finalize_event(it);
+  }
+}
+
+int mel_model_next_word(long long *word) {
+  while (m.export_item < mel_exp.num_items) {
+    mel_item *it = &mel_exp.items[m.export_item];
+    if (!it->final) return 0;
+    uint64_t words[600];
+    int n = mel_model_item_words(it, words, 600);
+    if (m.export_word < n && m.export_word < 600) {
+      *word = (long long)words[m.export_word++];
+      return 1;
+    }
+    m.export_item++;
+    m.export_word = 0;
+  }
+  return 0;
+}

@@ -1,0 +1,62 @@
+/* Melodica-ROC reference model and stream checker, DPI-C interface */
+#ifndef MEL_MODEL_H
+#define MEL_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * SystemVerilog types map as for DPI-C: int is int, longint is long long,
+ * output longint is long long *, string is const char *. Every tick is the
+ * 64-bit cycle count after reset release and never wraps.
+ */
+
+/* Reference model */
+void mel_model_reset(int num_dc, int num_sg);
+void mel_model_cmd_bit(long long tick, int bit);
+void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot);
+void mel_model_prompt(long long tick, int group, int bits);
+void mel_model_advance(long long tick);
+int mel_model_next_word(long long *word);
+void mel_model_finish(void);
+
+/* Expected time_bus of a tick, and the export cursor is separate from the checker's */
+int mel_model_time_bus(long long tick);
+
+/* Stream checker */
+void mel_check_config(int exact);
+int mel_check_word(long long word);
+int mel_check_end(void);
+const char *mel_check_message(void);
+int mel_check_stat(int which);
+
+/*
+ * Counters for mel_check_stat. A latency sample runs from the tick of the
+ * last bit of a VALIDATE frame to the last tick given to mel_model_advance
+ * when its trailer reaches mel_check_word, in cycles.
+ */
+enum mel_stat {
+  MEL_STAT_WORDS = 0,
+  MEL_STAT_EVENTS = 1,
+  MEL_STAT_HITS = 2,
+  MEL_STAT_EXPECTED_HITS = 3,
+  MEL_STAT_MISSING_HITS = 4,
+  MEL_STAT_OVERFLOW = 5,
+  MEL_STAT_TRUNCATED = 6,
+  MEL_STAT_RUNS = 7,
+  MEL_STAT_REG_READS = 8,
+  MEL_STAT_SVC_FRAMES = 9,
+  MEL_STAT_ERRORS = 10,
+  MEL_STAT_LATENCY_P50 = 11,
+  MEL_STAT_LATENCY_P99 = 12,
+  MEL_STAT_LATENCY_MAX = 13,
+  MEL_STAT_LATENCY_SAMPLES = 14,
+  MEL_STAT_COUNT = 15
+};
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

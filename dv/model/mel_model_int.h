@@ -1,0 +1,115 @@
+/* Melodica-ROC reference model, state shared by the model and the checker */
+#ifndef MEL_MODEL_INT_H
+#define MEL_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "mel_model.h"
+
+#define MEL_NUM_DC_MAX 64
+#define MEL_NUM_SG_MAX 8
+#define MEL_NUM_SRC 72
+#define MEL_DC_DEPTH 32
+#define MEL_SG_DEPTH 64
+#define MEL_CLUSTER_TABLE 8
+#define MEL_M_IN 16
+#define MEL_CLUSTER_CLOSE 4
+#define MEL_HIT_CAP 255
+#define MEL_NUM_SLOTS 16
+
+enum { MODE_VALIDATED = 0, MODE_TRIGGERLESS = 1, MODE_SELF = 2, MODE_OFF = 3 };
+enum { KIND_VALIDATE = 0, KIND_SELF = 1, KIND_SLICE = 2 };
+enum { RUN_FULL = 1, RUN_LOST = 2, RUN_NO_EPOCH = 4 };
+enum { ITEM_EVENT, ITEM_RUN, ITEM_REG };
+
+typedef struct {
+  int latency;
+  int window;
+  int mode;
+  int lanes_m1;
+  int dfe;
+  int slice_len;
+  int self_delay;
+  int self_holdoff;
+} mel_bank;
+
+/* One epoch from its first tick to its release */
+typedef struct {
+  int num;
+  int idx;
+  int64_t base;
+  int64_t first_tick;
+  int64_t end_tick;
+  int64_t release_tick;
+  int live;
+  mel_bank cfg;
+  uint16_t mask[MEL_NUM_SRC][16];
+  int64_t next_slice;
+} mel_epoch;
+
+/* Window of one epoch claimed by a validation, on the tick count */
+typedef struct {
+  int epoch;
+  int64_t start;
+  int width;
+} mel_claim;
+
+typedef struct {
+  int src;
+  uint64_t word;
+} mel_hit_word;
+
+typedef struct {
+  int type;
+  int kind;
+  int vsrc;
+  int epoch_num;
+  int evt_num;
+  int v_ts;
+  int lanes_m1;
+  int64_t v_abs;
+  int64_t line_tick;
+  int64_t ready_tick;
+  int num_claims;
+  mel_claim claim[2];
+  int final;
+
+  int num_hits;
+  int hit_cap;
+  mel_hit_word *hits;
+  int num_maybe;
+  int maybe_cap;
+  uint64_t *maybe;
+  int overflow_lo[MEL_NUM_SRC];
+  int overflow_hi[MEL_NUM_SRC];
+
+  int may_refuse;
+  int own_slot;
+  int joined;
+  int received;
+
+  int run_flags;
+  int run_first;
+  int run_count;
+
+  uint64_t reg_word;
+} mel_item;
+
+/* Expected stream, kept for the checker */
+typedef struct {
+  mel_item *items;
+  int num_items;
+  int cap_items;
+  mel_epoch *epochs;
+  int num_epochs;
+  int64_t now;
+  long long global_count[13];
+} mel_expect;
+
+extern mel_expect mel_exp;
+
+int mel_model_item_words(const mel_item *item, uint64_t *words, int max_words);
+void mel_check_on_reset(void);
+const mel_epoch *mel_model_epoch_by_num(int num);
+
+#endif

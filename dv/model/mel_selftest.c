@@ -1,0 +1,215 @@
+/* Runs a stimulus file through the model alone and checks its own output stream */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mel_model.h"
+
+
+typedef struct {
+  long tick;
+  int kind;
+  int a;
+  int b;
+  int c;
+  int d;
+  long seq;
+} record_t;
+
+typedef struct {
+  long offer;
+  long seq;
+  int src;
+  int addr;
+  int epoch_idx;
+  int t;
+  int tot;
+} offer_t;
+
+static int by_tick(const void *x, const void *y) {
+  const record_t *a = x;
+  const record_t *b = y;
+  if (a->tick != b->tick) return a->tick < b->tick ? -1 : 1;
+  return a->seq < b->seq ? -1 : a->seq > b->seq;
+}
+
+static int by_offer(const void *x, const void *y) {
+  const offer_t *a = x;
+  const offer_t *b = y;
+  if (a->offer != b->offer) return a->offer < b->offer ? -1 : 1;
+  return a->seq < b->seq ? -1 : a->seq > b->seq;
+}
+
+static int verbose;
+
+static void drain_words(long tick) {
+  long long word;
+  while (mel_model_next_word(&word)) {
+    if (verbose) printf("%ld %012llx\n", tick, word);
+    if (mel_check_word(word)) fprintf(stderr, "selftest: %s\n", mel_check_message());
+  }
+}
+
+int main(int argc, char **argv) {
+  if (argc < 2) {
+    fprintf(stderr, "usage: mel_selftest <stimulus> [-v]\n");
+    return 2;
+  }
+  verbose = argc > 2 && !strcmp(argv[2], "-v");
+  FILE *in = fopen(argv[1], "r");
+  if (!in) {
+    perror(argv[1]);
+    return 2;
+  }
+  record_t *recs = NULL;
+  long num = 0;
+  long cap = 0;
+  long end = 0;
+  long drain = 20000;
+  int exact = 1;
+  char line[256];
+  while (fgets(line, sizeof(line), in)) {
+    record_t r;
+    memset(&r, 0, sizeof(r));
+    char key[32];
+    char value[32];
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (sscanf(line, "CFG %31s %31s", key, value) == 2) {
+      if (!strcmp(key, "drain")) drain = atol(value);
+      if (!strcmp(key, "exact")) exact = atoi(value);
+      continue;
+    }
+    if (sscanf(line, "END %ld", &end) == 1) continue;
+    if (line[0] == 'P' || line[0] == 'S') {
+      if (sscanf(line + 1, "%ld %d %d %d %d", &r.tick, &r.a, &r.b, &r.c, &r.d) < 4) continue;
+      r.kind = line[0];
+    } else if (line[0] == 'F') {
+      if (sscanf(line + 1, "%ld %x", &r.tick, (unsigned *)&r.a) != 2) continue;
+      r.kind = 'F';
+    } else if (line[0] == 'B') {
+      if (sscanf(line + 1, "%ld %d", &r.tick, &r.a) != 2) continue;
+      r.kind = 'B';
+    } else if (line[0] == 'R') {
+      if (sscanf(line + 1, "%ld %d", &r.tick, &r.a) != 2 || r.a < 1) continue;
+      r.kind = 'R';
+    } else {
+      continue;
+    }
+    if (num == cap) {
+      cap = cap ? cap * 2 : 4096;
+      recs = realloc(recs, sizeof(record_t) * (size_t)cap);
+      if (!recs) return 2;
+    }
+    r.seq = num;
+    recs[num++] = r;
+  }
+  fclose(in);
+  qsort(recs, (size_t)num, sizeof(record_t), by_tick);
+
+  mel_check_config(exact);
+  mel_model_reset(64, 8);
+
+  offer_t *offers = calloc((size_t)num + 1, sizeof(offer_t));
+  long num_offers = 0;
+  long next_rec = 0;
+  long seq = 0;
+  long last = end + drain;
+  int line_bits[16] = {0};
+  long line_until = -1;
+  int busy[64] = {0};
+  int prompt_group = -1;
+  int prompt_bits = 0;
+  long prompt_tick = -1;
+  long reset_from = -1;
+  long origin = 0;
+  for (long tick = 0; tick <= last; tick++) {
+    /* A reset shows time_bus zero and accepts nothing until the release, two cycles after rst_n rises */
+    for (long i = next_rec; i < num && recs[i].tick == tick; i++)
+      if (recs[i].kind == 'R') {
+        reset_from = tick;
+        origin = tick + recs[i].a + 2;
+        memset(busy, 0, sizeof(busy));
+        prompt_tick = -1;
+      }
+    int in_reset = reset_from >= 0 && tick < origin;
+    if (reset_from >= 0 && tick == origin) {
+      mel_model_reset(64, 8);
+      reset_from = -1;
+    }
+    int bus = in_reset ? 0 : mel_model_time_bus(tick);
+    int bit = 0;
+    int raw = -1;
+
+    while (next_rec < num && recs[next_rec].tick == tick) {
+      record_t *r = &recs[next_rec++];
+      if (r->kind == 'F') {
+        for (int i = 0; i < 16; i++) line_bits[i] = (r->a >> (15 - i)) & 1;
+        line_until = tick + 15;
+      } else if (r->kind == 'B') {
+        raw = r->a & 1;
+      } else if (r->kind == 'R') {
+        continue;
+      } else {
+        offer_t *o = &offers[num_offers++];
+        o->offer = tick + r->c + 2 + r->d;
+        o->seq = seq++;
+        o->src = r->kind == 'P' ? r->a : 64 + r->a;
+        o->addr = r->b;
+        o->epoch_idx = bus >> 16;
+        o->t = bus & 0xFFFF;
+        o->tot = r->c;
+        if (r->kind == 'S') {
+          if (prompt_tick != tick + 1 || prompt_group != r->a) {
+            if (prompt_tick >= 0) mel_model_prompt(prompt_tick, prompt_group, prompt_bits);
+            prompt_bits = 0;
+          }
+          prompt_tick = tick + 1;
+          prompt_group = r->a;
+          prompt_bits |= 1 << r->b;
+        }
+      }
+    }
+    if (prompt_tick == tick) {
+      if (!in_reset) mel_model_prompt(prompt_tick, prompt_group, prompt_bits);
+      prompt_tick = -1;
+    }
+    if (raw >= 0)
+      bit = raw;
+    else if (tick <= line_until)
+      bit = line_bits[15 - (line_until - tick)];
+    if (in_reset) continue;
+    mel_model_cmd_bit(tick, bit);
+
+    /* column and strip buses, oldest offer first */
+    qsort(offers, (size_t)num_offers, sizeof(offer_t), by_offer);
+    int taken_dc[64] = {0};
+    int taken_sg[8] = {0};
+    long kept = 0;
+    for (long i = 0; i < num_offers; i++) {
+      offer_t *o = &offers[i];
+      int take = 0;
+      if (o->offer <= tick) {
+        if (o->src < 64 && !busy[o->src] && !taken_dc[o->src]) take = taken_dc[o->src] = 1;
+        if (o->src >= 64 && !taken_sg[o->src - 64]) take = taken_sg[o->src - 64] = 1;
+      }
+      if (take)
+        mel_model_hit(tick, o->src, o->addr, o->epoch_idx, o->t, o->tot);
+      else
+        offers[kept++] = *o;
+    }
+    num_offers = kept;
+    for (int d = 0; d < 64; d++) busy[d] = taken_dc[d];
+
+    mel_model_advance(tick);
+    drain_words(tick);
+  }
+  mel_model_finish();
+  drain_words(last);
+  int errors = mel_check_end();
+  printf("%s selftest %s events %d hits %d runs %d reads %d%s%s\n", errors ? "FAIL" : "PASS", argv[1],
+         mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS), mel_check_stat(MEL_STAT_RUNS),
+         mel_check_stat(MEL_STAT_REG_READS), errors ? ": " : "", errors ? mel_check_message() : "");
+  free(offers);
+  free(recs);
+  return errors ? 1 : 0;
+}

@@ -1,0 +1,16 @@
+
+## Reference model readings
+
+1. Decoder start. The specification does not say where the first 16-bit check ends after reset. The model checks the bits of ticks 0 to 15 first. Any start gives the same decoded commands after a SYNC preamble of 21 frames or more.
+2. Request timing. The cycle in which a decoded request reaches the configuration and reconfiguration units is read as the decoder pulse cycle, bit 0 tick plus 5. This matches the stated TS_RESET_DELAY of 7.
+3. Epoch release. The exact release tick is not fixed. The model releases at the later of `X - 1 + D_fe + 17` and the validated-mode horizon (`X + 32 + max(comp) + L + W + 1`). Writes and switches within that margin are timing-dependent, so the generators keep clear of it.
+4. Cluster close and the cluster table. A cluster that closes on tick `c` is read as free for a strip accepted on tick `c`. A dropped cluster or strip counts one in the overflow count.
+5. Strip group mask words 2 to 15. A MASK_DATA access to those words of a strip group is read as data zero with the invalid flag clear.
+6. Self-validation mask bank. The strip OR is read with the mask bank of the epoch current at pin tick plus 3.
+7. Loss word position. "A loss word after its hits" is read as directly after that source's hit words, before the next source. The checker accepts either that or a later position in the event.
+8. Cluster order across epochs with different `D_fe`. Clusters are expected in `(T, epoch, first strip)` order even when the epochs close clusters at different delays.
+9. Decoder start and TS_RESET delay, revised. The specification now fixes both. The model makes its first check on the bits that end at tick 12, and a TS_RESET whose bit 0 is on tick `k` starts the new timeline at `k + 8`. Readings 1 and 2 are replaced by this, except that an EPOCH_SWITCH lead is still measured at `k + 5`.
+10. Drop record lifetime. Records are said to go at release, but nothing says whether a record expires earlier. The model assumes it does not, so its records give an upper bound. The checker accepts an overflow count between the drops that lie inside the window and the sum of the records of the claimed epochs that overlap it.
+11. Table full. Whether a slot is free depends on the lanes. The model refuses a validation as full only when sixteen slots cannot have been freed (none of them has reached completeness plus one tick, or an older one is in that state). When the table may be full, it expects an event and the checker also accepts the number inside a run with the full reason.
+12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model keeps them in arrival order rather than kind order.
+13. Release and VALIDATE. The model releases an old epoch at the earliest tick allowed. A VALIDATE that arrives after that tick but before the chip releases can claim the old epoch in the chip. When the old epoch is the only one in validated mode, the chip may then give an event where the model gives a no-epoch run. The generators keep VALIDATEs away from that interval.
