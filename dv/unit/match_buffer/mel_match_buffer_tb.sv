@@ -1,0 +1,594 @@
+// Unit testbench of mel_match_buffer
+module mel_match_buffer_tb
+  import mel_pkg::*;
+  import mel_match_buffer_tb_pkg::*;
+#(
+    parameter int unsigned DEPTH = DC_DEPTH,
+    parameter bit STRIP_PAYLOAD = 1'b0
+);
+
+  localparam int unsigned PayloadW = STRIP_PAYLOAD ? $bits(strip_payload_t) : $bits(dc_payload_t);
+  localparam int unsigned UsedW = $clog2(DEPTH + 1);
+  localparam int ClockHalf = 5;
+  localparam int CreditTimeout = 3000;
+
+  // DUT ports
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           wr_valid;
+  logic                           wr_drop;
+  payload_bits_t                  wr_payload;
+  tsx_t                           wr_t;
+  logic                           wr_epoch;
+  bcast_t                         bcast;
+  horizon_t                       horizon;
+  release_t                       rel;
+  logic                           ne;
+  logic                           credit;
+  logic                           cp_valid;
+  logic                           cp_ready;
+  logic                           cp_marker;
+  logic          [    SLOT_W-1:0] cp_slot;
+  payload_bits_t                  cp_payload;
+  ts_t                            cp_t;
+  logic                           cp_epoch;
+  logic          [LOSS_CNT_W-1:0] cp_loss;
+  logic                           overflow;
+  logic                           expired;
+  logic          [     UsedW-1:0] used;
+
+  // DUT with the payload type of its source
+  if (STRIP_PAYLOAD) begin : g_strip
+    strip_payload_t wr_payload_typed;
+    strip_payload_t cp_payload_typed;
+
+    assign wr_payload_typed = strip_payload_t'(wr_payload[PayloadW-1:0]);
+    assign cp_payload = payload_bits_t'(cp_payload_typed);
+
+    mel_match_buffer #(
+        .payload_t(strip_payload_t),
+        .DEPTH    (DEPTH)
+    ) u_dut (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .wr_valid_i  (wr_valid),
+        .wr_drop_i   (wr_drop),
+        .wr_payload_i(wr_payload_typed),
+        .wr_t_i      (wr_t),
+        .wr_epoch_i  (wr_epoch),
+        .bcast_i     (bcast),
+        .horizon_i   (horizon),
+        .release_i   (rel),
+        .ne_o        (ne),
+        .credit_o    (credit),
+        .cp_valid_o  (cp_valid),
+        .cp_ready_i  (cp_ready),
+        .cp_marker_o (cp_marker),
+        .cp_slot_o   (cp_slot),
+        .cp_payload_o(cp_payload_typed),
+        .cp_t_o      (cp_t),
+        .cp_epoch_o  (cp_epoch),
+        .cp_loss_o   (cp_loss),
+        .overflow_o  (overflow),
+        .expired_o   (expired),
+        .used_o      (used)
+    );
+  end else begin : g_dc
+    dc_payload_t wr_payload_typed;
+    dc_payload_t cp_payload_typed;
+
+    assign wr_payload_typed = dc_payload_t'(wr_payload[PayloadW-1:0]);
+    assign cp_payload = payload_bits_t'(cp_payload_typed);
+
+    mel_match_buffer #(
+        .payload_t(dc_payload_t),
+        .DEPTH    (DEPTH)
+    ) u_dut (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .wr_valid_i  (wr_valid),
+        .wr_drop_i   (wr_drop),
+        .wr_payload_i(wr_payload_typed),
+        .wr_t_i      (wr_t),
+        .wr_epoch_i  (wr_epoch),
+        .bcast_i     (bcast),
+        .horizon_i   (horizon),
+        .release_i   (rel),
+        .ne_o        (ne),
+        .credit_o    (credit),
+        .cp_valid_o  (cp_valid),
+        .cp_ready_i  (cp_ready),
+        .cp_marker_o (cp_marker),
+        .cp_slot_o   (cp_slot),
+        .cp_payload_o(cp_payload_typed),
+        .cp_t_o      (cp_t),
+        .cp_epoch_o  (cp_epoch),
+        .cp_loss_o   (cp_loss),
+        .overflow_o  (overflow),
+        .expired_o   (expired),
+        .used_o      (used)
+    );
+  end
+
+  always #(ClockHalf) clk = ~clk;
+
+  // Testbench state
+  mb_stim  stim;
+  mb_model model;
+  drive_t  next_drive;
+  sample_t last_sample;
+  string   test_name;
+  int      seed;
+  int      run_cycles;
+  int      max_cycles;
+  int      cycle;
+  int      reset_left;
+  bit      reset_request;
+  int      credit_wait;
+  int      tb_errors;
+  string   required      [$];
+
+  function automatic void tb_fail(string msg);
+    tb_errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void apply_drive(drive_t d);
+    wr_valid = d.wr_valid;
+    wr_drop = d.wr_drop;
+    wr_payload = d.wr_payload;
+    wr_t = d.wr_t;
+    wr_epoch = d.wr_epoch;
+    bcast = d.bcast;
+    horizon = d.horizon;
+    rel = d.rel;
+    cp_ready = d.cp_ready;
+  endfunction
+
+  // One clock: drive after the rising edge, sample at the falling edge. A
+  // requested reset is asserted asynchronously inside the cycle and released
+  // just after a rising edge, as the reset synchronizer does.
+  task automatic tick();
+    sample_t s;
+    @(posedge clk);
+    #1;
+    if (!rst_n && reset_left == 0) rst_n = 1'b1;
+    apply_drive(next_drive);
+    #2;
+    if (reset_request) begin
+      rst_n = 1'b0;
+      reset_request = 0;
+    end
+    @(negedge clk);
+    s.cycle = cycle;
+    s.rst_n = rst_n;
+    s.in = next_drive;
+    s.ne = ne;
+    s.credit = credit;
+    s.cp_valid = cp_valid;
+    s.cp_marker = cp_marker;
+    s.cp_slot = cp_slot;
+    s.cp_payload = cp_payload;
+    s.cp_t = cp_t;
+    s.cp_epoch = cp_epoch;
+    s.cp_loss = cp_loss;
+    s.overflow = overflow;
+    s.expired = expired;
+    s.used = int'(used);
+    model.push(s);
+    last_sample = s;
+    cycle++;
+    if (!rst_n && reset_left > 0) reset_left--;
+
+    // Watchdogs
+    if (cycle > max_cycles) begin
+      tb_fail($sformatf("watchdog: %0d cycles", max_cycles));
+      finish_run();
+    end
+    if (stim.credits < MATCH_Q_DEPTH && !stim.stall && !(rst_n && s.credit)) credit_wait++;
+    else credit_wait = 0;
+    if (credit_wait > CreditTimeout) begin
+      tb_fail("watchdog: no credit returned");
+      finish_run();
+    end
+    if (model.errors >= model.max_errors) finish_run();
+
+    next_drive = stim.next_cycle(rst_n || reset_left == 0, rst_n && s.credit);
+  endtask
+
+  task automatic run(int n);
+    repeat (n) tick();
+  endtask
+
+  task automatic run_until_now(tsx_t target);
+    int guard;
+    guard = 0;
+    while (stim.now != tsx_add(
+        target, -1
+    )) begin
+      tick();
+      guard++;
+      if (guard > 300000) begin
+        tb_fail("run_until_now never reached its tick");
+        finish_run();
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int n;
+    n = 0;
+    while (!(stim.idle() && model.idle())) begin
+      tick();
+      n++;
+      if (n > limit) begin
+        tb_fail($sformatf(
+                "not idle after %0d cycles (%0d entries, %0d vectors in the model)",
+                limit,
+                model.entries.size(),
+                model.vectors.size()
+                ));
+        return;
+      end
+    end
+  endtask
+
+  // Reset for n cycles. The first write after it lands in the first cycle
+  // that shows rst_n high.
+  task automatic reset_block(int n, bit write_after);
+    reset_request = 1;
+    reset_left = n;
+    stim.on_reset();
+    if (write_after) stim.add_write(stim.now, stim.cur, stim.random_payload());
+    tick();
+    while (!rst_n) tick();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  // Four hits around the window of the current epoch starting at start
+  task automatic edge_window(tsx_t start, int width, logic epoch);
+    run_until_now(tsx_add(start, width + 2));
+    stim.add_write(tsx_add(start, -1), epoch, stim.random_payload());
+    stim.add_write(start, epoch, stim.random_payload());
+    if (width > 0) stim.add_write(tsx_add(start, width), epoch, stim.random_payload());
+    stim.add_write(tsx_add(start, width + 1), epoch, stim.random_payload());
+  endtask
+
+  task automatic test_edges();
+    tsx_t s1;
+    tsx_t s2;
+    tsx_t s3;
+    tsx_t v;
+    required = '{
+        "edge_start",
+        "edge_end",
+        "edge_outside",
+        "window_wraps_2e18",
+        "window_wraps_2e16",
+        "vector_with_hits"
+    };
+    s1 = tsx_t'((1 << TSX_W) - 5);
+    s2 = tsx_add(s1, 150);
+    s3 = tsx_add(s2, 150);
+    stim.set_epoch(0, 30, 10, 40, ts_t'(tsx_add(s2, 3)));
+    stim.set_epoch(1, 50, 0, 40, ts_t'(17));
+    stim.ep[1].live = 1;
+    wait_idle(2000);
+
+    // Window across the 2^18 wrap of T_x
+    edge_window(s1, 10, 0);
+    stim.add_window(s1);
+    wait_idle(2000);
+
+    // Window across the 2^16 wrap of the output time
+    edge_window(s2, 10, 0);
+    stim.add_window(s2);
+    wait_idle(2000);
+
+    // One-tick window of index 1, and an index-0 hit on the same tick
+    run_until_now(tsx_add(s3, 2));
+    stim.add_write(tsx_add(s3, -1), 1, stim.random_payload());
+    stim.add_write(s3, 1, stim.random_payload());
+    stim.add_write(tsx_add(s3, 1), 1, stim.random_payload());
+    stim.add_write(s3, 0, stim.random_payload());
+    v = tsx_add(s3, stim.ep[1].latency);
+    stim.add_validation(v);
+    wait_idle(2000);
+  endtask
+
+  task automatic test_full();
+    tsx_t start;
+    tsx_t finish;
+    int   width;
+    int   dfe;
+    required = '{
+        "drop_full",
+        "drop_out_of_order",
+        "drop_during_match",
+        "bcast_while_full",
+        "marker_with_loss",
+        "edge_write_last_tick",
+        "bcast_at_credit_limit",
+        "drop_merge"
+    };
+    dfe = 30;
+    width = 2 * DEPTH + 60;
+    stim.set_epoch(0, 60, width, dfe, ts_t'(stim.rng.next()));
+    wait_idle(2000);
+
+    // Fill under a pending window with the copier stalled, then overflow
+    stim.stall = 1;
+    start = tsx_add(stim.now, -20);
+    finish = tsx_add(start, width);
+    stim.add_window(start);
+    for (int i = 0; i < DEPTH + 8; i++) begin
+      tsx_t t;
+      t = tsx_add(stim.now, i + 1 - stim.rng.range(0, dfe));
+      if (tsx_before(t, start)) t = start;
+      stim.add_write(t, 0, stim.random_payload());
+    end
+
+    // Edge hit on the last tick the window allows, dropped on the full buffer
+    stim.add_write_at(tsx_add(finish, dfe), finish, 0, stim.random_payload());
+
+    // Two more windows: one overlapping, one waiting for a credit
+    stim.add_window(tsx_add(start, 5));
+    stim.add_window(tsx_add(start, 9));
+    run(width + dfe + 40);
+
+    // Drops while the stalled vectors hold the buffer
+    for (int i = 0; i < 6; i++)
+      stim.add_write(tsx_add(stim.now, i + 1 - stim.rng.range(0, dfe)), 0, stim.random_payload());
+    run(20);
+    stim.stall = 0;
+    stim.ready_permille = 500;
+    wait_idle(20000);
+
+    // The same edge with room in the buffer
+    stim.ready_permille = 1000;
+    start = tsx_add(stim.now, -10);
+    finish = tsx_add(start, 20);
+    stim.set_epoch(0, 60, 20, dfe, stim.ep[0].base);
+    stim.add_window(start);
+    stim.add_write(tsx_add(stim.now, 1), 0, stim.random_payload());
+    stim.add_write_at(tsx_add(finish, dfe), finish, 0, stim.random_payload());
+    wait_idle(20000);
+  endtask
+
+  task automatic test_credit();
+    tsx_t v;
+    required = '{
+        "bcast_four_apart",
+        "bcast_at_credit_limit",
+        "bcast_on_returned_credit",
+        "vector_with_hits"
+    };
+    stim.set_epoch(0, 10, 10, 10, ts_t'(stim.rng.next()));
+    wait_idle(2000);
+    for (int round = 0; round < 3; round++) begin
+      stim.stall = 1;
+      for (int i = 0; i < 3; i++)
+      stim.add_write(tsx_add(stim.now, 1 - i), 0, stim.random_payload());
+      v = tsx_add(stim.now, 12);
+      stim.add_validation(v);
+      stim.add_validation(v);
+      stim.add_validation(tsx_add(v, 1));
+      stim.hit_cover("same_tick_pair");
+      run(60);
+      stim.stall = 0;
+      stim.ready_permille = round == 0 ? 1000 : 400;
+      wait_idle(5000);
+    end
+  endtask
+
+  task automatic test_release();
+    tsx_t   first_t;
+    tsx_t   start;
+    drive_t d;
+    required = '{
+        "release_with_entries",
+        "release_with_records",
+        "released_entry_in_window",
+        "released_record_in_window",
+        "epoch_switch",
+        "vector_with_hits"
+    };
+    stim.auto_release = 0;
+    stim.set_epoch(0, 600, 40, 30, ts_t'(stim.rng.next()));
+    wait_idle(5000);
+
+    // Index 0 fills and overflows, the head is claimed and held
+    first_t = stim.now;
+    for (int i = 0; i < DEPTH + 6; i++)
+      stim.add_write(tsx_add(stim.now, i + 1 - stim.rng.range(0, 20)), 0, stim.random_payload());
+    stim.stall = 1;
+    start = tsx_add(first_t, -20);
+    stim.add_window(start);
+    run(DEPTH + 100);
+
+    // Switch to index 1, then release index 0 with its entries and records
+    stim.switch_epoch(20, 10, 20, ts_t'(stim.rng.next()));
+    for (int i = 0; i < 4; i++) stim.add_write(stim.now, 1, stim.random_payload());
+    run(30);
+    d = next_drive;
+    stim.force_release(d, 0);
+    next_drive = d;
+    run(ReleaseGap + 4);
+
+    // Index 0 again, with a window over the old entries' ticks
+    stim.switch_epoch(age_of(stim.now, first_t) - (int'(DEPTH) + 30), int'(DEPTH) + 150, 20,
+                      ts_t'(stim.rng.next()));
+    stim.add_validation(tsx_add(stim.now, -1));
+    for (int i = 0; i < 3; i++) stim.add_write(stim.now, 0, stim.random_payload());
+    run(200);
+    stim.stall = 0;
+    stim.ready_permille = 700;
+    d = next_drive;
+    stim.force_release(d, 1);
+    next_drive = d;
+    wait_idle(20000);
+  endtask
+
+  task automatic random_knobs();
+    int hit_choice  [4] = '{100, 300, 600, 950};
+    int val_choice  [3] = '{10, 40, 120};
+    int ready_choice[4] = '{200, 600, 900, 1000};
+    stim.hit_permille = hit_choice[stim.rng.below(4)];
+    stim.val_permille = val_choice[stim.rng.below(3)];
+    stim.ready_permille = ready_choice[stim.rng.below(4)];
+    stim.drop_permille = stim.rng.chance(300) ? 20 : 0;
+    stim.edge_permille = 200;
+    stim.pair_permille = 60;
+    stim.switch_permille = stim.rng.chance(500) ? 4 : 0;
+    stim.hold_bcast = stim.rng.chance(150);
+    stim.stall = !stim.hold_bcast && stim.rng.chance(100);
+  endtask
+
+  task automatic test_reset();
+    required = '{"reset_mid_traffic", "write_first_cycle_after_reset", "write_after_reset_matched"};
+    stim.set_epoch(0, 40, 20, 20, ts_t'(stim.rng.next()));
+    for (int round = 0; round < 3; round++) begin
+      stim.hit_permille   = 700;
+      stim.val_permille   = 60;
+      stim.ready_permille = 600;
+      run(300 + 50 * round);
+      reset_block(2 + round, 1);
+      stim.hit_permille = 0;
+      stim.val_permille = 0;
+      stim.add_window(tsx_add(stim.now, -5));
+      run(20);
+    end
+  endtask
+
+  task automatic test_random();
+    int phase_cycles;
+    int reset_phase;
+    int phases;
+    required = '{
+        "vector_with_hits",
+        "copy",
+        "drop_full",
+        "marker_with_loss",
+        "epoch_switch",
+        "release",
+        "edge_start",
+        "edge_end",
+        "write_open_outcome"
+    };
+    stim.set_epoch(0, stim.rng.range(0, 120), stim.rng.range(0, 40), stim.rng.range(0, 40),
+                   ts_t'(stim.rng.next()));
+    phase_cycles = 1500;
+    phases = run_cycles / phase_cycles;
+    reset_phase = phases / 2;
+    for (int p = 0; p < phases; p++) begin
+      random_knobs();
+      if (p == 0) stim.switch_permille = 4;
+      if (p == reset_phase) begin
+        run(stim.rng.range(0, phase_cycles));
+        reset_block(stim.rng.range(1, 4), 1);
+      end
+      run(phase_cycles);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------
+
+  task automatic drain();
+    int n;
+    stim.hit_permille = 0;
+    stim.val_permille = 0;
+    stim.switch_permille = 0;
+    stim.hold_bcast = 0;
+    stim.stall = 0;
+    stim.ready_permille = 1000;
+    stim.auto_release = 1;
+    stim.draining = 1;
+    n = 0;
+    while (!(stim.idle() && model.idle() && !stim.switching)) begin
+      tick();
+      n++;
+      if (n > 20000) begin
+        tb_fail("drain did not finish");
+        break;
+      end
+    end
+    run(Lookahead + 4);
+  endtask
+
+  function automatic void report();
+    int missing;
+    foreach (stim.coverage[name]) begin
+      if (model.coverage.exists(name)) model.coverage[name] += stim.coverage[name];
+      else model.coverage[name] = stim.coverage[name];
+    end
+    foreach (model.coverage[name]) $display("COVER %-28s %0d", name, model.coverage[name]);
+    missing = 0;
+    foreach (required[i]) begin
+      if (!model.coverage.exists(required[i])) begin
+        $display("ERROR cover point %s not reached", required[i]);
+        missing++;
+      end
+    end
+    tb_errors += missing;
+  endfunction
+
+  task automatic finish_run();
+    int total;
+    model.final_check(cycle, last_sample.used);
+    report();
+    total = tb_errors + model.errors + stim.errors;
+    $display("cycles %0d, broadcasts %0d, overflow latency %0d, peak drop-record states %0d",
+             cycle, model.bcasts, model.overflow_latency, model.peak_candidates);
+    if (total == 0) begin
+      $display("RESULT PASS %s seed %0d", test_name, seed);
+      $finish;
+    end else begin
+      $display("RESULT FAIL %s seed %0d (%0d errors)", test_name, seed, total);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  initial begin
+    tsx_t start_time;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    $display("mel_match_buffer_tb DEPTH %0d payload %0d bits, test %s seed %0d", DEPTH, PayloadW,
+             test_name, seed);
+
+    // Start a little before the 2^18 wrap so that random runs cross it
+    start_time = tsx_t'((1 << TSX_W) - 3000);
+    if (test_name == "edges") start_time = tsx_t'((1 << TSX_W) - 160);
+    stim = new(DEPTH, longint'(seed), start_time);
+    model = new(DEPTH, PayloadW);
+    model.verbose = $test$plusargs("trace");
+    next_drive = '{default: '0};
+    apply_drive(next_drive);
+
+    // Reset from time zero, then one stored write and one direct drop that
+    // teaches the checker the overflow_o latency
+    reset_left = 3;
+    stim.add_write(tsx_add(start_time, 1), 0, stim.random_payload());
+    stim.add_write(start_time, 0, stim.random_payload(), 1'b1);
+    while (!rst_n) tick();
+
+    case (test_name)
+      "edges": test_edges();
+      "full": test_full();
+      "credit": test_credit();
+      "release": test_release();
+      "reset": test_reset();
+      "random": test_random();
+      default: tb_fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain();
+    finish_run();
+  end
+
+endmodule
