@@ -349,21 +349,21 @@ epoch number and a 16-bit ``base``. The timestamp of index ``e`` is
      - 0
 
 The reconfiguration unit drives ``epoch_ctl``. When ``toggle`` is high in
-cycle ``c``, tick ``c + 1`` is the first tick of the new epoch.
-``time_info_o`` shows the new epoch in cycle ``c``, and ``time_bus`` from
-cycle ``c + 1``. On the toggle the other index becomes current and live,
-and its epoch number is the old one plus one (mod 256). Its ``base`` is
-copied from the old current index, so the timestamp runs on without a jump,
-unless ``ts_reset`` is high with ``toggle``. Then ``base`` is set so that
-the new epoch has timestamp 0 at tick ``c + 1``. The old index keeps its
-``base`` and stays live until ``release_valid`` names it.
+cycle ``c``, tick ``c + 2`` is the first tick of the new epoch.
+``time_info_o`` shows the new epoch from cycle ``c + 1`` and ``time_bus``
+from cycle ``c + 2``. On the toggle the other index becomes current and
+live, and its epoch number is the old one plus one (mod 256). Its ``base``
+is copied from the old current index, so the timestamp runs on without a
+jump, unless ``ts_reset`` is high with ``toggle``. Then ``base`` is set so
+that the new epoch has timestamp 0 at tick ``c + 2``. The old index keeps
+its ``base`` and stays live until ``release_valid`` names it. For a switch
+at ``X`` the reconfiguration unit raises ``toggle`` in the cycle in which
+``time_info_o`` shows timestamp ``X - 1``.
 
 A ``release_valid`` in cycle ``c`` clears the live bit of ``release_idx``
-in ``time_info_o`` from cycle ``c``. A toggle is refused by the
+in ``time_info_o`` from cycle ``c + 1``. A toggle is refused by the
 reconfiguration unit while the other index is still live, so the timebase
-never sees one. A release of the other index in the same cycle as a toggle
-is applied first. A release of the current index is an error and is
-ignored.
+never sees one. A release of the current index is an error and is ignored.
 
 ``time_info_o`` leads ``time_bus`` by ``TIME_LEAD`` (one) tick, so in cycle
 ``c`` it carries ``now = c + 1`` and the epoch fields of tick ``c + 1``. In
@@ -374,9 +374,7 @@ Unit ports
 ~~~~~~~~~~
 
 These ports are internal, and they are given so that each unit can be
-tested alone. Every output is driven from a register, except that
-``time_info_o`` also passes through the toggle and release logic of the
-same cycle.
+tested alone. Every output is driven from a register.
 
 .. list-table:: ``mel_cmd_decoder``
    :header-rows: 1

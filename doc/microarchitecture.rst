@@ -143,9 +143,11 @@ Epoch control
 -------------
 
 ``epoch_ctl_t`` comes from the reconfiguration unit. ``toggle`` is high for
-one cycle, the cycle in which ``time_info`` (which leads by one tick) first
-shows the new epoch index, so the toggle takes effect for real at the
-commanded tick. ``ts_reset`` is high with ``toggle`` when the new epoch also
+one cycle. A toggle in cycle ``c`` is registered into the timebase's leading
+state, so ``time_info`` shows the new epoch index from cycle ``c + 1`` (for
+tick ``c + 2``) and ``time_bus`` from cycle ``c + 2``. For a switch at ``X``
+the toggle is therefore raised in the cycle in which ``time_info`` shows
+``X - 1``. ``ts_reset`` is high with ``toggle`` when the new epoch also
 starts a new timeline at timestamp zero. ``release_valid`` with
 ``release_idx`` frees the old epoch, and ``shadow_lock`` is high from switch
 acceptance until release.

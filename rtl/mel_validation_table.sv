@@ -68,6 +68,7 @@ module mel_validation_table
   tsx_t   [1:0] lw_q;
   tsx_t   [1:0] dfe_m_q;
   tsx_t   [1:0] fixed_age_q;
+  logic   [1:0] live_now;
   logic   [1:0] mode_validated;
   logic   [1:0] mode_self;
 
@@ -94,18 +95,28 @@ module mel_validation_table
   for (genvar e = 0; e < 2; e++) begin : g_bank
     tsx_t comp_max;
     tsx_t self_age;
+    logic [SELF_DELAY_W-1:0] self_delay_min;
 
-    assign mode_validated[e] = tinfo_q.live[e] && (cfg_i.bank[e].mode == MODE_VALIDATED);
-    assign mode_self[e] = tinfo_q.live[e] && (cfg_i.bank[e].mode == MODE_SELF);
+    // A released index must look dead at once, because the configuration
+    // copies the active bank into it one cycle before our registered live
+    // bit drops, and a stale mode would claim or slice for it
+    assign live_now[e] = tinfo_q.live[e] && time_info_i.live[e];
+    assign mode_validated[e] = live_now[e] && (cfg_i.bank[e].mode == MODE_VALIDATED);
+    assign mode_self[e] = live_now[e] && (cfg_i.bank[e].mode == MODE_SELF);
     assign comp_max = (cfg_i.glb.comp_gamma > cfg_i.glb.comp_focal) ?
                       tsx_t'(cfg_i.glb.comp_gamma) : tsx_t'(cfg_i.glb.comp_focal);
-    assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN) - tsx_t'(cfg_i.bank[e].self_delay);
+    // A future self-validation takes the current bank's delay, which may be
+    // the other bank's after a toggle, so we bound with the smaller one
+    assign self_delay_min = (cfg_i.bank[0].self_delay < cfg_i.bank[1].self_delay) ?
+                            cfg_i.bank[0].self_delay : cfg_i.bank[1].self_delay;
+    assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN) - tsx_t'(self_delay_min);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lw_q[e]        <= '0;
         dfe_m_q[e]     <= '0;
-        fixed_age_q[e] <= '0;
+        // Oldest possible age until the bank constants have settled
+        fixed_age_q[e] <= {1'b0, {(TSX_W - 1) {1'b1}}};
       end else begin
         lw_q[e]    <= tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
         dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
@@ -117,6 +128,21 @@ module mel_validation_table
       end
     end
   end
+
+  // The horizon stays invalid until the bank constants above have settled
+  // after reset, since an invalid horizon only delays expiry
+  logic [2:0] settle_q;
+  logic [1:0] horizon_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= {settle_q[1:0], 1'b1};
+    end
+  end
+
+  assign horizon_live = settle_q[2] ? live_now : 2'b00;
 
   // ---------------------------------------------------------------------
   // Request sources
@@ -213,7 +239,7 @@ module mel_validation_table
         .now_i       (tinfo_q.now),
         .cur_idx_i   (tinfo_q.cur_idx),
         .switch_i    (epoch_switch),
-        .live_i      (tinfo_q.live[e]),
+        .live_i      (live_now[e]),
         .mode_i      (cfg_i.bank[e].mode),
         .slice_len_i (cfg_i.bank[e].slice_len),
         .dfe_i       (cfg_i.bank[e].dfe),
@@ -657,7 +683,7 @@ module mel_validation_table
       .clk         (clk),
       .rst_n       (rst_n),
       .now_i       (tinfo_q.now),
-      .live_i      (tinfo_q.live),
+      .live_i      (horizon_live),
       .cand_valid_i(hz_valid),
       .cand_start_i(hz_start),
       .next_valid_i(slice_next_valid),

@@ -1,0 +1,15 @@
+// Epoch handover checks bound into every simulation of the top level
+bind mel_top mel_ho_props u_ho_props (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .time_bus_i      (time_bus),
+    .cmd_epoch_i     (cmd_epoch),
+    .horizon_i       (horizon),
+    .refused_switch_i(refused_switch),
+    .cfg_i           (cfg),
+    .refused_write_i (refused_write),
+    .time_info_i     (time_info),
+    .reg_req_i       (reg_req),
+    .epoch_ctl_i     (epoch_ctl),
+    .mask_req_i      (mask_req)
+);

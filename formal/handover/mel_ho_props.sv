@@ -1,0 +1,273 @@
+// Epoch handover checks for formal and for binding into simulation
+module mel_ho_props
+  import mel_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic       [TS_W:0] time_bus_i,
+    input cmd_epoch_t          cmd_epoch_i,
+    input horizon_t            horizon_i,
+    input logic                refused_switch_i,
+    input cfg_t                cfg_i,
+    input logic                refused_write_i,
+    // Shared records carry fields meant for other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input time_info_t          time_info_i,
+    input reg_req_t            reg_req_i,
+    input epoch_ctl_t          epoch_ctl_i,
+    input mask_req_t           mask_req_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned RESET_TO_BUS = 3;
+  localparam int unsigned REFUSE_DELAY = 4;
+  localparam int unsigned PROGRESS_BOUND = 4;
+  localparam logic [REG_ADDR_W-1:0] ADDR_MASK_DATA = 8'h09;
+  localparam logic [REG_ADDR_W-1:0] ADDR_SHADOW_BASE = 8'h10;
+
+  // Current tick on the internal timeline
+  tsx_t tick;
+  ts_t  bus_ts;
+  logic bus_idx;
+
+  assign tick    = time_info_i.now - tsx_t'(TIME_LEAD);
+  assign bus_ts  = time_bus_i[TS_W-1:0];
+  assign bus_idx = time_bus_i[TS_W];
+
+  // Acceptance by the rule of the specification
+  ts_t  lead;
+  logic lead_ok;
+  logic request;
+  logic accept;
+  logic lock_q;
+
+  assign lead    = cmd_epoch_i.switch_at - bus_ts;
+  assign lead_ok = (lead >= ts_t'(MIN_SWITCH_LEAD)) && !lead[TS_W-1];
+  assign request = cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset;
+  assign accept  = !lock_q && (cmd_epoch_i.switch_valid ? lead_ok : cmd_epoch_i.ts_reset);
+
+  // Handover in progress
+  logic          pending_q;
+  logic          is_reset_q;
+  ts_t           target_q;
+  logic [   1:0] reset_age_q;
+  logic [   1:0] toggles_q;
+  logic          switched_q;
+  logic          old_idx_q;
+  tsx_t          last_old_q;
+  logic          refuse_expected_q;
+  logic [TS_W:0] bus_prev_q;
+  logic          bus_changed;
+  logic          bus_seen_q;
+
+  assign bus_changed = bus_seen_q && (bus_idx != bus_prev_q[TS_W]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q            <= 1'b0;
+      pending_q         <= 1'b0;
+      is_reset_q        <= 1'b0;
+      target_q          <= '0;
+      reset_age_q       <= '0;
+      toggles_q         <= '0;
+      switched_q        <= 1'b0;
+      old_idx_q         <= 1'b0;
+      last_old_q        <= '0;
+      refuse_expected_q <= 1'b0;
+      bus_prev_q        <= '0;
+      bus_seen_q        <= 1'b0;
+    end else begin
+      refuse_expected_q <= request && !accept;
+      bus_prev_q        <= time_bus_i;
+      bus_seen_q        <= 1'b1;
+
+      if (reset_age_q != '1) begin
+        reset_age_q <= reset_age_q + 1'b1;
+      end
+      if (epoch_ctl_i.toggle && toggles_q != '1) begin
+        toggles_q <= toggles_q + 1'b1;
+      end
+
+      if (bus_changed) begin
+        pending_q  <= 1'b0;
+        switched_q <= 1'b1;
+        old_idx_q  <= bus_prev_q[TS_W];
+        last_old_q <= tick - tsx_t'(1);
+      end
+
+      if (epoch_ctl_i.release_valid) begin
+        lock_q     <= 1'b0;
+        switched_q <= 1'b0;
+      end
+
+      if (accept) begin
+        lock_q      <= 1'b1;
+        pending_q   <= 1'b1;
+        is_reset_q  <= cmd_epoch_i.ts_reset;
+        target_q    <= cmd_epoch_i.switch_at;
+        reset_age_q <= '0;
+        toggles_q   <= '0;
+        switched_q  <= 1'b0;
+      end
+    end
+  end
+
+  // Release conditions of the old epoch
+  tsx_t           fe_due;
+  horizon_t       horizon_prev_q;
+  logic           horizon_past;
+  logic           horizon_past_prev;
+  logic           release_ready;
+  logic     [2:0] ready_cycles_q;
+
+  assign fe_due = last_old_q + tsx_t'(cfg_i.bank[old_idx_q].dfe) + tsx_t'(M_IN);
+  assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
+      last_old_q, horizon_i.time_x[old_idx_q]
+  );
+  assign horizon_past_prev = !horizon_prev_q.valid[old_idx_q] || tsx_before(
+      last_old_q, horizon_prev_q.time_x[old_idx_q]
+  );
+  assign release_ready = lock_q && switched_q && !tsx_before(tick, fe_due) && horizon_past;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horizon_prev_q <= '0;
+      ready_cycles_q <= '0;
+    end else begin
+      horizon_prev_q <= horizon_i;
+      if (!release_ready || epoch_ctl_i.release_valid) begin
+        ready_cycles_q <= '0;
+      end else if (ready_cycles_q != '1) begin
+        ready_cycles_q <= ready_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // Shadow writes while locked
+  logic                    shadow_write;
+  logic                    locked_write;
+  logic [REFUSE_DELAY-1:0] locked_write_q;
+  logic                    locked_mask_q;
+  logic                    release_prev_q;
+  logic                    release_idx_prev_q;
+  cfg_t                    cfg_prev_q;
+  cfg_t                    cfg_expected;
+  logic [             1:0] live_prev_q;
+
+  assign shadow_write = reg_req_i.valid && reg_req_i.write &&
+                        ((reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]) ||
+                         (reg_req_i.addr == ADDR_MASK_DATA));
+  assign locked_write = shadow_write && lock_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_write_q     <= '0;
+      locked_mask_q      <= 1'b0;
+      release_prev_q     <= 1'b0;
+      release_idx_prev_q <= 1'b0;
+      cfg_prev_q         <= CFG_DEFAULT;
+      live_prev_q        <= '0;
+    end else begin
+      locked_write_q     <= {locked_write_q[REFUSE_DELAY-2:0], locked_write};
+      locked_mask_q      <= locked_write && (reg_req_i.addr == ADDR_MASK_DATA);
+      release_prev_q     <= epoch_ctl_i.release_valid;
+      release_idx_prev_q <= epoch_ctl_i.release_idx;
+      cfg_prev_q         <= cfg_i;
+      live_prev_q        <= time_info_i.live;
+    end
+  end
+
+  always_comb begin
+    cfg_expected = cfg_prev_q;
+    if (release_prev_q) begin
+      cfg_expected.bank[release_idx_prev_q] = cfg_prev_q.bank[!release_idx_prev_q];
+    end
+  end
+
+  // Acceptance, refusal and the lock
+  a_lock_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.shadow_lock == lock_q));
+
+  a_refusal_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (refused_switch_i == refuse_expected_q));
+
+  // One toggle per handover, onto a free index
+  a_one_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!epoch_ctl_i.toggle || (lock_q && (toggles_q == '0))));
+
+  a_toggle_free_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!epoch_ctl_i.toggle || !time_info_i.live[!time_info_i.cur_idx]));
+
+  // The time bus changes epoch only at the commanded tick
+  a_bus_change_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bus_changed || (pending_q &&
+     (is_reset_q ? ((bus_ts == '0) && (reset_age_q == 2'(RESET_TO_BUS - 1))) :
+                   ((bus_ts == target_q) && (bus_ts == bus_prev_q[TS_W-1:0] + 1'b1))))));
+
+  a_switch_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(pending_q && !is_reset_q && (bus_ts == target_q)) || bus_changed));
+
+  a_reset_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(pending_q && is_reset_q && (reset_age_q == 2'(RESET_TO_BUS - 1))) || bus_changed));
+
+  // Release of the old epoch
+  a_release_after_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!epoch_ctl_i.release_valid ||
+     (lock_q && switched_q && (toggles_q == 2'd1) && (epoch_ctl_i.release_idx == old_idx_q))));
+
+  a_release_after_fe :
+  assert property (@(posedge clk) disable iff (!rst_n) (!epoch_ctl_i.release_valid || !tsx_before(
+      tick, fe_due
+  )));
+
+  a_release_after_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!epoch_ctl_i.release_valid || horizon_past_prev));
+
+  a_release_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) (ready_cycles_q <= 3'(PROGRESS_BOUND)));
+
+  // Banks of live epochs and writes while locked
+  for (genvar e = 0; e < 2; e++) begin : g_bank
+    a_live_bank_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(time_info_i.live[e] && live_prev_q[e]) || (cfg_i.bank[e] == cfg_prev_q.bank[e])));
+  end
+
+  a_locked_write_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!locked_write_q[0] || (cfg_i == cfg_expected)));
+
+  a_locked_mask_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) (!locked_mask_q || !mask_req_i.write));
+
+  a_locked_write_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!locked_write_q[REFUSE_DELAY-1] || refused_write_i));
+
+  // Reach
+  c_switch_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) (accept && cmd_epoch_i.switch_valid));
+
+  c_switch_on_bus :
+  cover property (@(posedge clk) disable iff (!rst_n) (bus_changed && !is_reset_q));
+
+  c_reset_on_bus :
+  cover property (@(posedge clk) disable iff (!rst_n) (bus_changed && is_reset_q));
+
+  c_release :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_ctl_i.release_valid);
+
+  c_locked_write :
+  cover property (@(posedge clk) disable iff (!rst_n) locked_write_q[REFUSE_DELAY-1]);
+
+  c_refused_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) (request && lock_q));
+
+endmodule

@@ -1,0 +1,35 @@
+# Match core at four entries. The queue and hold tasks are unbounded proofs.
+# The copy task is a bounded model check to a depth of 18 cycles from reset,
+# and the reach task shows which cases that depth covers.
+[tasks]
+queue
+hold
+copy
+reach
+
+[options]
+queue: mode prove
+hold: mode prove
+copy: mode bmc
+copy: depth 18
+reach: mode cover
+reach: depth 18
+
+[engines]
+queue: abc pdr
+hold: abc pdr
+copy: abc bmc3
+reach: smtbmc yices
+
+[script]
+queue: read_slang -D SYNTHESIS -D CHECK_QUEUE --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+hold: read_slang -D SYNTHESIS -D CHECK_HOLD --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+copy: read_slang -D SYNTHESIS -D CHECK_COPY --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+reach: read_slang -D SYNTHESIS -D CHECK_COPY -D COVER_REACH --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+prep -top mel_match_buffer_formal
+
+[files]
+../../rtl/mel_pkg.sv
+../../rtl/prim/mel_prio_enc.sv
+../../rtl/mel_match_buffer.sv
+mel_match_buffer_formal.sv

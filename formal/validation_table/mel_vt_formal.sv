@@ -1,0 +1,273 @@
+// Formal harness of the validation table with two sources and one strip group
+module mel_vt_formal
+  import mel_pkg::*;
+#(
+    parameter int unsigned NUM_SRC = 2,
+    parameter int unsigned NUM_SG  = 1
+) (
+    input logic                     clk,
+    input cfg_t                     cfg_i,
+    input cmd_epoch_t               cmd_epoch_i,
+    input cmd_val_t                 cmd_val_i,
+    input logic       [ NUM_SG-1:0] prompt_i,
+    input logic       [NUM_SRC-1:0] credit_i,
+    input logic       [NUM_SRC-1:0] ne_i,
+    input logic                     slot_start_i,
+    input logic                     slot_done_i
+);
+
+  // The decoder stamps bit 15 of the frame, 20 ticks before it reports the
+  // VALIDATE, and time_info leads the time bus by one tick.
+  localparam int unsigned STAMP_AGE = 21;
+  localparam int unsigned FRAME_CYCLES = 16;
+
+  // Banks of the concrete runs
+  localparam epoch_cfg_t BANK_DEFAULT = EPOCH_CFG_DEFAULT;
+  localparam epoch_cfg_t BANK_SHORT = '{
+      latency: LAT_W'(40),
+      window: WIN_W'(12),
+      mode: MODE_VALIDATED,
+      lanes_m1: 2'd1,
+      dfe: DFE_W'(6),
+      slice_len: SLICE_W'(256),
+      self_delay: SELF_DELAY_W'(4200),
+      self_holdoff: HOLDOFF_W'(0)
+  };
+  localparam epoch_cfg_t BANK_SELF = '{
+      latency: LAT_W'(30),
+      window: WIN_W'(8),
+      mode: MODE_SELF,
+      lanes_m1: 2'd0,
+      dfe: DFE_W'(4),
+      slice_len: SLICE_W'(256),
+      self_delay: SELF_DELAY_W'(36),
+      self_holdoff: HOLDOFF_W'(0)
+  };
+  localparam epoch_cfg_t BANK_SELF_LATE = '{
+      latency: LAT_W'(20),
+      window: WIN_W'(5),
+      mode: MODE_SELF,
+      lanes_m1: 2'd0,
+      dfe: DFE_W'(2),
+      slice_len: SLICE_W'(256),
+      self_delay: SELF_DELAY_W'(36),
+      self_holdoff: HOLDOFF_W'(1)
+  };
+
+  // Prompt bits reach the table two ticks after the pins
+  localparam int unsigned PROMPT_DELAY = 2;
+
+  // Reset in the first cycle only
+  logic rst_n;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // Time source and epoch control
+  epoch_ctl_t          epoch_ctl;
+  logic                refused_switch;
+  horizon_t            horizon;
+  time_info_t          time_info;
+  val_req_t            val_req;
+  logic       [TS_W:0] time_bus;
+
+  mel_timebase u_timebase (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_i      (cfg_i),
+      .epoch_ctl_i(epoch_ctl),
+      .cmd_val_i  (cmd_val_i),
+      .time_bus_o (time_bus),
+      .time_info_o(time_info),
+      .val_req_o  (val_req)
+  );
+
+  mel_reconfig u_reconfig (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_i           (cfg_i),
+      .time_info_i     (time_info),
+      .cmd_epoch_i     (cmd_epoch_i),
+      .horizon_i       (horizon),
+      .epoch_ctl_o     (epoch_ctl),
+      .refused_switch_o(refused_switch)
+  );
+
+  // Device under test
+  bcast_t     bcast;
+  slot_info_t slot_info;
+  glb_evt_t   glb_evt;
+
+  mel_validation_table #(
+      .NUM_SRC(NUM_SRC),
+      .NUM_SG (NUM_SG)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_i       (cfg_i),
+      .time_info_i (time_info),
+      .val_req_i   (val_req),
+      .prompt_i    (prompt_i),
+      .bcast_o     (bcast),
+      .credit_i    (credit_i),
+      .ne_i        (ne_i),
+      .horizon_o   (horizon),
+      .slot_o      (slot_info),
+      .slot_start_i(slot_start_i),
+      .slot_done_i (slot_done_i),
+      .glb_evt_o   (glb_evt)
+  );
+
+  mel_vt_props #(
+      .NUM_SRC(NUM_SRC)
+  ) u_props (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bcast_i         (bcast),
+      .credit_i        (credit_i),
+      .ne_i            (ne_i),
+      .horizon_i       (horizon),
+      .time_info_i     (time_info),
+      .slot_i          (slot_info),
+      .slot_start_i    (slot_start_i),
+      .slot_done_i     (slot_done_i),
+      .alloc_valid_i   (dut.do_alloc || dut.run_new_slot),
+      .alloc_run_only_i(dut.run_new_slot),
+      .alloc_slot_i    (dut.tail_idx),
+      .alloc_claim_i   (dut.alloc.claim),
+      .alloc_start_i   (dut.alloc.start),
+      .alloc_width_i   (dut.alloc.width),
+      .used_i          (dut.used_q)
+  );
+
+  // Environment state
+  cfg_t             cfg_prev_q;
+  logic             release_prev_q;
+  logic             bank_write;
+  logic [      4:0] cmd_gap_q;
+  logic [      4:0] val_gap_q;
+  logic [TAG_W-1:0] tag_expected_q;
+  logic             building_q;
+  logic [      1:0] build_age_q;
+  logic [      4:0] since_reset_q;
+
+  // A bank changes by a register write, which is a command of its own, or
+  // by the copy in the cycle after a release
+  assign bank_write = started_q && (cfg_i.bank != cfg_prev_q.bank) && !release_prev_q;
+
+  always_ff @(posedge clk) begin
+    cfg_prev_q     <= cfg_i;
+    release_prev_q <= rst_n && epoch_ctl.release_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      val_gap_q      <= 5'(FRAME_CYCLES);
+      cmd_gap_q      <= 5'(FRAME_CYCLES);
+      since_reset_q  <= '0;
+      tag_expected_q <= '0;
+      building_q     <= 1'b0;
+      build_age_q    <= '0;
+    end else begin
+      if (since_reset_q != '1) begin
+        since_reset_q <= since_reset_q + 1'b1;
+      end
+
+      if (cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset || bank_write) begin
+        cmd_gap_q <= 5'd1;
+      end else if (cmd_gap_q != 5'(FRAME_CYCLES)) begin
+        cmd_gap_q <= cmd_gap_q + 1'b1;
+      end
+
+      if (cmd_val_i.valid) begin
+        val_gap_q      <= 5'd1;
+        tag_expected_q <= cmd_val_i.tag + 1'b1;
+      end else if (val_gap_q != 5'(FRAME_CYCLES)) begin
+        val_gap_q <= val_gap_q + 1'b1;
+      end
+
+      if (slot_start_i) begin
+        building_q  <= 1'b1;
+        build_age_q <= '0;
+      end else if (slot_done_i) begin
+        building_q <= 1'b0;
+      end else if (build_age_q != '1) begin
+        build_age_q <= build_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Legal inputs
+  always_comb begin
+    // Nothing moves in reset
+    if (!rst_n) begin
+      assume (!cmd_epoch_i.switch_valid && !cmd_epoch_i.ts_reset);
+      assume (!cmd_val_i.valid && !slot_start_i && !slot_done_i && (credit_i == '0));
+    end
+
+    // Configuration: global fields fixed, a bank only written while its
+    // index is not live and the shadow is not locked
+`ifdef MEL_VT_BANK_SET
+    // The horizon checks need concrete banks, since a free latency, window
+    // and compensation leave the solver adders it cannot cancel. Both
+    // self-validation banks share one SELF_DELAY, because the horizon bound
+    // of an epoch uses its own SELF_DELAY while V uses the current one.
+    assume (cfg_i.glb.comp_gamma == COMP_W'(20) && cfg_i.glb.comp_focal == COMP_W'(300));
+    for (int e = 0; e < 2; e++) begin
+      assume (cfg_i.bank[e] inside {BANK_DEFAULT, BANK_SHORT, BANK_SELF, BANK_SELF_LATE});
+    end
+`endif
+    for (int e = 0; e < 2; e++) begin
+      assume ((cfg_i.bank[e].slice_len >= SLICE_W'(256)) &&
+              (cfg_i.bank[e].slice_len <= SLICE_W'(1024)));
+      if (started_q && (time_info.live[e] || epoch_ctl.shadow_lock) && !release_prev_q) begin
+        assume (cfg_i.bank[e] == cfg_prev_q.bank[e]);
+      end
+    end
+    if (started_q) begin
+      assume (cfg_i.glb == cfg_prev_q.glb);
+    end
+    if (release_prev_q) begin
+      assume (cfg_i.bank[epoch_ctl.release_idx] == cfg_prev_q.bank[!epoch_ctl.release_idx]);
+      assume (cfg_i.bank[!epoch_ctl.release_idx] == cfg_prev_q.bank[!epoch_ctl.release_idx]);
+    end
+
+    // Epoch commands and register writes share the command line
+    if (cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset || bank_write) begin
+      assume (cmd_gap_q == 5'(FRAME_CYCLES));
+      assume (!(cmd_epoch_i.switch_valid && cmd_epoch_i.ts_reset));
+    end
+
+    // Nothing was seen on the pins before reset ended
+    if (since_reset_q < 5'(PROMPT_DELAY)) begin
+      assume (prompt_i == '0);
+    end
+
+    // VALIDATEs as the decoder reports them, one per frame at most
+    if (cmd_val_i.valid) begin
+      assume (val_gap_q == 5'(FRAME_CYCLES));
+      assume (cmd_val_i.stamp == time_info.now - tsx_t'(STAMP_AGE));
+      assume (cmd_val_i.tag == tag_expected_q + cmd_val_i.lost_cnt);
+    end
+
+    // Credits only for broadcasts a source has taken
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (credit_i[s]) begin
+        assume (u_props.outstanding_q[s] != '0);
+      end
+    end
+
+    // Builder handshakes
+    if (slot_start_i) begin
+      assume (slot_info.valid && !building_q);
+    end
+    if (slot_done_i) begin
+      assume (building_q && (build_age_q != '0));
+    end
+  end
+
+endmodule
