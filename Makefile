@@ -55,3 +55,6 @@ pnr-unit:
 	  PROJECT_ROOT=$(abspath .) UNIT=$(UNIT) WORK_HOME=$(PNR_DIR) \
 	  NUM_CORES=$$(nproc) 2>&1 | tee $(PNR_DIR)/flow.log
 	syn/pnr_report.sh $(PNR_DIR) $(UNIT)
+
+include dv/unit/unit.mk
+include formal/formal.mk

@@ -23,12 +23,15 @@ formal-handover:
 	sby -f -d $(FORMAL_BUILD)/ho_core_bmc formal/handover/handover.sby core_bmc
 
 formal-match:
-	sby -f -d $(FORMAL_BUILD)/match_buffer $(FORMAL_MB_SBY)
+	sby -f -d $(FORMAL_BUILD)/mb_queue $(FORMAL_MB_SBY) queue
+	sby -f -d $(FORMAL_BUILD)/mb_hold $(FORMAL_MB_SBY) hold
+	sby -f -d $(FORMAL_BUILD)/mb_copy $(FORMAL_MB_SBY) copy
 
 # Reach of the bounded runs, outside CI
 formal-cover:
 	sby -f -d $(FORMAL_BUILD)/vt_cover formal/validation_table/validation_table.sby cover
 	sby -f -d $(FORMAL_BUILD)/ho_cover formal/handover/handover.sby cover
+	sby -f -d $(FORMAL_BUILD)/mb_reach $(FORMAL_MB_SBY) reach
 
 # Property modules under random legal stimulus
 formal-sva: $(FORMAL_BUILD)/sim_vt/Vmel_vt_sim $(FORMAL_BUILD)/sim_ho/Vmel_ho_sim

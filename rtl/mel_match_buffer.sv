@@ -1,0 +1,661 @@
+// Match core shared by the double-column buffer and the strip group
+//
+// We keep hits in a circular buffer in arrival order and compare every entry in
+// parallel against each broadcast window of its own epoch index. A broadcast
+// leaves a match vector in a short queue, and the copier sends the matching
+// entries from the head followed by a marker that carries the loss counted in
+// overlapping drop records. Entries die when the expiry horizon passes them or
+// their epoch is released, and the head is freed once no vector still holds it.
+module mel_match_buffer
+  import mel_pkg::*;
+#(
+    parameter type payload_t = logic [15:0],
+    parameter int unsigned DEPTH = DC_DEPTH,
+    // The port list names its count width CNT_W, which hides the monitor
+    // counter width of mel_pkg. Only the local meaning is used in this module.
+    // verilator lint_off VARHIDDEN
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // checked hits, at most one per cycle, always taken
+    input  logic                      wr_valid_i,
+    input  logic                      wr_drop_i,
+    input  payload_t                  wr_payload_i,
+    input  tsx_t                      wr_t_i,
+    input  logic                      wr_epoch_i,
+    // validation side, straight from the top-level wires
+    input  bcast_t                    bcast_i,
+    input  horizon_t                  horizon_i,
+    input  release_t                  release_i,
+    output logic                      ne_o,
+    output logic                      credit_o,
+    // copier toward the source's readout queue
+    output logic                      cp_valid_o,
+    input  logic                      cp_ready_i,
+    output logic                      cp_marker_o,
+    output logic     [    SLOT_W-1:0] cp_slot_o,
+    output payload_t                  cp_payload_o,
+    output ts_t                       cp_t_o,
+    output logic                      cp_epoch_o,
+    output logic     [LOSS_CNT_W-1:0] cp_loss_o,
+    // monitor events and occupancy
+    output logic                      overflow_o,
+    output logic                      expired_o,
+    output logic     [     CNT_W-1:0] used_o
+);
+
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned NUM_RECORDS = 2 * DROP_RECS_PER_EPOCH;
+  localparam int unsigned REC_W = (DROP_RECS_PER_EPOCH > 1) ? $clog2(DROP_RECS_PER_EPOCH) : 1;
+  localparam int unsigned QPTR_W = (MATCH_Q_DEPTH > 1) ? $clog2(MATCH_Q_DEPTH) : 1;
+  localparam int unsigned QCNT_W = $clog2(MATCH_Q_DEPTH + 1);
+
+  typedef logic [DEPTH-1:0] entry_vec_t;
+  typedef logic [LOSS_CNT_W-1:0] loss_t;
+  typedef logic [1:0][TS_W-1:0] base_pair_t;
+
+  function automatic loss_t loss_add(loss_t a, loss_t b);
+    logic [LOSS_CNT_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[LOSS_CNT_W] ? '1 : sum[LOSS_CNT_W-1:0];
+  endfunction
+
+  function automatic logic [IDX_W-1:0] next_index(logic [IDX_W-1:0] index);
+    return (index == IDX_W'(DEPTH - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [QPTR_W-1:0] next_queue_ptr(logic [QPTR_W-1:0] ptr);
+    return (ptr == QPTR_W'(MATCH_Q_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Registered inputs
+  bcast_t   bcast_q;
+  horizon_t horizon_q;
+  release_t release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcast_q   <= '0;
+      horizon_q <= '0;
+      release_q <= '0;
+    end else begin
+      bcast_q   <= bcast_i;
+      horizon_q <= horizon_i;
+      release_q <= release_i;
+    end
+  end
+
+  // Entry storage
+  payload_t entry_payload_q[DEPTH];
+  tsx_t entry_time_q[DEPTH];
+  entry_vec_t entry_epoch_q;
+  entry_vec_t entry_valid_q;
+  entry_vec_t entry_claimed_q;
+  entry_vec_t entry_dead_q;
+  logic [IDX_W-1:0] head_q;
+  logic [IDX_W-1:0] tail_q;
+  logic [IDX_W-1:0] scan_q;
+  logic [CNT_W-1:0] count_q;
+
+  logic full;
+  logic write_en;
+  logic drop_en;
+  logic free_en;
+
+  assign full     = (count_q == CNT_W'(DEPTH));
+  assign write_en = wr_valid_i && !wr_drop_i && !full;
+  assign drop_en  = wr_valid_i && (wr_drop_i || full);
+
+  // Parallel compare
+  entry_vec_t match_now;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      match_now[i] = bcast_q.valid && entry_valid_q[i] && !entry_dead_q[i] &&
+          bcast_q.win[entry_epoch_q[i]].claim &&
+          tsx_in_window(entry_time_q[i], bcast_q.win[entry_epoch_q[i]].start,
+                        bcast_q.win[entry_epoch_q[i]].width);
+    end
+  end
+
+  // Expiry scan and release
+  logic scan_epoch;
+  tsx_t scan_time;
+  tsx_t scan_horizon;
+  logic scan_before;
+  logic scan_kill;
+  entry_vec_t release_kill;
+
+  assign scan_epoch = entry_epoch_q[scan_q];
+  assign scan_time = entry_time_q[scan_q];
+  assign scan_horizon = horizon_q.time_x[scan_epoch];
+  assign scan_before = tsx_before(scan_time, scan_horizon);
+  assign scan_kill    = entry_valid_q[scan_q] && !entry_dead_q[scan_q] &&
+      horizon_q.valid[scan_epoch] && scan_before;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      release_kill[i] = release_q.valid && (entry_epoch_q[i] == release_q.idx);
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q   <= '0;
+      entry_claimed_q <= '0;
+      entry_dead_q    <= '0;
+      entry_epoch_q   <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      scan_q          <= '0;
+      count_q         <= '0;
+    end else begin
+      entry_claimed_q <= entry_claimed_q | match_now;
+      entry_dead_q    <= entry_dead_q | (release_kill & entry_valid_q);
+      if (scan_kill) begin
+        entry_dead_q[scan_q] <= 1'b1;
+      end
+
+      if (free_en) begin
+        entry_valid_q[head_q]   <= 1'b0;
+        entry_claimed_q[head_q] <= 1'b0;
+        entry_dead_q[head_q]    <= 1'b0;
+        head_q                  <= next_index(head_q);
+      end
+
+      if (write_en) begin
+        entry_valid_q[tail_q]   <= 1'b1;
+        entry_claimed_q[tail_q] <= 1'b0;
+        entry_dead_q[tail_q]    <= release_q.valid && (release_q.idx == wr_epoch_i);
+        entry_epoch_q[tail_q]   <= wr_epoch_i;
+        tail_q                  <= next_index(tail_q);
+      end
+
+      scan_q  <= next_index(scan_q);
+      count_q <= count_q + CNT_W'(write_en) - CNT_W'(free_en);
+    end
+  end
+
+  // Payload and time are qualified by entry_valid_q
+  always_ff @(posedge clk) begin
+    if (write_en) begin
+      entry_payload_q[tail_q] <= wr_payload_i;
+      entry_time_q[tail_q]    <= wr_t_i;
+    end
+  end
+
+  // Drop records
+  // Record r belongs to epoch index r / DROP_RECS_PER_EPOCH, so records of
+  // two epochs never merge and a new-epoch drop always finds a place.
+  logic [NUM_RECORDS-1:0] record_valid_q;
+  tsx_t record_min_q[NUM_RECORDS];
+  tsx_t record_max_q[NUM_RECORDS];
+  loss_t record_count_q[NUM_RECORDS];
+  logic [1:0][REC_W-1:0] record_newest_q;
+
+  logic [NUM_RECORDS-1:0] record_expire;
+  logic [NUM_RECORDS-1:0] record_release;
+  logic [NUM_RECORDS-1:0] drop_below_min;
+  logic [NUM_RECORDS-1:0] drop_above_max;
+  logic drop_open;
+  logic [REC_W-1:0] drop_slot;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      record_expire[r] = record_valid_q[r] && horizon_q.valid[r/DROP_RECS_PER_EPOCH] &&
+          tsx_before(record_max_q[r], horizon_q.time_x[r/DROP_RECS_PER_EPOCH]);
+      record_release[r] = release_q.valid && (release_q.idx == 1'(r / DROP_RECS_PER_EPOCH));
+      drop_below_min[r] = tsx_before(wr_t_i, record_min_q[r]);
+      drop_above_max[r] = tsx_before(record_max_q[r], wr_t_i);
+    end
+  end
+
+  // Open the lowest free record of the drop's epoch, else merge into its newest
+  always_comb begin
+    drop_open = 1'b0;
+    drop_slot = record_newest_q[wr_epoch_i];
+    for (int k = DROP_RECS_PER_EPOCH - 1; k >= 0; k--) begin
+      if (!record_valid_q[32'(wr_epoch_i)*DROP_RECS_PER_EPOCH+k]) begin
+        drop_open = 1'b1;
+        drop_slot = REC_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q  <= '0;
+      record_newest_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        if (record_release[r]) begin
+          record_valid_q[r] <= 1'b0;
+        end else if (drop_en && (wr_epoch_i == 1'(r / DROP_RECS_PER_EPOCH)) &&
+                     (drop_slot == REC_W'(r % DROP_RECS_PER_EPOCH))) begin
+          record_valid_q[r] <= 1'b1;
+        end else if (record_expire[r]) begin
+          record_valid_q[r] <= 1'b0;
+        end
+      end
+      if (drop_en && drop_open) begin
+        record_newest_q[wr_epoch_i] <= drop_slot;
+      end
+    end
+  end
+
+  // Record range and count are qualified by record_valid_q
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      if (drop_en && (wr_epoch_i == 1'(r / DROP_RECS_PER_EPOCH)) &&
+          (drop_slot == REC_W'(r % DROP_RECS_PER_EPOCH))) begin
+        if (drop_open) begin
+          record_min_q[r]   <= wr_t_i;
+          record_max_q[r]   <= wr_t_i;
+          record_count_q[r] <= LOSS_CNT_W'(1);
+        end else begin
+          if (drop_below_min[r]) begin
+            record_min_q[r] <= wr_t_i;
+          end
+          if (drop_above_max[r]) begin
+            record_max_q[r] <= wr_t_i;
+          end
+          if (record_count_q[r] != '1) begin
+            record_count_q[r] <= record_count_q[r] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Stage 2 matches and record distances
+  logic st2_valid_q;
+  logic [SLOT_W-1:0] st2_slot_q;
+  base_pair_t st2_base_q;
+  entry_vec_t st2_match_q;
+  logic [1:0][WIN_W-1:0] st2_width_q;
+  logic [NUM_RECORDS-1:0] st2_live_q;
+  tsx_t st2_lead_q[NUM_RECORDS];
+  tsx_t st2_lag_q[NUM_RECORDS];
+  tsx_t st2_span_q[NUM_RECORDS];
+  loss_t st2_count_q[NUM_RECORDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st2_valid_q <= 1'b0;
+      st2_slot_q  <= '0;
+      st2_base_q  <= '0;
+      st2_match_q <= '0;
+      st2_width_q <= '0;
+      st2_live_q  <= '0;
+    end else begin
+      st2_valid_q <= bcast_q.valid;
+      st2_slot_q  <= bcast_q.slot;
+      st2_match_q <= match_now;
+      for (int e = 0; e < 2; e++) begin
+        st2_base_q[e]  <= bcast_q.win[e].base;
+        st2_width_q[e] <= bcast_q.win[e].width;
+      end
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        st2_live_q[r] <= bcast_q.valid && record_valid_q[r] &&
+            bcast_q.win[r/DROP_RECS_PER_EPOCH].claim;
+      end
+    end
+  end
+
+  // Two arcs overlap when either one holds the other's first tick
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      st2_lead_q[r]  <= bcast_q.win[r/DROP_RECS_PER_EPOCH].start - record_min_q[r];
+      st2_lag_q[r]   <= record_min_q[r] - bcast_q.win[r/DROP_RECS_PER_EPOCH].start;
+      st2_span_q[r]  <= record_max_q[r] - record_min_q[r];
+      st2_count_q[r] <= record_count_q[r];
+    end
+  end
+
+  // Stage 3 record overlap
+  logic st3_valid_q;
+  logic [SLOT_W-1:0] st3_slot_q;
+  base_pair_t st3_base_q;
+  entry_vec_t st3_match_q;
+  logic st3_any_q;
+  loss_t st3_loss_q[NUM_RECORDS];
+  logic [NUM_RECORDS-1:0] overlap;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      overlap[r] = st2_live_q[r] && ((st2_lead_q[r] <= st2_span_q[r]) ||
+          (st2_lag_q[r] <= TSX_W'(st2_width_q[r/DROP_RECS_PER_EPOCH])));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st3_valid_q <= 1'b0;
+      st3_slot_q  <= '0;
+      st3_base_q  <= '0;
+      st3_match_q <= '0;
+      st3_any_q   <= 1'b0;
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        st3_loss_q[r] <= '0;
+      end
+    end else begin
+      st3_valid_q <= st2_valid_q;
+      st3_slot_q  <= st2_slot_q;
+      st3_base_q  <= st2_base_q;
+      st3_match_q <= st2_match_q;
+      st3_any_q   <= |st2_match_q;
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        st3_loss_q[r] <= overlap[r] ? st2_count_q[r] : '0;
+      end
+    end
+  end
+
+  // Stage 4 loss and ne
+  logic st4_valid_q;
+  logic [SLOT_W-1:0] st4_slot_q;
+  base_pair_t st4_base_q;
+  entry_vec_t st4_match_q;
+  logic st4_ne_q;
+  loss_t [1:0] st4_loss_q;
+  loss_t [1:0] epoch_loss;
+  logic loss_seen;
+
+  always_comb begin
+    loss_seen = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      epoch_loss[e] = '0;
+      for (int k = 0; k < DROP_RECS_PER_EPOCH; k++) begin
+        epoch_loss[e] = loss_add(epoch_loss[e], st3_loss_q[e*DROP_RECS_PER_EPOCH+k]);
+        loss_seen = loss_seen || (st3_loss_q[e*DROP_RECS_PER_EPOCH+k] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st4_valid_q <= 1'b0;
+      st4_slot_q  <= '0;
+      st4_base_q  <= '0;
+      st4_match_q <= '0;
+      st4_ne_q    <= 1'b0;
+      st4_loss_q  <= '0;
+    end else begin
+      st4_valid_q <= st3_valid_q;
+      st4_slot_q  <= st3_slot_q;
+      st4_base_q  <= st3_base_q;
+      st4_match_q <= st3_match_q;
+      st4_ne_q    <= st3_valid_q && (st3_any_q || loss_seen);
+      st4_loss_q  <= epoch_loss;
+    end
+  end
+
+  assign ne_o = st4_valid_q && st4_ne_q;
+
+  // Match queue
+  // Kept in open registers instead of mel_fifo because the head release must
+  // see the match bits of every queued vector. A vector is popped only after
+  // its bits have all been cleared by the copier, so empty places hold zeros.
+  entry_vec_t queue_match_q[MATCH_Q_DEPTH];
+  logic [SLOT_W-1:0] queue_slot_q[MATCH_Q_DEPTH];
+  loss_t queue_loss_q[MATCH_Q_DEPTH];
+  base_pair_t queue_base_q[MATCH_Q_DEPTH];
+  logic [MATCH_Q_DEPTH-1:0] queue_ne_q;
+  logic [QPTR_W-1:0] queue_rd_q;
+  logic [QPTR_W-1:0] queue_wr_q;
+  logic [QCNT_W-1:0] queue_count_q;
+
+  logic queue_push;
+  logic queue_pop;
+  loss_t push_loss;
+
+  assign queue_push = st4_valid_q;
+  assign push_loss  = loss_add(st4_loss_q[0], st4_loss_q[1]);
+
+  // Copier select
+  // We split the remaining bits at the head instead of rotating them. Bits at
+  // or above the head go first, then the wrapped bits below it.
+  entry_vec_t remaining;
+  entry_vec_t upper_mask;
+  logic upper_any;
+  logic [IDX_W-1:0] upper_index;
+  logic remaining_any;
+  logic [IDX_W-1:0] lowest_index;
+  logic [IDX_W-1:0] copy_index;
+  logic queue_nonempty;
+  logic stage_b_open;
+  logic issue_copy;
+  logic issue_marker;
+
+  logic b_valid_q;
+  logic b_marker_q;
+  logic [IDX_W-1:0] b_index_q;
+  logic [SLOT_W-1:0] b_slot_q;
+  loss_t b_loss_q;
+  base_pair_t b_base_q;
+  logic b_advance;
+
+  assign queue_nonempty = (queue_count_q != '0);
+  assign remaining = queue_nonempty ? queue_match_q[queue_rd_q] : '0;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      upper_mask[i] = (IDX_W'(i) >= head_q);
+    end
+  end
+
+  mel_prio_enc #(
+      .WIDTH(DEPTH)
+  ) u_upper_enc (
+      .req_i(remaining & upper_mask),
+      .any_o(upper_any),
+      .idx_o(upper_index)
+  );
+
+  mel_prio_enc #(
+      .WIDTH(DEPTH)
+  ) u_lower_enc (
+      .req_i(remaining),
+      .any_o(remaining_any),
+      .idx_o(lowest_index)
+  );
+
+  assign copy_index = upper_any ? upper_index : lowest_index;
+  assign b_advance = b_valid_q && (!cp_valid_o || cp_ready_i);
+  assign stage_b_open = !b_valid_q || b_advance;
+  assign issue_copy = remaining_any && stage_b_open;
+  assign issue_marker = queue_nonempty && !remaining_any && queue_ne_q[queue_rd_q] && stage_b_open;
+  assign queue_pop = queue_nonempty && !remaining_any && (!queue_ne_q[queue_rd_q] || stage_b_open);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < MATCH_Q_DEPTH; q++) begin
+        queue_match_q[q] <= '0;
+      end
+      queue_ne_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_wr_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (issue_copy) begin
+        queue_match_q[queue_rd_q][copy_index] <= 1'b0;
+      end
+      if (queue_push) begin
+        queue_match_q[queue_wr_q] <= st4_match_q;
+        queue_ne_q[queue_wr_q]    <= st4_ne_q;
+        queue_wr_q                <= next_queue_ptr(queue_wr_q);
+      end
+      if (queue_pop) begin
+        queue_rd_q <= next_queue_ptr(queue_rd_q);
+      end
+      queue_count_q <= queue_count_q + QCNT_W'(queue_push) - QCNT_W'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue_slot_q[queue_wr_q] <= st4_slot_q;
+      queue_loss_q[queue_wr_q] <= push_loss;
+      queue_base_q[queue_wr_q] <= st4_base_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_o <= 1'b0;
+    end else begin
+      credit_o <= queue_pop;
+    end
+  end
+
+  // Copier stage B
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q  <= 1'b0;
+      b_marker_q <= 1'b0;
+      b_index_q  <= '0;
+      b_slot_q   <= '0;
+      b_loss_q   <= '0;
+      b_base_q   <= '0;
+    end else if (issue_copy || issue_marker) begin
+      b_valid_q  <= 1'b1;
+      b_marker_q <= issue_marker;
+      b_index_q  <= copy_index;
+      b_slot_q   <= queue_slot_q[queue_rd_q];
+      b_loss_q   <= queue_loss_q[queue_rd_q];
+      b_base_q   <= queue_base_q[queue_rd_q];
+    end else if (b_advance) begin
+      b_valid_q <= 1'b0;
+    end
+  end
+
+  // Copier output register
+  logic b_epoch;
+
+  assign b_epoch = entry_epoch_q[b_index_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_o   <= 1'b0;
+      cp_marker_o  <= 1'b0;
+      cp_slot_o    <= '0;
+      cp_payload_o <= '0;
+      cp_t_o       <= '0;
+      cp_epoch_o   <= 1'b0;
+      cp_loss_o    <= '0;
+    end else if (b_advance) begin
+      cp_valid_o  <= 1'b1;
+      cp_marker_o <= b_marker_q;
+      cp_slot_o   <= b_slot_q;
+      if (b_marker_q) begin
+        cp_payload_o <= '0;
+        cp_t_o       <= '0;
+        cp_epoch_o   <= 1'b0;
+        cp_loss_o    <= b_loss_q;
+      end else begin
+        cp_payload_o <= entry_payload_q[b_index_q];
+        cp_t_o       <= entry_time_q[b_index_q][TS_W-1:0] - b_base_q[b_epoch];
+        cp_epoch_o   <= b_epoch;
+        cp_loss_o    <= '0;
+      end
+    end else if (cp_ready_i) begin
+      cp_valid_o <= 1'b0;
+    end
+  end
+
+  // Head release
+  // Stage B still reads its entry in the next cycle, so it holds the entry
+  // like a queued vector does.
+  entry_vec_t held;
+  logic head_held;
+
+  always_comb begin
+    held = st2_match_q | st3_match_q | st4_match_q;
+    for (int q = 0; q < MATCH_Q_DEPTH; q++) begin
+      held = held | queue_match_q[q];
+    end
+  end
+
+  assign head_held = held[head_q] || (b_valid_q && !b_marker_q && (b_index_q == head_q));
+  assign free_en   = (count_q != '0) && entry_dead_q[head_q] && !head_held;
+
+  // Monitor events
+  logic overflow_q;
+  logic expired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+      expired_q  <= 1'b0;
+    end else begin
+      overflow_q <= drop_en;
+      expired_q  <= scan_kill && !entry_claimed_q[scan_q] && !match_now[scan_q];
+    end
+  end
+
+  assign overflow_o = overflow_q;
+  assign expired_o  = expired_q;
+  assign used_o     = count_q;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+    else $fatal(1, "mel_match_buffer depth must be a power of two");
+  end
+
+  a_match_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_push && !queue_pop |-> queue_count_q < QCNT_W'(MATCH_Q_DEPTH));
+
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH));
+
+  a_head_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |-> entry_valid_q[head_q]);
+
+  a_tail_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> !entry_valid_q[tail_q]);
+
+  a_freed_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_en |-> !held[head_q] && !(b_valid_q && !b_marker_q && b_index_q == head_q));
+
+  a_held_entries_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~entry_valid_q) == '0);
+
+  a_copy_from_remaining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_copy |-> remaining[copy_index] && entry_valid_q[copy_index]);
+
+  a_copy_left_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid_q && !b_marker_q |-> !remaining[b_index_q]);
+
+  a_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> remaining == '0);
+
+  a_copy_stall_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cp_valid_o && !cp_ready_i |=> cp_valid_o && $stable(
+      {cp_marker_o, cp_slot_o, cp_payload_o, cp_t_o, cp_epoch_o, cp_loss_o}
+  ));
+
+  a_ne_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_i.valid |-> ##NE_LATENCY st4_valid_q);
+
+  // No window may start before the horizon of its epoch while we compare,
+  // otherwise the scan can kill an entry that this broadcast must claim.
+  for (genvar e = 0; e < 2; e++) begin : g_horizon_check
+    logic start_before_horizon;
+
+    assign start_before_horizon = tsx_before(bcast_q.win[e].start, horizon_q.time_x[e]);
+
+    a_horizon_behind_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bcast_q.valid && bcast_q.win[e].claim && horizon_q.valid[e] |-> !start_before_horizon);
+  end
+`endif
+
+endmodule
