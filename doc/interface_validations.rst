@@ -311,7 +311,9 @@ Future validations are covered with these bounds, in ticks before ``now``:
    * - Validated
      - ``now - 32 - max(comp_gamma, comp_focal) - L - W``
    * - Self-validation
-     - ``now - 8 + SELF_DELAY - L - W``, or ``now`` when that lies later
+     - ``now - 8 - L - W``. The bound takes ``SELF_DELAY`` as zero, because a
+       later epoch that is current when the strip pulse comes may use a
+       shorter delay than the one in force now
    * - Triggerless
      - The start of the epoch's next slice, or ``now`` after its last slice
    * - Off

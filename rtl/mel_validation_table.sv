@@ -95,7 +95,6 @@ module mel_validation_table
   for (genvar e = 0; e < 2; e++) begin : g_bank
     tsx_t comp_max;
     tsx_t self_age;
-    logic [SELF_DELAY_W-1:0] self_delay_min;
 
     // A released index must look dead at once, because the configuration
     // copies the active bank into it one cycle before our registered live
@@ -105,11 +104,11 @@ module mel_validation_table
     assign mode_self[e] = live_now[e] && (cfg_i.bank[e].mode == MODE_SELF);
     assign comp_max = (cfg_i.glb.comp_gamma > cfg_i.glb.comp_focal) ?
                       tsx_t'(cfg_i.glb.comp_gamma) : tsx_t'(cfg_i.glb.comp_focal);
-    // A future self-validation takes the current bank's delay, which may be
-    // the other bank's after a toggle, so we bound with the smaller one
-    assign self_delay_min = (cfg_i.bank[0].self_delay < cfg_i.bank[1].self_delay) ?
-                            cfg_i.bank[0].self_delay : cfg_i.bank[1].self_delay;
-    assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN) - tsx_t'(self_delay_min);
+    // A future self-validation takes the delay of whichever bank is current
+    // when its strip pulse comes, and a later epoch may use a shorter one.
+    // We therefore bound its window start as if the delay were zero, which
+    // keeps hits as long as validated mode does.
+    assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -122,7 +121,7 @@ module mel_validation_table
         dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
         case (cfg_i.bank[e].mode)
           MODE_VALIDATED: fixed_age_q[e] <= lw_q[e] + comp_max + tsx_t'(VAL_MARGIN);
-          MODE_SELF:      fixed_age_q[e] <= self_age[TSX_W-1] ? '0 : self_age;
+          MODE_SELF:      fixed_age_q[e] <= self_age;
           default:        fixed_age_q[e] <= '0;
         endcase
       end
