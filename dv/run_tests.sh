@@ -1,0 +1,125 @@
+#!/bin/bash
+# Top-level test runner, called as dv/run_tests.sh <build folder> [test name pattern]
+set -u
+
+build=${1:-build/tb}
+pattern=${2:-.}
+jobs=${TEST_JOBS:-2}
+sim=$build/full/Vmel_tb_top
+gen=$build/gen/mel_gen
+cases=dv/tests/cases
+known=dv/tests/known_failures.txt
+work=$build/run
+mkdir -p "$work"
+rm -f "$work"/*.result
+
+names=()
+seeds=()
+stims=()
+setup_failed=()
+
+add() {
+  names+=("$1")
+  seeds+=("$2")
+  stims+=("$3")
+}
+
+# generated <name> <profile> <seed> <setting lines> [generator options]
+generated() {
+  local name=$1 profile=$2 seed=$3 settings=$4
+  shift 4
+  [[ $name =~ $pattern ]] || return 0
+  local stim=$work/$name.stim
+  if ! "$gen" --profile "$profile" --seed "$seed" "$@" > "$stim"; then
+    setup_failed+=("$name")
+    return
+  fi
+  [ -n "$settings" ] && printf '%b\n' "$settings" >> "$stim"
+  add "$name" "$seed" "$stim"
+}
+
+# Directed cases
+for stim in "$cases"/*.stim; do
+  name=$(basename "$stim" .stim)
+  [[ $name =~ $pattern ]] && add "$name" 1 "$stim"
+done
+
+# Seeded random tests
+while read -r name profile seed options; do
+  [ -z "$name" ] || [[ $name == \#* ]] && continue
+  # shellcheck disable=SC2086
+  generated "$name" "$profile" "$seed" "" $options
+done < "$cases/seeds.txt"
+
+# Loss-free traffic at a higher validation rate
+generated lossfree_dense_21 lossfree 21 "" --validate-khz 100 --ticks 100000
+
+# Backpressure from stalled serializers
+generated lossfree_stall_11 lossfree 11 "CFG lanes_stall 40" --ticks 100000
+generated four_lanes_stall_12 knobs 12 "CFG lanes_stall 24\nCFG lane_skew 7" \
+  --lanes 4 --rate 5 --ticks 100000
+
+# Reset alone: a quiet line, a reset, and a register read right after it
+if [[ reset_alone =~ $pattern ]]; then
+  stim=$work/reset_alone.stim
+  {
+    echo "CFG drain 4000"
+    for i in $(seq 0 23); do echo "F $((i * 16)) 1b51"; done
+    echo "R 1000 3"
+    for i in $(seq 0 23); do echo "F $((1005 + i * 16)) 1b51"; done
+    echo "F 1389 5006"
+    echo "END 1500"
+  } > "$stim"
+  add reset_alone 5 "$stim"
+fi
+
+# run <index>: one simulation, its result line goes to <name>.result
+run() {
+  local name=${names[$1]} seed=${seeds[$1]} stim=${stims[$1]}
+  local log=$work/$name.log
+  local start=$SECONDS
+  timeout 900 "$sim" +name="$name" +seed="$seed" +stim="$stim" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  local status=$?
+  local result
+  result=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
+  if [ -z "$result" ]; then
+    local reason
+    reason=$(grep -m1 -E '%Error|%Fatal|Assertion' "$log" || echo "no result, exit status $status")
+    result="FAIL $name seed=$seed $reason"
+  elif [ $status -ne 0 ] && [[ $result == PASS* ]]; then
+    result="FAIL $name seed=$seed exit status $status after PASS"
+  fi
+  echo "$result ($((SECONDS - start))s)" | tee "$work/$name.result"
+}
+
+# Longest first, going by the END tick, so the two job slots finish together
+order=$(for index in "${!names[@]}"; do
+  echo "$(awk '$1 == "END" { print $2 }' "${stims[$index]}" | tail -1) $index"
+done | sort -rn | awk '{ print $2 }')
+
+for index in $order; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run "$index" &
+done
+wait
+
+# Summary
+passed=0
+failed=0
+known_failed=0
+failures=("${setup_failed[@]}")
+for name in "${names[@]}"; do
+  if grep -q '^PASS ' "$work/$name.result" 2>/dev/null; then
+    passed=$((passed + 1))
+  elif grep -qE "^$name([[:space:]]|$)" "$known"; then
+    known_failed=$((known_failed + 1))
+  else
+    failures+=("$name")
+  fi
+done
+failed=${#failures[@]}
+echo "$known_failed known failures"
+[ "$failed" -gt 0 ] && echo "failed: ${failures[*]}"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,87 @@
+// Testbench types and the reference model's DPI-C interface
+package mel_tb_pkg;
+  import mel_pkg::*;
+
+  // Reference model
+  import "DPI-C" function void mel_model_reset(
+    input int num_dc,
+    input int num_sg
+  );
+  import "DPI-C" function void mel_model_cmd_bit(
+    input longint tick,
+    input int bit_value
+  );
+  import "DPI-C" function void mel_model_hit(
+    input longint tick,
+    input int src,
+    input int addr_or_strip,
+    input int epoch_idx,
+    input int t,
+    input int tot
+  );
+  import "DPI-C" function void mel_model_prompt(
+    input longint tick,
+    input int group,
+    input int bits
+  );
+  import "DPI-C" function void mel_model_advance(input longint tick);
+  import "DPI-C" function int mel_model_next_word(output longint word);
+  import "DPI-C" function void mel_model_finish();
+
+  // Stream checker
+  import "DPI-C" function void mel_check_config(input int exact);
+  import "DPI-C" function int mel_check_word(input longint word);
+  import "DPI-C" function int mel_check_end();
+  import "DPI-C" function string mel_check_message();
+  import "DPI-C" function int mel_check_stat(input int which);
+
+  // Checker counters, as numbered in the model header
+  localparam int STAT_WORDS = 0;
+  localparam int STAT_EVENTS = 1;
+  localparam int STAT_HITS = 2;
+  localparam int STAT_EXPECTED_HITS = 3;
+  localparam int STAT_MISSING_HITS = 4;
+  localparam int STAT_OVERFLOW = 5;
+  localparam int STAT_TRUNCATED = 6;
+  localparam int STAT_RUNS = 7;
+  localparam int STAT_ERRORS = 10;
+  localparam int STAT_LATENCY_P99 = 12;
+
+  // Stimulus records
+  typedef struct {
+    longint tick;
+    longint seq;
+    int     source;
+    int     index;
+    int     tot;
+    int     extra;
+  } particle_t;
+
+  typedef struct {
+    longint tick;
+    longint cycles;
+  } reset_rec_t;
+
+  // A hit waiting in a front end for its turn on the bus
+  typedef struct {
+    longint offer;
+    longint seq;
+    int     index;
+    logic   epoch_idx;
+    ts_t    t;
+    int     tot;
+  } fe_hit_t;
+
+  // A word recovered by the receiver, with the strobe that took its last bit
+  typedef struct {
+    word_t  word;
+    longint strobe_tick;
+  } rx_word_t;
+
+  function automatic bit frame_crc_ok(logic [FRAME_W-1:0] frame);
+    return crc4(frame[FRAME_W-1:CRC_W]) == frame[CRC_W-1:0];
+  endfunction
+
+  `include "mel_lane_rx.svh"
+
+endpackage

@@ -1,0 +1,49 @@
+# Top-level testbench build and test runs
+
+TB_BUILD   := $(BUILD)/tb
+TB_SV      := dv/tb/mel_tb_pkg.sv dv/tb/mel_tb_top.sv
+TB_DEPS    := $(TB_SV) dv/tb/mel_lane_rx.svh
+MODEL_C    := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
+MODEL_H    := $(wildcard dv/model/*.h)
+MODEL_LIB  := $(TB_BUILD)/model/libmel_model.a
+GEN_C      := $(wildcard dv/gen/*.c)
+GEN_BIN    := $(patsubst dv/gen/%.c,$(TB_BUILD)/gen/%,$(GEN_C))
+TB_CFLAGS  := -O2 -std=gnu11 -Wall -Idv/model
+
+# Random initial state needs --x-initial unique; the run then picks it with
+# +verilator+rand+reset+2 and a fixed seed.
+TB_VFLAGS  := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+              --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
+              -CFLAGS -I$(CURDIR)/dv/model $(VLT)
+
+.PHONY: test tb-full tb-small tb-gen
+
+tb-full: $(TB_BUILD)/full/Vmel_tb_top
+tb-small: $(TB_BUILD)/small/Vmel_tb_top
+tb-gen: $(GEN_BIN)
+
+# Reference model and checker
+$(TB_BUILD)/model/%.o: dv/model/%.c $(MODEL_H)
+	@mkdir -p $(@D)
+	gcc $(TB_CFLAGS) -c $< -o $@
+
+$(MODEL_LIB): $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(MODEL_C))
+	rm -f $@
+	ar rcs $@ $^
+
+# Stimulus generators
+$(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h)
+	@mkdir -p $(@D)
+	gcc $(TB_CFLAGS) -Idv/gen $< -o $@ -lm
+
+# Simulations at full size and at 8 + 2
+$(TB_BUILD)/full/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
+	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
+
+$(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
+	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
+
+test: tb-full tb-gen
+	dv/run_tests.sh $(TB_BUILD)

@@ -14,3 +14,11 @@
 11. Table full. Whether a slot is free depends on the lanes. The model refuses a validation as full only when sixteen slots cannot have been freed (none of them has reached completeness plus one tick, or an older one is in that state). When the table may be full, it expects an event and the checker also accepts the number inside a run with the full reason.
 12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model keeps them in arrival order rather than kind order.
 13. Release and VALIDATE. The model releases an old epoch at the earliest tick allowed. A VALIDATE that arrives after that tick but before the chip releases can claim the old epoch in the chip. When the old epoch is the only one in validated mode, the chip may then give an event where the model gives a no-epoch run. The generators keep VALIDATEs away from that interval.
+
+## Testbench readings
+
+14. Ready in tick 0. The Reset section keeps `col_ready` and `strip_ready` low until the first clock edge after the synchronized release, which is the edge that ends tick 0. The testbench therefore requires both readies low up to and including tick 0, and `col_ready` equal to the inverse of the previous cycle's acceptance from tick 1 on. A hit that waits through a reset is accepted in tick 1 at the earliest.
+15. Reset and the model. The tick count of the model inputs keeps running through a reset. `mel_model_reset` is called in the first cycle after each release (the cycle in which `time_bus` shows 0 again), before any other call for that cycle. Command bits, prompt bits and hits of cycles in reset are not passed to the model. Words received before the reset stay checked, and the receiver starts over with lane count one.
+16. Front ends across a reset. The front-end models are not reset with the block. A particle in reset captures `time_bus` = 0, and hits that are waiting are offered again once `col_ready` or `strip_ready` rises.
+17. Strobe stalls. `CFG lanes_stall n` lengthens one strobe interval in four on every lane by 1 to `n` cycles, drawn from the test seed. `CFG lane_skew s` (default 5) places the first strobe of lane `l` at cycle `(l * s) mod 16`, so lane phases differ as the Output lanes section allows.
+18. Block shown between strobes. The Output lanes section allows `lane_block` to change at most once between two strobes, from an idle block to a formed block. The testbench skips the change in the cycle right after a strobe, because the holding register then shows its next block, and flags any later change that replaces a block other than an idle block.
