@@ -6,8 +6,10 @@ RTL_F      := rtl/mel.f
 VLT        := rtl/lint/verilator.vlt
 RTL_FILES  := $(shell cat $(RTL_F))
 SMALL_DEFS := -GNUM_DC=8 -GNUM_SG=2
+JOBS       ?= 2
+export JOBS
 
-.PHONY: all lint lint-full lint-small elab test check help
+.PHONY: all lint lint-full lint-small elab test check ci help
 
 all: lint elab test
 
@@ -36,6 +38,13 @@ elab:
 include dv/tests.mk
 
 check: lint elab test
+
+# Everything CI runs; each test runner keeps going after a failure and the
+# summary decides the exit status
+ci: lint elab
+	-@set -o pipefail; $(MAKE) --no-print-directory unit-test 2>&1 | tee $(BUILD)/ci_unit.log
+	-@set -o pipefail; $(MAKE) --no-print-directory test 2>&1 | tee $(BUILD)/ci_top.log
+	@dv/ci_summary.sh $(BUILD)/ci_unit.log $(BUILD)/ci_top.log
 
 # Place and route of one unit at the 8 + 2 size (outside CI)
 FLOW_HOME ?= /opt/orfs/flow

@@ -4,7 +4,7 @@ set -u
 
 build=${1:-build/tb}
 pattern=${2:-.}
-jobs=${TEST_JOBS:-2}
+jobs=${TEST_JOBS:-${JOBS:-2}}
 sim=$build/full/Vmel_tb_top
 gen=$build/gen/mel_gen
 cases=dv/tests/cases

@@ -12,7 +12,7 @@ TB_CFLAGS  := -O2 -std=gnu11 -Wall -Idv/model
 
 # Random initial state needs --x-initial unique; the run then picks it with
 # +verilator+rand+reset+2 and a fixed seed.
-TB_VFLAGS  := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
               -CFLAGS -I$(CURDIR)/dv/model $(VLT)
 

@@ -10,7 +10,7 @@ UNIT_MB_DEPS := $(UNIT_MB_SV) rtl/mel_match_buffer.sv $(wildcard rtl/prim/*.sv)
 
 # Random initial state needs --x-initial unique; each run then picks it with
 # +verilator+rand+reset+2 and its own seed.
-UNIT_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+UNIT_VFLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
                --top-module mel_match_buffer_tb -y rtl -y rtl/prim \
                -CFLAGS -O1 rtl/lint/verilator.vlt
 
