@@ -67,3 +67,4 @@ pnr-unit:
 
 include dv/unit/unit.mk
 include formal/formal.mk
+include dv/coverage.mk
