@@ -39,12 +39,9 @@ include dv/tests.mk
 
 check: lint elab test
 
-# Everything CI runs; each test runner keeps going after a failure and the
-# summary decides the exit status
-ci: lint elab
-	-@set -o pipefail; $(MAKE) --no-print-directory unit-test 2>&1 | tee $(BUILD)/ci_unit.log
-	-@set -o pipefail; $(MAKE) --no-print-directory test 2>&1 | tee $(BUILD)/ci_top.log
-	@dv/ci_summary.sh $(BUILD)/ci_unit.log $(BUILD)/ci_top.log
+# Everything CI runs, stage by stage, with one summary at the end
+ci:
+	dv/ci.sh
 
 # Place and route of one unit at the 8 + 2 size (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
@@ -68,3 +65,7 @@ pnr-unit:
 include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage.mk
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh

@@ -119,9 +119,18 @@ low in the cycle after an accepted hit and otherwise high once out of reset.
 A full buffer does not lower ``col_ready``. The hit is accepted and counted
 as lost to overflow (see Loss accounting).
 
-A strip group accepts at most one strip per cycle. ``strip_ready`` is low
-only in reset and while the group's cluster input stage is busy merging, so
-the strip bus must honor it.
+A strip group accepts at most one strip per cycle. ``strip_ready`` is low in
+reset and while the group's queue of dropped strips could not take every
+strip already in its input pipeline, which only happens during a long burst
+of strips that find the cluster table full. A full cluster table does not
+stall the bus, because a stalled strip would turn late and its loss would
+no longer be accounted. The strip bus must honor ``strip_ready``.
+
+A mask word written by a register write is applied to hits accepted from
+the cycle after it reaches the source, which is well before any later
+command can arrive. A mask write and a hit that looks up the same bank in
+the same cycle cannot meet, because mask writes only reach the shadow bank
+and hits of a live epoch only read active banks.
 
 Time and the matching rule
 --------------------------
@@ -235,9 +244,14 @@ Events leave in the order in which their validations were accepted into the
 validation table (see Validations). Inside an event, sources appear in
 increasing source number: double columns 0 to 63, then strip groups 64 to
 71. Inside one double column, hits appear in the order in which they were
-accepted at the column bus. Inside one strip group, clusters appear in
-increasing ``T`` (in acceptance order of epochs when ``T`` is equal across
-an epoch switch) and, for equal ``T``, in increasing first strip.
+accepted at the column bus. Inside one strip group, clusters appear in the
+order in which they close, that is in increasing ``T + D_fe`` of their own
+epoch and, for an equal closing tick, in increasing first strip. Within one
+epoch this is increasing ``T``. Across a switch that changes ``D_fe`` the
+two epochs interleave by closing tick: for example, after a switch from
+``D_fe`` = 900 to 320, a new-epoch cluster at ``T`` = 7158 (closing at
+7478) leaves before an old-epoch cluster at ``T`` = 7108 (closing at
+8008).
 
 A hit can be claimed by any number of validations and appears once in every
 event whose window contains it. No hit appears twice in one event.

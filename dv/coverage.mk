@@ -6,6 +6,7 @@ COV_SIM   := $(COV_BUILD)/sim/Vmel_tb_top
 .PHONY: coverage
 
 $(COV_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	@mkdir -p $(@D)
 	verilator $(TB_VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 

@@ -14,24 +14,25 @@ FORMAL_HO_RTL := rtl/mel_pkg.sv rtl/prim/mel_fifo.sv rtl/prim/mel_tmr_reg.sv \
 formal: formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) formal-sva
 
 formal-vt:
-	sby -f -d $(FORMAL_BUILD)/vt_bmc formal/validation_table/validation_table.sby bmc
-	sby -f -d $(FORMAL_BUILD)/vt_horizon formal/validation_table/validation_table.sby horizon
+	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_bmc validation_table.sby bmc
+	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_horizon validation_table.sby horizon
 
 formal-handover:
-	sby -f -d $(FORMAL_BUILD)/ho_config formal/handover/handover.sby config
-	sby -f -d $(FORMAL_BUILD)/ho_core formal/handover/handover.sby core
-	sby -f -d $(FORMAL_BUILD)/ho_core_bmc formal/handover/handover.sby core_bmc
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_config handover.sby config
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_core handover.sby core
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_core_bmc handover.sby core_bmc
 
 formal-match:
-	sby -f -d $(FORMAL_BUILD)/mb_queue $(FORMAL_MB_SBY) queue
-	sby -f -d $(FORMAL_BUILD)/mb_hold $(FORMAL_MB_SBY) hold
-	sby -f -d $(FORMAL_BUILD)/mb_copy $(FORMAL_MB_SBY) copy
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_queue match_buffer.sby queue
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_hold match_buffer.sby hold
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_copy match_buffer.sby copy
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_expire match_buffer.sby expire
 
 # Reach of the bounded runs, outside CI
 formal-cover:
-	sby -f -d $(FORMAL_BUILD)/vt_cover formal/validation_table/validation_table.sby cover
-	sby -f -d $(FORMAL_BUILD)/ho_cover formal/handover/handover.sby cover
-	sby -f -d $(FORMAL_BUILD)/mb_reach $(FORMAL_MB_SBY) reach
+	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_cover validation_table.sby cover
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_cover handover.sby cover
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_reach match_buffer.sby reach
 
 # Property modules under random legal stimulus
 formal-sva: $(FORMAL_BUILD)/sim_vt/Vmel_vt_sim $(FORMAL_BUILD)/sim_ho/Vmel_ho_sim

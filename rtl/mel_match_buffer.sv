@@ -6,6 +6,7 @@
 // entries from the head followed by a marker that carries the loss counted in
 // overlapping drop records. Entries die when the expiry horizon passes them or
 // their epoch is released, and the head is freed once no vector still holds it.
+// Unclaimed entries that die are reported on expired_o one per cycle.
 module mel_match_buffer
   import mel_pkg::*;
 #(
@@ -108,25 +109,35 @@ module mel_match_buffer
   assign write_en = wr_valid_i && !wr_drop_i && !full;
   assign drop_en  = wr_valid_i && (wr_drop_i || full);
 
+  // Release of an epoch index
+  entry_vec_t release_kill;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      release_kill[i] = release_q.valid && (entry_epoch_q[i] == release_q.idx);
+    end
+  end
+
   // Parallel compare
+  // An entry killed by the release in this cycle is already treated as dead,
+  // so it is either copied or counted as expired, never both.
   entry_vec_t match_now;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      match_now[i] = bcast_q.valid && entry_valid_q[i] && !entry_dead_q[i] &&
+      match_now[i] = bcast_q.valid && entry_valid_q[i] && !entry_dead_q[i] && !release_kill[i] &&
           bcast_q.win[entry_epoch_q[i]].claim &&
           tsx_in_window(entry_time_q[i], bcast_q.win[entry_epoch_q[i]].start,
                         bcast_q.win[entry_epoch_q[i]].width);
     end
   end
 
-  // Expiry scan and release
+  // Expiry scan
   logic scan_epoch;
   tsx_t scan_time;
   tsx_t scan_horizon;
   logic scan_before;
   logic scan_kill;
-  entry_vec_t release_kill;
 
   assign scan_epoch = entry_epoch_q[scan_q];
   assign scan_time = entry_time_q[scan_q];
@@ -134,12 +145,6 @@ module mel_match_buffer
   assign scan_before = tsx_before(scan_time, scan_horizon);
   assign scan_kill    = entry_valid_q[scan_q] && !entry_dead_q[scan_q] &&
       horizon_q.valid[scan_epoch] && scan_before;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      release_kill[i] = release_q.valid && (entry_epoch_q[i] == release_q.idx);
-    end
-  end
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,17 +586,89 @@ module mel_match_buffer
   assign head_held = held[head_q] || (b_valid_q && !b_marker_q && (b_index_q == head_q));
   assign free_en   = (count_q != '0) && entry_dead_q[head_q] && !head_held;
 
+  // Release expiry count
+  // A release can kill every entry at once while expired_o carries one event
+  // per cycle. We count the unclaimed victims in two registered steps (per
+  // group of eight, then the sum) into a backlog. The scan victim of the
+  // release cycle is left out because the scan reports it, and a hit written
+  // dead in that cycle is counted here.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned NUM_GROUPS = (DEPTH + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_CNT_W = $clog2(GROUP + 1);
+  localparam int unsigned BACKLOG_W = CNT_W + 1;
+
+  typedef logic [NUM_GROUPS*GROUP-1:0] group_vec_t;
+
+  entry_vec_t release_unclaimed;
+  group_vec_t release_grouped;
+  logic release_write_dead;
+  logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_count;
+  logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_count_q;
+  logic release_write_q;
+  logic [CNT_W-1:0] release_total;
+  logic [CNT_W-1:0] release_count_q;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      release_unclaimed[i] = release_kill[i] && entry_valid_q[i] && !entry_dead_q[i] &&
+          !entry_claimed_q[i] && !(scan_kill && (IDX_W'(i) == scan_q));
+    end
+  end
+
+  assign release_grouped = group_vec_t'(release_unclaimed);
+  assign release_write_dead = write_en && release_q.valid && (release_q.idx == wr_epoch_i);
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_count[g] = '0;
+      for (int k = 0; k < GROUP; k++) begin
+        group_count[g] = group_count[g] + GROUP_CNT_W'(release_grouped[g*GROUP+k]);
+      end
+    end
+  end
+
+  always_comb begin
+    release_total = CNT_W'(release_write_q);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      release_total = release_total + CNT_W'(group_count_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q   <= '0;
+      release_write_q <= 1'b0;
+      release_count_q <= '0;
+    end else begin
+      group_count_q   <= group_count;
+      release_write_q <= release_write_dead;
+      release_count_q <= release_total;
+    end
+  end
+
   // Monitor events
+  // The backlog reports in cycles in which the scan has nothing to report.
   logic overflow_q;
   logic expired_q;
+  logic scan_expire;
+  logic backlog_report;
+  logic [BACKLOG_W-1:0] backlog_q;
+  logic [BACKLOG_W:0] backlog_sum;
+
+  assign scan_expire = scan_kill && !entry_claimed_q[scan_q] && !match_now[scan_q];
+  assign backlog_report = !scan_expire && (backlog_q != '0);
+  assign backlog_sum = {1'b0, backlog_q} + (BACKLOG_W + 1)'(release_count_q) -
+      (BACKLOG_W + 1)'(backlog_report);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= 1'b0;
       expired_q  <= 1'b0;
+      backlog_q  <= '0;
     end else begin
       overflow_q <= drop_en;
-      expired_q  <= scan_kill && !entry_claimed_q[scan_q] && !match_now[scan_q];
+      expired_q  <= scan_expire || backlog_report;
+      backlog_q  <= backlog_sum[BACKLOG_W-1:0];
     end
   end
 
@@ -641,6 +718,12 @@ module mel_match_buffer
     cp_valid_o && !cp_ready_i |=> cp_valid_o && $stable(
       {cp_marker_o, cp_slot_o, cp_payload_o, cp_t_o, cp_epoch_o, cp_loss_o}
   ));
+
+  a_backlog_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !backlog_sum[BACKLOG_W]);
+
+  a_release_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) release_total <= CNT_W'(DEPTH));
 
   a_ne_latency :
   assert property (@(posedge clk) disable iff (!rst_n) bcast_i.valid |-> ##NE_LATENCY st4_valid_q);

@@ -191,6 +191,40 @@ module mel_match_buffer_formal
     end
   end
 
+  // Expiry accounting
+  // An entry freed without ever reaching the copier died unclaimed. The frees
+  // minus the expired_o pulses so far, plus the dead unclaimed entries still
+  // stored, must equal the reports that the core still owes.
+  logic        [DEPTH-1:0] copied_q;
+  logic signed [      6:0] unreported_q;
+  logic                    silent_free;
+  logic        [      2:0] dead_unclaimed;
+  logic        [      6:0] owed;
+
+  assign silent_free = dut.free_en && !copied_q[dut.head_q];
+  assign dead_unclaimed = 3'(dut.entry_valid_q[0] && dut.entry_dead_q[0] && !dut.entry_claimed_q[0]) +
+      3'(dut.entry_valid_q[1] && dut.entry_dead_q[1] && !dut.entry_claimed_q[1]) +
+      3'(dut.entry_valid_q[2] && dut.entry_dead_q[2] && !dut.entry_claimed_q[2]) +
+      3'(dut.entry_valid_q[3] && dut.entry_dead_q[3] && !dut.entry_claimed_q[3]);
+  assign owed = 7'(expired) + 7'(dut.backlog_q) + 7'(dut.release_count_q) +
+      7'(dut.group_count_q[0]) + 7'(dut.release_write_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copied_q     <= '0;
+      unreported_q <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (dut.write_en && dut.tail_q == IDX_W'(i)) begin
+          copied_q[i] <= 1'b0;
+        end else if (dut.b_advance && !dut.b_marker_q && dut.b_index_q == IDX_W'(i)) begin
+          copied_q[i] <= 1'b1;
+        end
+      end
+      unreported_q <= unreported_q + 7'(silent_free) - 7'(expired);
+    end
+  end
+
   // Properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -206,6 +240,12 @@ module mel_match_buffer_formal
       // an entry held by a vector is never freed or overwritten
       assert (!(dut.free_en && dut.head_q == watch_q && watch_held != '0));
       assert (!(dut.write_en && dut.tail_q == watch_q && watch_held != '0));
+`endif
+
+`ifdef CHECK_EXPIRE
+      // every unclaimed entry that dies is reported exactly once
+      assert (unreported_q + signed'({4'b0, dead_unclaimed}) == signed'(owed));
+      assert (!dut.backlog_sum[dut.BACKLOG_W]);
 `endif
 
 `ifdef CHECK_COPY
