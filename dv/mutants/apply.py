@@ -16,5 +16,15 @@ for offset in [0] + [d for k in range(1, 41) for d in (k, -k)]:
         print(f"{path}:{index + 1}")
         sys.exit(0)
 
+# Further away, the text must stand on exactly one line of the file
+matches = [i for i, text in enumerate(lines) if text.strip() == old]
+if len(matches) == 1:
+    index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    Path(path).write_text("".join(lines))
+    print(f"{path}:{index + 1}")
+    sys.exit(0)
+
 print(f"line gone: {old}", file=sys.stderr)
 sys.exit(1)

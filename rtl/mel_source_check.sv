@@ -1,0 +1,236 @@
+// Input checks of a double column or a strip group
+//
+// An accepted hit passes three registered stages: capture, then the mask
+// lookup in the bank of its epoch index with its age at the handshake, then
+// the liveness and late checks and the extension of T to the internal
+// timeline. Each hit leaves with exactly one outcome. With CLOSE_TICK set we
+// also carry the cluster close tick T_x + D_fe + CLUSTER_CLOSE.
+module mel_source_check
+  import mel_pkg::*;
+#(
+    parameter int unsigned MASK_BITS = PIXELS_PER_DC,
+    parameter bit CLOSE_TICK = 1'b0,
+    localparam int unsigned INDEX_W = $clog2(MASK_BITS),
+    localparam int unsigned STAGES = 3,
+    localparam int unsigned FLIGHT_W = $clog2(STAGES + 1)
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     hit_valid_i,
+    input  logic       [ INDEX_W-1:0]                hit_index_i,
+    input  logic                                     hit_epoch_i,
+    input  ts_t                                      hit_t_i,
+    input  logic       [   TOT_W-1:0]                hit_tot_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only now and the per-epoch timestamps are needed on the hit path.
+    input  time_info_t                               time_info_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  src_cfg_t                                 src_cfg_i,
+    input  logic       [         1:0][MASK_BITS-1:0] mask_i,
+    output logic       [FLIGHT_W-1:0]                in_flight_o,
+    output logic                                     pass_o,
+    output logic                                     late_o,
+    output logic                                     masked_o,
+    output logic                                     no_epoch_o,
+    output logic       [ INDEX_W-1:0]                index_o,
+    output logic       [   TOT_W-1:0]                tot_o,
+    output logic                                     epoch_o,
+    output tsx_t                                     t_x_o,
+    output tsx_t                                     close_o
+);
+
+  // Capture stage
+  logic               in_valid_q;
+  logic [INDEX_W-1:0] in_index_q;
+  logic               in_epoch_q;
+  ts_t                in_t_q;
+  logic [  TOT_W-1:0] in_tot_q;
+  tsx_t               in_lead_now_q;
+  ts_t                in_lead_ts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= hit_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hit_valid_i) begin
+      in_index_q    <= hit_index_i;
+      in_epoch_q    <= hit_epoch_i;
+      in_t_q        <= hit_t_i;
+      in_tot_q      <= hit_tot_i;
+      in_lead_now_q <= time_info_i.now;
+      in_lead_ts_q  <= time_info_i.ts[hit_epoch_i];
+    end
+  end
+
+  // Mask and age stage
+  logic [MASK_BITS-1:0] in_mask_bits;
+  ts_t                  in_age;
+  logic [    DFE_W-1:0] in_dfe;
+
+  // time_info leads by one tick, so adding the complement of T subtracts that
+  // tick as well and gives the age at the handshake in one adder.
+  assign in_mask_bits = mask_i[in_epoch_q];
+  assign in_age       = in_lead_ts_q + ~in_t_q;
+  assign in_dfe       = src_cfg_i.dfe[in_epoch_q];
+
+  logic               check_valid_q;
+  logic [INDEX_W-1:0] check_index_q;
+  logic [  TOT_W-1:0] check_tot_q;
+  logic               check_epoch_q;
+  ts_t                check_age_q;
+  tsx_t               check_lead_now_q;
+  logic [  DFE_W-1:0] check_dfe_q;
+  logic               check_masked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      check_index_q    <= in_index_q;
+      check_tot_q      <= in_tot_q;
+      check_epoch_q    <= in_epoch_q;
+      check_age_q      <= in_age;
+      check_lead_now_q <= in_lead_now_q;
+      check_dfe_q      <= in_dfe;
+      check_masked_q   <= in_mask_bits[in_index_q];
+    end
+  end
+
+  // Late check and time extension
+  logic check_live;
+  logic check_late;
+  tsx_t check_t_x;
+
+  assign check_live = src_cfg_i.live[check_epoch_q];
+  assign check_late = check_age_q > TS_W'(check_dfe_q);
+  assign check_t_x  = check_lead_now_q + ~TSX_W'(check_age_q);
+
+  logic               out_valid_q;
+  logic               out_pass_q;
+  logic               out_late_q;
+  logic               out_masked_q;
+  logic               out_no_epoch_q;
+  logic [INDEX_W-1:0] out_index_q;
+  logic [  TOT_W-1:0] out_tot_q;
+  logic               out_epoch_q;
+  tsx_t               out_t_x_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q    <= 1'b0;
+      out_pass_q     <= 1'b0;
+      out_late_q     <= 1'b0;
+      out_masked_q   <= 1'b0;
+      out_no_epoch_q <= 1'b0;
+    end else begin
+      out_valid_q    <= check_valid_q;
+      out_no_epoch_q <= check_valid_q && !check_live;
+      out_masked_q   <= check_valid_q && check_live && check_masked_q;
+      out_late_q     <= check_valid_q && check_live && !check_masked_q && check_late;
+      out_pass_q     <= check_valid_q && check_live && !check_masked_q && !check_late;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid_q) begin
+      out_index_q <= check_index_q;
+      out_tot_q   <= check_tot_q;
+      out_epoch_q <= check_epoch_q;
+      out_t_x_q   <= check_t_x;
+    end
+  end
+
+  // Cluster close tick
+  if (CLOSE_TICK) begin : g_close
+    tsx_t check_close_base_q;
+    tsx_t out_close_q;
+
+    // The close tick is split as (now + D_fe + 3) - age so that each stage
+    // has one adder.
+    always_ff @(posedge clk) begin
+      if (in_valid_q) begin
+        check_close_base_q <= in_lead_now_q + TSX_W'(in_dfe) + TSX_W'(CLUSTER_CLOSE - TIME_LEAD);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (check_valid_q) begin
+        out_close_q <= check_close_base_q - TSX_W'(check_age_q);
+      end
+    end
+
+    assign close_o = out_close_q;
+  end else begin : g_no_close
+    assign close_o = '0;
+  end
+
+  // Outputs
+  assign in_flight_o = FLIGHT_W'(in_valid_q) + FLIGHT_W'(check_valid_q) + FLIGHT_W'(out_valid_q);
+  assign pass_o      = out_pass_q;
+  assign late_o      = out_late_q;
+  assign masked_o    = out_masked_q;
+  assign no_epoch_o  = out_no_epoch_q;
+  assign index_o     = out_index_q;
+  assign tot_o       = out_tot_q;
+  assign epoch_o     = out_epoch_q;
+  assign t_x_o       = out_t_x_q;
+
+`ifndef SYNTHESIS
+  initial
+    assert (TIME_LEAD == 1)
+    else $fatal(1, "mel_source_check expects time_info to lead by one tick");
+
+  logic [       3:0] outcome;
+  logic [STAGES-1:0] accept_history_q;
+  logic              accept_seen;
+  tsx_t              out_age;
+  tsx_t              out_dfe;
+
+  assign outcome     = {out_pass_q, out_late_q, out_masked_q, out_no_epoch_q};
+  assign accept_seen = accept_history_q[STAGES-1];
+  assign out_age     = time_info_i.now - out_t_x_q;
+  assign out_dfe     = TSX_W'(src_cfg_i.dfe[out_epoch_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_history_q <= '0;
+    end else begin
+      accept_history_q <= {accept_history_q[STAGES-2:0], hit_valid_i};
+    end
+  end
+
+  // Every accepted hit gets exactly one outcome
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(outcome));
+
+  a_outcome_per_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid_i |-> ##STAGES outcome != '0);
+
+  a_outcome_needs_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) (outcome != '0) |-> accept_seen);
+
+  // Passed hits were stamped before the handshake and are not late
+  a_pass_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_pass_q |-> (out_age >= TSX_W'(STAGES + TIME_LEAD)) &&
+      (out_age <= out_dfe + TSX_W'(STAGES + TIME_LEAD)));
+
+  if (CLOSE_TICK) begin : g_close_check
+    a_close_tick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_pass_q |-> close_o == out_t_x_q + out_dfe + TSX_W'(CLUSTER_CLOSE));
+  end
+`endif
+
+endmodule
