@@ -30,7 +30,8 @@ small_stim() {
 
 # Run the top-level tests on one copy; prints the first test that fails
 run_top() {
-  local dir=$1 name stim sim=$dir/build/tb/small/Vmel_tb_top
+  local dir=$1 name sim
+  sim=$dir/build/tb/small/Vmel_tb_top
   mkdir -p "$dir/run"
   for name in $TOP_TESTS $TOP_SEEDED; do
     if [ -f "dv/tests/cases/$name.stim" ]; then
