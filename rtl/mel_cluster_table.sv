@@ -192,7 +192,10 @@ module mel_cluster_table
           valid_q[i]  <= 1'b0;
           queued_q[i] <= 1'b0;
         end
-        if (release_i.valid && (release_i.idx == entry_q[i].epoch)) begin
+        // Only a cluster already open can belong to the released epoch. A
+        // free entry still holds the epoch of its last cluster, and a strip
+        // of the live epoch may be opening a cluster there in this cycle.
+        if (release_i.valid && valid_q[i] && (release_i.idx == entry_q[i].epoch)) begin
           valid_q[i]  <= 1'b0;
           queued_q[i] <= 1'b0;
         end

@@ -25,7 +25,9 @@ enum {
   REG_MODE = 0x12,
   REG_LANES = 0x13,
   REG_DFE = 0x14,
-  REG_SLICE_LEN = 0x15
+  REG_SLICE_LEN = 0x15,
+  REG_SELF_DELAY = 0x16,
+  REG_SELF_HOLDOFF = 0x17
 };
 
 static uint64_t rng_state;
@@ -70,15 +72,18 @@ typedef struct {
   int slips;
   int broken;
   int reads;
+  int switches;
 } knobs_t;
 
 /*
  * Line and front-end state. line_tick is the absolute tick of the next
- * frame, origin the absolute tick of the last reset release, and comp the
+ * frame, origin the absolute tick of the last reset release, ts_base the
+ * tick at which the current timeline showed timestamp 0, and comp the
  * compensations in force.
  */
 static long line_tick;
 static long origin;
+static long ts_base;
 static int tag;
 static int comp[2];
 static long pixel_busy[NUM_DC][PIXELS];
@@ -127,10 +132,19 @@ static void validate_at(int source, long v) {
 /* Switch at a timestamp lead ticks after the end of the command, returned as a local tick */
 static long epoch_switch(long lead) {
   long x = line_tick + 48 + lead - origin;
+  long stamp = x + origin - ts_base;
   put_frame(frame(0x300));
-  put_frame(frame(0x700 | (int)((x >> 8) & 0xFF)));
-  put_frame(frame(0x700 | (int)(x & 0xFF)));
+  put_frame(frame(0x700 | (int)((stamp >> 8) & 0xFF)));
+  put_frame(frame(0x700 | (int)(stamp & 0xFF)));
   return x;
+}
+
+/* Timestamp reset; returns the local tick of the new timeline's first tick */
+static long timestamp_reset(void) {
+  long first = line_tick + 15 + 8;
+  put_frame(frame(0x200));
+  ts_base = first;
+  return first - origin;
 }
 
 /* Particles, with every pixel and strip dead from its hit until its offer */
@@ -331,7 +345,7 @@ static void corner_wrap(void) {
  * cycle after release, and an older hit waits through the reset and is late.
  */
 static void corner_reset(void) {
-  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0};
+  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
   long start = line_tick;
   long reset_at = start + 12000;
   particles(&k, start, reset_at + 200);
@@ -340,6 +354,7 @@ static void corner_reset(void) {
   int cycles = 5;
   printf("R %ld %d\n", reset_at, cycles);
   origin = reset_at + cycles + 2;
+  ts_base = origin;
   line_tick = origin;
   tag = 0;
   comp[0] = 0;
@@ -436,6 +451,268 @@ static void corner_table_full(void) {
   idle_until(line_tick + 2000);
 }
 
+/*
+ * Eight double columns filled with 32 hits each, then sixteen back-to-back
+ * VALIDATEs that each claim all 256 on one lane. The last slot waits behind
+ * the fifteen events before it, and later VALIDATEs must still be served.
+ */
+static void corner_long_queue(void) {
+  int window = 1023;
+  printf("CFG drain 60000\n");
+  reg_write(REG_WINDOW, window);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long t = line_tick - origin + 100;
+  for (int dc = 0; dc < 8; dc++)
+    for (int i = 0; i < 32; i++) pixel(t + 2 * i, dc, 8 * i + dc, 4, 0);
+  long first = t + 62 + LATENCY_DEFAULT + 10;
+  validate_at(0, first);
+  for (int i = 1; i < 16; i++) put_frame(validate_frame(0, 15));
+
+  /* Refused or late-served VALIDATEs while the backlog drains, then fresh hits */
+  for (int i = 0; i < 12; i++) {
+    idle_until(line_tick + 4000);
+    put_frame(validate_frame(i & 1, below(16)));
+  }
+  long late = line_tick - origin + 100;
+  for (int i = 0; i < 6; i++) pixel(late + 7 * i, 20 + i, i, 10, 0);
+  strip(late + 3, 5, 9, 40, 0);
+  validate_at(0, late + LATENCY_DEFAULT + 60);
+  validate_at(1, late + LATENCY_DEFAULT + 200);
+  idle_until(line_tick + 2000);
+}
+
+/*
+ * 280 matched hits in one window: nine double columns of 30 and five
+ * clusters in each of two strip groups. Column 8 sends 15 and truncates 15,
+ * and both strip groups truncate all five.
+ */
+static void corner_hit_cap(void) {
+  long t = line_tick - origin + 100;
+  for (int dc = 0; dc < 9; dc++)
+    for (int i = 0; i < 30; i++) pixel(t + 2 * i, dc, 3 * i, 6, 0);
+  for (int i = 0; i < 5; i++) {
+    strip(t + 10, 2, 3 * i, 30, 0);
+    strip(t + 12, 3, 4 * i + 1, 30, 0);
+  }
+  validate_at(0, t + LATENCY_DEFAULT + 100);
+  validate_at(1, t + LATENCY_DEFAULT + 140);
+  idle_until(line_tick + 1000);
+}
+
+/*
+ * Strip clusters on both sides of a switch that lowers D_fe from 900 to
+ * 320. The old-epoch cluster has the earlier T but closes about 530 ticks
+ * after the new-epoch one, and the event must still list it first.
+ */
+static void corner_strip_order(void) {
+  reg_write(REG_DFE, 900);
+  long x1 = epoch_switch(100);
+  idle_until(released(x1));
+  reg_write(REG_DFE, DFE_DEFAULT);
+  long x = epoch_switch(200);
+  strip(x - 20, 4, 3, 30, 0);
+  strip(x + 30, 4, 10, 30, 0);
+  strip(x - 5, 6, 20, 30, 0);
+  strip(x + 1, 6, 21, 30, 0);
+  pixel(x - 20, 12, 7, 30, 0);
+  pixel(x + 30, 12, 8, 30, 0);
+  validate_at(0, x + LATENCY_DEFAULT + 100);
+  idle_until(line_tick + 1500);
+}
+
+/*
+ * New-epoch strips and pixels accepted on every tick around the release of
+ * an old triggerless epoch, one per strip group and double column at a
+ * time, so one of them meets the release cycle. All of them must be claimed.
+ */
+static void corner_release_race(void) {
+  reg_write(REG_MODE, 1);
+  reg_write(REG_SLICE_LEN, 256);
+  long x1 = epoch_switch(100);
+  idle_until(released(x1));
+  reg_write(REG_MODE, 0);
+  long x = epoch_switch(200);
+  for (int k = 0; k < 64; k++) {
+    long accepted = x + 300 + k;
+    strip(accepted - 12, k % NUM_SG, (k / NUM_SG) * 4, 10, 0);
+    pixel(accepted - 12, k, 5, 10, 0);
+  }
+  validate_at(0, x + 300 + LATENCY_DEFAULT + 100);
+  idle_until(line_tick + 1500);
+}
+
+/* Settings of one epoch as the generator tracks them */
+typedef struct {
+  int latency;
+  int window;
+  int mode;
+  int lanes;
+  int dfe;
+  int slice_len;
+  int self_delay;
+  int self_holdoff;
+} epoch_t;
+
+/* Tick after which the old epoch of a switch at x is released, by the bounds of its mode */
+static long release_after(const epoch_t *e, long x) {
+  int comp_max = comp[0] > comp[1] ? comp[0] : comp[1];
+  long arrive = x + e->dfe + 17;
+  long open_window = x + e->window + e->dfe + 20;
+  long horizon = x;
+  if (e->mode == 0) horizon = x + 33 + comp_max + e->latency + e->window;
+  if (e->mode == 2) horizon = x + 9 + e->latency + e->window;
+  long end = arrive > open_window ? arrive : open_window;
+  return end > horizon ? end : horizon;
+}
+
+/*
+ * VALIDATE arrivals of the reconfiguration profile. After a switch from a
+ * validated epoch, the first VALIDATE at or after claim_from must still
+ * reach old-epoch time. When the next arrival would come too late, it is
+ * moved to claim_from as a focal-plane VALIDATE with phase 0, whose window
+ * ends 25 ticks or more before the switch, and the stream then resumes from
+ * the moved arrival's old time, so the mean rate does not change.
+ */
+static double next_validate;
+static double moved_from = -1;
+static long claim_from = -1;
+static long claim_until;
+
+/* VALIDATEs and IDLE frames up to a local tick, with no VALIDATE from quiet_from to quiet_until */
+static void reconfig_line(const knobs_t *k, long until, long quiet_from, long quiet_until) {
+  double rate = k->validate_khz * 3e-6;
+  while (line_tick - origin < until) {
+    long now = line_tick - origin;
+    int quiet = now >= quiet_from && now < quiet_until;
+    if (claim_from >= 0 && now >= claim_from && next_validate > claim_until && moved_from < 0) {
+      moved_from = next_validate;
+      next_validate = now;
+    }
+    if (now >= next_validate && !quiet) {
+      int moved = moved_from >= 0;
+      put_frame(validate_frame(moved ? 1 : below(2), moved ? 0 : below(16)));
+      if (claim_from >= 0 && now >= claim_from) claim_from = -1;
+      next_validate = (moved ? moved_from : next_validate) + exponential(1.0 / rate);
+      moved_from = -1;
+      if (next_validate < now) next_validate = now;
+      continue;
+    }
+    if (now >= next_validate) next_validate = now + exponential(1.0 / rate);
+    put_frame(0);
+  }
+}
+
+static void write_changed(int addr, int old, int next) {
+  if (old != next) reg_write(addr, next);
+}
+
+static epoch_t pick_epoch(int index) {
+  epoch_t e = {LATENCY_DEFAULT, WINDOW_DEFAULT, 0, 1, DFE_DEFAULT, 512, 4200, 64};
+  int shape = below(3);
+  if (index % 10 == 0) shape = 0;
+  if (shape == 1) {
+    e.latency = 1000 + below(3096);
+    e.window = below(1024);
+  } else if (shape == 2) {
+    e.latency = below(401);
+    e.window = below(601);
+  }
+  e.lanes = 1 + below(4);
+  if (below(4) == 0) e.dfe = 260 + below(764);
+  int draw = below(100);
+  if (draw < 8) {
+    e.mode = 1;
+    e.lanes = 3 + below(2);
+    e.slice_len = 256 + below(769);
+  } else if (draw < 13) {
+    e.mode = 2;
+    e.latency = 1000 + below(3001);
+    e.window = 50 + below(251);
+    e.self_delay = e.latency + below(500);
+    e.self_holdoff = 1023;
+  }
+  return e;
+}
+
+/*
+ * Epoch switches under the full load. Every switch changes latency and
+ * window, some also masks, D_fe, mode and lane count, and a few transitions
+ * are timestamp resets. Each switch is commanded while VALIDATEs still claim
+ * old-epoch hits, and the shadow is written only well after the old epoch
+ * must have been released.
+ */
+static void profile_reconfig(const knobs_t *k) {
+  int margin = 1200;
+  reg_write(REG_COMP_GAMMA, 12);
+  reg_write(REG_COMP_FOCAL, 40);
+  long start = line_tick - origin + 64;
+  next_validate = start;
+  epoch_t current = {LATENCY_DEFAULT, WINDOW_DEFAULT, 0, 1, DFE_DEFAULT, 512, 4200, 64};
+  int masked_src[2] = {-1, -1};
+  int masked_word[2] = {0, 0};
+  int resets = 0;
+  int index = 0;
+  for (int done = 0; done < k->switches; index++) {
+    epoch_t next = pick_epoch(index);
+    if (next.latency == current.latency) next.latency--;
+    if (next.window == current.window) next.window ^= 1;
+
+    write_changed(REG_LATENCY, current.latency, next.latency);
+    write_changed(REG_WINDOW, current.window, next.window);
+    write_changed(REG_MODE, current.mode, next.mode);
+    write_changed(REG_LANES, current.lanes - 1, next.lanes - 1);
+    write_changed(REG_DFE, current.dfe, next.dfe);
+    write_changed(REG_SLICE_LEN, current.slice_len, next.slice_len);
+    write_changed(REG_SELF_DELAY, current.self_delay, next.self_delay);
+    write_changed(REG_SELF_HOLDOFF, current.self_holdoff, next.self_holdoff);
+
+    /* New masks replace the old ones in about one switch in four */
+    if (below(4) == 0) {
+      for (int i = 0; i < 2; i++)
+        if (masked_src[i] >= 0) {
+          reg_write(REG_MASK_ADDR, masked_src[i] << 8 | masked_word[i]);
+          reg_write(REG_MASK_DATA, 0);
+          masked_src[i] = -1;
+        }
+      int count = 1 + below(2);
+      for (int i = 0; i < count; i++) {
+        int src = below(4) == 0 ? 64 + below(NUM_SG) : below(NUM_DC);
+        masked_src[i] = src;
+        masked_word[i] = src >= 64 ? below(2) : below(16);
+        reg_write(REG_MASK_ADDR, src << 8 | masked_word[i]);
+        reg_write(REG_MASK_DATA, (int)(rng() & 0xFFFF));
+      }
+    }
+
+    long x;
+    if (index % 40 == 20 && resets < 5) {
+      x = timestamp_reset();
+      resets++;
+    } else {
+      x = epoch_switch(100 + below(300));
+      done++;
+    }
+
+    /*
+     * When the new epoch takes no VALIDATE, keep them off the line around the
+     * old epoch's release. The chip may release later than the model, and a
+     * VALIDATE in between would be an event in one and a run in the other.
+     */
+    if (current.mode == 0) {
+      claim_from = x;
+      claim_until = x + current.latency + current.window - 20;
+    }
+    long release = release_after(&current, x);
+    long quiet_from = next.mode == 0 ? release + margin : release - 150;
+    reconfig_line(k, release + margin, quiet_from, release + margin);
+    current = next;
+  }
+  long end = line_tick - origin + 2000;
+  reconfig_line(k, end, end, end);
+  particles(k, start, end);
+}
+
 /* Self-validation from the strip OR with one prompt bit masked */
 static void profile_self(const knobs_t *k) {
   reg_write(REG_MASK_ADDR, (64 + 2) << 8);
@@ -468,7 +745,7 @@ static void profile_slices(const knobs_t *k) {
 }
 
 int main(int argc, char **argv) {
-  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4};
+  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200};
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
     const char *value = argv[i + 1];
@@ -481,6 +758,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--latency")) k.latency = atoi(value);
     else if (!strcmp(key, "--window")) k.window = atoi(value);
     else if (!strcmp(key, "--lanes")) k.lanes = atoi(value);
+    else if (!strcmp(key, "--switches")) k.switches = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
@@ -491,7 +769,10 @@ int main(int argc, char **argv) {
   memset(pixel_busy, 0xFF, sizeof(pixel_busy));
   memset(strip_busy, 0xFF, sizeof(strip_busy));
 
-  printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld\n", k.profile, k.seed, k.ticks);
+  if (!strcmp(k.profile, "reconfig"))
+    printf("# Generated by mel_gen --profile %s --seed %u --switches %d\n", k.profile, k.seed, k.switches);
+  else
+    printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld\n", k.profile, k.seed, k.ticks);
   if (!strcmp(k.profile, "fullload")) {
     k.pixel_mhz = 20.0;
     k.strip_khz = 50.0;
@@ -503,6 +784,11 @@ int main(int argc, char **argv) {
     k.slips = 2;
     k.broken = 4;
     k.validate_khz = 60.0;
+  } else if (!strcmp(k.profile, "reconfig")) {
+    k.pixel_mhz = 20.0;
+    k.strip_khz = 50.0;
+    k.validate_khz = 100.0;
+    printf("CFG exact 0\n");
   } else if (!strcmp(k.profile, "self")) {
     k.validate_khz = 0;
     k.strip_khz = 2.0;
@@ -525,6 +811,10 @@ int main(int argc, char **argv) {
       {"corner_strip_edge", corner_strip_edge},
       {"corner_loss_switch", corner_loss_switch},
       {"corner_table_full", corner_table_full},
+      {"corner_long_queue", corner_long_queue},
+      {"corner_hit_cap", corner_hit_cap},
+      {"corner_strip_order", corner_strip_order},
+      {"corner_release_race", corner_release_race},
   };
   for (size_t i = 0; i < sizeof(corners) / sizeof(corners[0]); i++) {
     if (strcmp(k.profile, corners[i].name)) continue;
@@ -534,6 +824,8 @@ int main(int argc, char **argv) {
   }
   if (!strcmp(k.profile, "self")) {
     profile_self(&k);
+  } else if (!strcmp(k.profile, "reconfig")) {
+    profile_reconfig(&k);
   } else if (!strcmp(k.profile, "slices")) {
     profile_slices(&k);
   } else if (!strcmp(k.profile, "lossfree") || !strcmp(k.profile, "fullload") || !strcmp(k.profile, "cmderr") ||

@@ -5,7 +5,8 @@ CFLAGS = -std=c11 -O2 -Wall -Wextra -Werror
 CASES = $(wildcard ../tests/cases/*.stim)
 SEEDS = ../tests/cases/seeds.txt
 PROFILES = lossfree cmderr fullload self slices corner_edges corner_same_tick corner_full_buffer corner_late \
-  corner_wrap corner_reset corner_switch_open corner_strip_edge corner_loss_switch corner_table_full
+  corner_wrap corner_reset corner_switch_open corner_strip_edge corner_loss_switch corner_table_full \
+  corner_long_queue corner_hit_cap corner_strip_order corner_release_race reconfig
 
 .PHONY: selftest clean
 selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen

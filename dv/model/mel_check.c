@@ -76,14 +76,16 @@ static int field(uint64_t w, int hi, int lo) { return (int)((w >> lo) & ((1ULL <
 
 static int number_mod(int kind) { return kind == 0 ? 64 : 65536; }
 
-/* Invariant 3 on the received stream alone */
+/* Invariant 3 on the received stream alone, counting each gap once */
 static int check_number(int kind, int number) {
   if (kind > 2) return fail("record of unknown kind %d", kind);
-  if (c.seen_kind[kind] && number != c.next_number[kind])
-    return fail("kind %d number %d received, %d expected next", kind, number, c.next_number[kind]);
+  int gap = c.seen_kind[kind] && number != c.next_number[kind];
+  int want = c.next_number[kind];
   c.seen_kind[kind] = 1;
   c.next_number[kind] = (number + 1) % number_mod(kind);
-  return 0;
+  if (!gap) return 0;
+  if (kind == KIND_VALIDATE) c.stat[MEL_STAT_LOST_VALIDATIONS] += (number - want) & 63;
+  return fail("kind %d number %d received, %d expected next", kind, number, want);
 }
 
 /* Next expected unit in stream order */
@@ -134,6 +136,19 @@ static const mel_epoch *epoch_prev(const mel_epoch *e) {
 }
 
 /* Invariant 1: the hit lies in its own epoch's window */
+static int in_epoch_window(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t) {
+  if (kind == KIND_SLICE) {
+    if (e != he) return 0;
+    return ((t - v) & 0xFFFF) <= e->cfg.slice_len - 1;
+  }
+  int ve = (int)((v + he->base - e->base) & 0xFFFF);
+  return ((ve - e->cfg.latency - t) & 0xFFFF) <= e->cfg.window;
+}
+
+/*
+ * A hit of the other index belongs to the epoch before the header's, or to
+ * the one after it when a self-validation is placed across a switch.
+ */
 static int in_window(uint64_t head, uint64_t hit) {
   int kind = field(head, 43, 42);
   const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
@@ -142,14 +157,11 @@ static int in_window(uint64_t head, uint64_t hit) {
   int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
   int t = field(hit, 15, 0);
   int v = field(head, 15, 0);
-  const mel_epoch *e = he->idx == idx ? he : epoch_prev(he);
-  if (!e || e->idx != idx) return 0;
-  if (kind == KIND_SLICE) {
-    if (e != he) return 0;
-    return ((t - v) & 0xFFFF) <= e->cfg.slice_len - 1;
-  }
-  int ve = (int)((v + he->base - e->base) & 0xFFFF);
-  return ((ve - e->cfg.latency - t) & 0xFFFF) <= e->cfg.window;
+  if (he->idx == idx) return in_epoch_window(kind, he, he, v, t);
+  const mel_epoch *before = epoch_prev(he);
+  if (before && before->idx == idx && in_epoch_window(kind, he, before, v, t)) return 1;
+  const mel_epoch *after = he + 1 < mel_exp.epochs + mel_exp.num_epochs ? he + 1 : NULL;
+  return kind == KIND_SELF && after && after->idx == idx && in_epoch_window(kind, he, after, v, t);
 }
 
 static uint64_t hit_key(uint64_t w) { return w & ~(0xFFULL << 16); }
@@ -193,6 +205,7 @@ static int check_event(void) {
   int truncated[MEL_NUM_SRC] = {0};
   int has_loss[MEL_NUM_SRC] = {0};
   int sent_by_src[MEL_NUM_SRC] = {0};
+  int bad = 0;
 
   c.stat[MEL_STAT_EVENTS]++;
 
@@ -217,7 +230,10 @@ static int check_event(void) {
     }
     if ((type == 2 && src >= 64) || (type == 3 && src < 64))
       return fail("event %d: hit word type %d from source %d", number, type, src);
-    if (!in_window(head, w)) return fail("event %d: hit %012llx outside its window", number, (unsigned long long)w);
+    if (!in_window(head, w)) {
+      c.stat[MEL_STAT_WRONG_EPOCH]++;
+      bad = fail("event %d: hit %012llx outside its window", number, (unsigned long long)w);
+    }
     for (int j = 1; j < i; j++)
       if (field(c.event[j], 47, 44) != 4 && hit_key(c.event[j]) == hit_key(w))
         return fail("event %d: hit %012llx twice", number, (unsigned long long)w);
@@ -275,20 +291,22 @@ static int check_event(void) {
     }
     if (!c.exact && field(w, 47, 44) == 3 && has_loss[src] && overflow[src] && strip_covered(it, w)) continue;
     if (!c.exact && maybe_hit(it, w)) continue;
-    return fail("event %d: hit %012llx not expected here", number, (unsigned long long)w);
+    c.stat[MEL_STAT_WRONG_EPOCH]++;
+    bad = fail("event %d: hit %012llx not expected here", number, (unsigned long long)w);
   }
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     int gone = missing[s];
     c.stat[MEL_STAT_MISSING_HITS] += missing[s];
     c.stat[MEL_STAT_OVERFLOW] += overflow[s];
     c.stat[MEL_STAT_TRUNCATED] += truncated[s];
-    if (c.exact) {
-      if (overflow[s] < it->overflow_lo[s] || overflow[s] > it->overflow_hi[s])
-        return fail("event %d: source %d overflow %d, expected %d to %d", number, s, overflow[s], it->overflow_lo[s], it->overflow_hi[s]);
-    } else if (gone > overflow[s] + truncated[s]) {
-      return fail("event %d: source %d misses %d hits, loss word covers %d", number, s, gone, overflow[s] + truncated[s]);
+    if (gone > overflow[s] + truncated[s]) {
+      c.stat[MEL_STAT_WRONG_EPOCH] += gone - overflow[s] - truncated[s];
+      bad = fail("event %d: source %d misses %d hits, loss word covers %d", number, s, gone, overflow[s] + truncated[s]);
     }
+    if (c.exact && (overflow[s] < it->overflow_lo[s] || overflow[s] > it->overflow_hi[s]))
+      bad = fail("event %d: source %d overflow %d, expected %d to %d", number, s, overflow[s], it->overflow_lo[s], it->overflow_hi[s]);
   }
+  if (bad) return 1;
   if (c.exact) {
     int n = mel_model_item_words(it, words, MAX_EVENT_WORDS);
     int hits_only = 0;
@@ -424,6 +442,7 @@ int mel_check_end(void) {
   if (c.in_event) fail("stream ended inside an event");
   if (c.svc_left) fail("stream ended inside a service frame");
   while (next_unit(&u)) {
+    if (u.kind == KIND_VALIDATE) c.stat[MEL_STAT_LOST_VALIDATIONS]++;
     fail("kind %d number %d never received", u.kind, u.number);
     consume_unit();
   }

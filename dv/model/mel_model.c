@@ -230,6 +230,7 @@ static int new_epoch(int idx, int64_t first_tick, int64_t base, int num) {
   e->first_tick = first_tick;
   e->end_tick = NEVER;
   e->release_tick = NEVER;
+  e->release_earliest = NEVER;
   e->live = 1;
   e->cfg = m.bank[idx];
   memcpy(e->mask, m.mask[idx], sizeof(e->mask));
@@ -315,7 +316,7 @@ static void bank_write(mel_bank *b, int field, int data) {
     case 3: b->lanes_m1 = data & 3; break;
     case 4: b->dfe = data & 0x3FF; break;
     case 5: {
-      int v = data & 0x7FF;
+      int v = data & 0xFFFF;
       b->slice_len = v < 256 ? 256 : v > 1024 ? 1024 : v;
       break;
     }
@@ -414,8 +415,12 @@ static void reg_write_apply(int addr, int data) {
 
 /* Epochs */
 
-/* Release is placed at the earliest tick the specification allows. */
-static int64_t release_tick_for(int id, int64_t first_new) {
+/*
+ * Earliest release of an old epoch from its own bank. Slots that still claim
+ * it hold the release further, which step() checks every tick, because a
+ * VALIDATE placed after the switch can claim old-epoch hits at short latency.
+ */
+static int64_t release_bound(int id, int64_t first_new) {
   mel_epoch *e = epoch_at(id);
   int64_t arrive = first_new - 1 + e->cfg.dfe + MEL_M_IN + 1;
   int64_t horizon = first_new;
@@ -423,16 +428,21 @@ static int64_t release_tick_for(int id, int64_t first_new) {
   if (e->cfg.mode == MODE_VALIDATED)
     horizon = first_new + HORIZON_MARGIN + max_comp() + span + 1;
   else if (e->cfg.mode == MODE_SELF)
-    horizon = first_new + 8 + span - e->cfg.self_delay + 1;
+    horizon = first_new + 8 + span + 1;
   else if (e->cfg.mode == MODE_TRIGGERLESS)
     horizon = first_new + e->cfg.dfe + MEL_M_IN + 2;
+  return arrive > horizon ? arrive : horizon;
+}
+
+static int claims_pending(int id, int64_t tick) {
+  mel_epoch *e = epoch_at(id);
   for (int i = 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT) continue;
     for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == id && it->ready_tick + 8 > horizon) horizon = it->ready_tick + 8;
+      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick && it->ready_tick + 8 > tick) return 1;
   }
-  return arrive > horizon ? arrive : horizon;
+  return 0;
 }
 
 static void start_epoch(int64_t tick, int ts_reset) {
@@ -444,14 +454,16 @@ static void start_epoch(int64_t tick, int ts_reset) {
   m.cur_idx = idx;
   o = epoch_at(old);
   o->end_tick = tick;
-  o->release_tick = release_tick_for(old, tick);
+  o->release_earliest = release_bound(old, tick);
   (void)id;
 }
 
-static void release_epoch(int id) {
+static void release_epoch(int id, int64_t tick) {
   mel_epoch *e = epoch_at(id);
   e->live = 0;
+  e->release_tick = tick;
   m.bank[e->idx] = m.bank[m.cur_idx];
+  memcpy(m.mask[e->idx], m.mask[m.cur_idx], sizeof(m.mask[0]));
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     mel_entries *list = &m.entries[s];
     for (int i = 0; i < list->num; i++)
@@ -467,7 +479,7 @@ static int64_t hold_until(int id, int64_t tx) {
   int span = e->cfg.latency + e->cfg.window;
   switch (e->cfg.mode) {
     case MODE_VALIDATED: return tx + span + max_comp() + HORIZON_MARGIN;
-    case MODE_SELF: return tx + span - e->cfg.self_delay + 8;
+    case MODE_SELF: return tx + span + 8;
     case MODE_TRIGGERLESS: return tx + e->cfg.slice_len + e->cfg.dfe + MEL_M_IN;
     default: return -1;
   }
@@ -555,8 +567,9 @@ static void close_clusters(int group, int64_t tick) {
   }
   m.num_clusters[group] = n;
   for (int i = 1; i < num_ready; i++)
-    for (int j = i; j > 0 && (ready[j].tx < ready[j - 1].tx ||
-                              (ready[j].tx == ready[j - 1].tx && ready[j].first < ready[j - 1].first));
+    for (int j = i; j > 0 && (ready[j].close_tick < ready[j - 1].close_tick ||
+                              (ready[j].close_tick == ready[j - 1].close_tick &&
+                               ready[j].first < ready[j - 1].first));
          j--) {
       mel_cluster t = ready[j];
       ready[j] = ready[j - 1];
@@ -690,17 +703,10 @@ static int in_claim(const mel_item *it, int id, int64_t tx) {
   return 0;
 }
 
-static int cluster_before(const mel_entry *a, const mel_entry *b) {
-  if (a->tx != b->tx) return a->tx < b->tx;
-  if (a->epoch != b->epoch) return a->epoch < b->epoch;
-  return a->addr < b->addr;
-}
-
 static void finalize_event(mel_item *it) {
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     if (!src_present(s)) continue;
     mel_entries *list = &m.entries[s];
-    int first = it->num_hits;
     for (int i = 0; i < list->num; i++) {
       mel_entry *en = &list->list[i];
       if (!in_claim(it, en->epoch, en->tx)) continue;
@@ -710,26 +716,7 @@ static void finalize_event(mel_item *it) {
       it->hits[it->num_hits].word = hit_word(s, en);
       it->num_hits++;
     }
-    if (s >= 64) {
-      /* Clusters are stored in closing order, which follows D_fe, so sort by (T, epoch, first strip). */
-      int n = it->num_hits - first;
-      mel_entry tmp[512];
-      int idx[512];
-      int k = 0;
-      for (int i = 0; i < list->num && k < 512; i++)
-        if (in_claim(it, list->list[i].epoch, list->list[i].tx)) {
-          tmp[k] = list->list[i];
-          idx[k] = k;
-          k++;
-        }
-      for (int i = 1; i < k; i++)
-        for (int j = i; j > 0 && cluster_before(&tmp[idx[j]], &tmp[idx[j - 1]]); j--) {
-          int t = idx[j];
-          idx[j] = idx[j - 1];
-          idx[j - 1] = t;
-        }
-      for (int i = 0; i < k && i < n; i++) it->hits[first + i].word = hit_word(s, &tmp[idx[i]]);
-    }
+    /* Clusters leave in closing order, which is the order they were stored in */
     /* The overflow count lies between the drops inside the window and the records that overlap it */
     int lo = 0;
     int hi = 0;
@@ -958,9 +945,15 @@ static void place(mel_request *r, int64_t tick) {
     it->lanes_m1 = r->lanes_m1;
     it->v_ts = r->v_ts;
   }
+  /*
+   * An old-epoch window that starts after the epoch ended holds no hit and
+   * only delays completeness, so it is left out unless it is the only claim.
+   */
   for (int i = 0; i < num; i++) {
     mel_epoch *e = epoch_at(ids[i]);
-    make_claim(it, ids[i], r->v_abs - e->cfg.latency - e->cfg.window, e->cfg.window);
+    int64_t start = r->v_abs - e->cfg.latency - e->cfg.window;
+    if (start < e->end_tick || (it->num_claims == 0 && i == num - 1))
+      make_claim(it, ids[i], start, e->cfg.window);
   }
   mel_exp.global_count[0]++;
 }
@@ -1173,30 +1166,32 @@ static void validate_request(int64_t n, int fields, int64_t k) {
 
 /* Tick loop */
 static void run_actions(int64_t tick) {
-  for (int i = 0; i < m.num_actions;) {
-    mel_action act = m.actions[i];
-    if (act.tick != tick) {
-      i++;
-      continue;
+  /* A toggle goes first, so a request of the same tick sees the new epoch */
+  for (int pass = 0; pass < 2; pass++)
+    for (int i = 0; i < m.num_actions;) {
+      mel_action act = m.actions[i];
+      if (act.tick != tick || (pass == 0 && act.what != ACT_TOGGLE)) {
+        i++;
+        continue;
+      }
+      m.actions[i] = m.actions[--m.num_actions];
+      switch (act.what) {
+        case ACT_CMD: command(tick, &act); break;
+        case ACT_WRITE_APPLY: reg_write_apply(act.a, act.b); break;
+        case ACT_LOCK: m.lock = 1; break;
+        case ACT_UNLOCK: m.lock = 0; break;
+        case ACT_VALREQ: validate_request(tick, act.a, act.line_tick); break;
+        default: start_epoch(tick, act.a); break;
+      }
+      i = 0;
     }
-    m.actions[i] = m.actions[--m.num_actions];
-    switch (act.what) {
-      case ACT_CMD: command(tick, &act); break;
-      case ACT_WRITE_APPLY: reg_write_apply(act.a, act.b); break;
-      case ACT_LOCK: m.lock = 1; break;
-      case ACT_UNLOCK: m.lock = 0; break;
-      case ACT_VALREQ: validate_request(tick, act.a, act.line_tick); break;
-      default: start_epoch(tick, act.a); break;
-    }
-    i = 0;
-  }
 }
 
 static void step(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *o = epoch_at(old);
-  if (o && o->live && o->release_tick == tick) {
-    release_epoch(old);
+  if (o && o->live && o->release_earliest <= tick && !claims_pending(old, tick)) {
+    release_epoch(old, tick);
     schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
   }
   run_actions(tick);

@@ -34,7 +34,10 @@ int mel_check_stat(int which);
 /*
  * Counters for mel_check_stat. A latency sample runs from the tick of the
  * last bit of a VALIDATE frame to the last tick given to mel_model_advance
- * when its trailer reaches mel_check_word, in cycles.
+ * when its trailer reaches mel_check_word, in cycles. Wrong-epoch hits are
+ * received hits outside their epoch's window or not expected in the event,
+ * plus expected hits missing without a loss count. Lost validations are
+ * VALIDATE tags that never arrived, neither as an event nor inside a run.
  */
 enum mel_stat {
   MEL_STAT_WORDS = 0,
@@ -52,7 +55,9 @@ enum mel_stat {
   MEL_STAT_LATENCY_P99 = 12,
   MEL_STAT_LATENCY_MAX = 13,
   MEL_STAT_LATENCY_SAMPLES = 14,
-  MEL_STAT_COUNT = 15
+  MEL_STAT_WRONG_EPOCH = 15,
+  MEL_STAT_LOST_VALIDATIONS = 16,
+  MEL_STAT_COUNT = 17
 };
 
 #ifdef __cplusplus

@@ -41,6 +41,7 @@ typedef struct {
   int64_t first_tick;
   int64_t end_tick;
   int64_t release_tick;
+  int64_t release_earliest;
   int live;
   mel_bank cfg;
   uint16_t mask[MEL_NUM_SRC][16];

@@ -3,7 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "mel_model.h"
+#include "mel_model_int.h"
 
 
 typedef struct {
@@ -206,9 +206,14 @@ int main(int argc, char **argv) {
   mel_model_finish();
   drain_words(last);
   int errors = mel_check_end();
-  printf("%s selftest %s events %d hits %d runs %d reads %d%s%s\n", errors ? "FAIL" : "PASS", argv[1],
-         mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS), mel_check_stat(MEL_STAT_RUNS),
-         mel_check_stat(MEL_STAT_REG_READS), errors ? ": " : "", errors ? mel_check_message() : "");
+  if (verbose)
+    printf("epochs %d refused switches %lld refused writes %lld busy %lld lost %lld\n", mel_exp.num_epochs,
+           mel_exp.global_count[10], mel_exp.global_count[11], mel_exp.global_count[1], mel_exp.global_count[2]);
+  printf("%s selftest %s events %d hits %d runs %d reads %d wrong_epoch %d lost_validations %d missing %d/%d%s%s\n",
+         errors ? "FAIL" : "PASS", argv[1], mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS),
+         mel_check_stat(MEL_STAT_RUNS), mel_check_stat(MEL_STAT_REG_READS), mel_check_stat(MEL_STAT_WRONG_EPOCH),
+         mel_check_stat(MEL_STAT_LOST_VALIDATIONS), mel_check_stat(MEL_STAT_MISSING_HITS),
+         mel_check_stat(MEL_STAT_EXPECTED_HITS), errors ? ": " : "", errors ? mel_check_message() : "");
   free(offers);
   free(recs);
   return errors ? 1 : 0;

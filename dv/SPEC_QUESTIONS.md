@@ -22,3 +22,19 @@
 16. Front ends across a reset. The front-end models are not reset with the block. A particle in reset captures `time_bus` = 0, and hits that are waiting are offered again once `col_ready` or `strip_ready` rises.
 17. Strobe stalls. `CFG lanes_stall n` lengthens one strobe interval in four on every lane by 1 to `n` cycles, drawn from the test seed. `CFG lane_skew s` (default 5) places the first strobe of lane `l` at cycle `(l * s) mod 16`, so lane phases differ as the Output lanes section allows.
 18. Block shown between strobes. The Output lanes section allows `lane_block` to change at most once between two strobes, from an idle block to a formed block. The testbench skips the change in the cycle right after a strobe, because the holding register then shows its next block, and flags any later change that replaces a block other than an idle block.
+
+## Reference model readings, reconfiguration
+
+19. Release of an old epoch. The model now releases on the first tick at which the bounds of the old epoch's mode have passed `X - 1` and no slot that claims a window of the old epoch starting before `X` is within eight ticks of its completeness. A VALIDATE placed after the switch can hold the release this way at short latency. For a self-validation epoch the bound takes `SELF_DELAY` as zero, as the Expiry horizon table says. The reconfiguration generator leaves 1,200 ticks after the latest of these bounds before it writes the shadow again.
+20. Masks at release. The model copies the active mask bank of every source into the shadow bank at release, as the Masks section says. Before this the model kept the old shadow masks, which no test had exercised.
+21. Old-epoch windows past the epoch's end. When a validation's window for the old epoch starts after the old epoch's last tick, the model leaves that epoch out of the claims. Such a window holds no hit, so only the completeness time can differ, and the model then finalizes the event no later than the chip can send it.
+22. Self-validation hold-off across a switch. A hold-off started in one self-validation epoch is read as still running after a switch to another self-validation epoch. The reconfiguration test has such pairs, so a chip that restarts the hold-off at the switch would show a different number of self-validation events.
+23. Self-validation placed across a switch. The claims are made at pin tick plus 5 and the header epoch is taken at pin tick plus 3, so an event can hold hits of the epoch after its header's epoch. The checker accepts such a hit under that later epoch's window.
+24. Clamp of SLICE_LEN. The Register map says that bits not listed ignore writes and that a write to SLICE_LEN is clamped to 256 to 1,024, but not which comes first. The chip clamps the whole 16-bit value (writing 0x5A5A reads back 1,024), while the model keeps bits 10:0 first (0x5A5A gives 602). We read it as the chip does, because a user who writes a value above the range expects the upper limit. The register test writes only values up to 2,047 to SLICE_LEN until this is settled.
+25. Mask reset. The Register map gives MASK_DATA no reset value. The tests read it as "every mask bit is clear after reset", since without that no hit of any test would be guaranteed to pass its mask check, and the register test reads unwritten active mask words as zero.
+26. Configuration upsets. `U <tick> <copy> <bit>` flips bit `bit` of `u_config.u_tmr.copy_q[copy]` in the middle of cycle `tick`, so the vote at the edge that ends the cycle sees it. The testbench expects every copy to hold the majority one cycle later, and global counter 12 to count one for every bit position that disagreed in that cycle. Two copies flipped at one position move the configuration to the flipped value and count one, so a read of the register returns the flipped bit until software writes it again.
+27. Counter reads under service frames. The chip clears a counter when a frame reports it and the model never does, so the testbench adds the sum that frames have reported for that counter to every MON_DATA reply before the checker compares it, and subtracts the corrections caused by upsets from counter 12. The monitor test therefore reads counters only after SVC_INTERVAL is back at zero and the last frame has gone out.
+28. Lane count of an event. Every event header is expected over the lane count of its header's epoch, and an alignment round that changes the lane count must be followed directly by an event header, with no run, service or register-read word between them.
+29. Hang watchdog. A test fails when no word other than a filler has arrived for 200,000 cycles (`CFG hang_limit`) while the model has released more events, runs and register replies than were received. Runs that the chip merges differently from the model count as outstanding, so a long idle stretch after such a run would also trip it.
+30. Clamp of SLICE_LEN, model. The model now clamps the whole 16-bit write data, as reading 24 reads it, so writing 0x5A5A stores 1,024 in the model too.
+31. Checker counters. `mel_check_stat` has two more counters, `MEL_STAT_WRONG_EPOCH` (15) and `MEL_STAT_LOST_VALIDATIONS` (16), and the DPI functions are unchanged. Every hit or tag they count is also a checker error, so a passing test has zero of each.
