@@ -36,6 +36,7 @@ elab:
 	syn/elab_check.sh small $(BUILD)/elab $(RTL_FILES)
 
 include dv/tests.mk
+include syn/syn.mk
 
 check: lint elab test
 
@@ -46,6 +47,7 @@ ci:
 # Place and route of one unit at the 8 + 2 size (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
 UNIT      ?= mel_dc_buffer
+PNR_CORES ?= $(shell nproc)
 PNR_DIR    = $(abspath $(BUILD))/pnr/$(UNIT)
 PNR_UNITS := mel_dc_buffer mel_strip_group mel_cmd_decoder mel_timebase mel_config \
              mel_reconfig mel_monitor mel_validation_table mel_event_builder mel_output_framer
@@ -59,7 +61,7 @@ pnr-unit:
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  PROJECT_ROOT=$(abspath .) UNIT=$(UNIT) WORK_HOME=$(PNR_DIR) \
-	  NUM_CORES=$$(nproc) 2>&1 | tee $(PNR_DIR)/flow.log
+	  NUM_CORES=$(PNR_CORES) 2>&1 | tee $(PNR_DIR)/flow.log
 	syn/pnr_report.sh $(PNR_DIR) $(UNIT)
 
 include dv/unit/unit.mk
