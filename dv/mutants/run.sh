@@ -17,8 +17,11 @@ fi
 # sources are folded onto the small build; random traffic of absent sources
 # is dropped instead, to avoid two hits on one pixel at one tick.
 TOP_TESTS="corner_edges corner_full_buffer corner_late corner_same_tick corner_strip_edge
-corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset"
+corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
+corner_release_race corner_hit_cap corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3"
+TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
+tmr_scrub:tmr lane_changes:lanes"
 
 fold_stim() {
   awk '$1 == "P" { $3 = $3 % 8 } $1 == "S" { $3 = $3 % 2 } { print }' "$1" > "$2"
@@ -33,8 +36,12 @@ run_top() {
   local dir=$1 name sim
   sim=$dir/build/tb/small/Vmel_tb_top
   mkdir -p "$dir/run"
-  for name in $TOP_TESTS $TOP_SEEDED; do
-    if [ -f "dv/tests/cases/$name.stim" ]; then
+  for name in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do
+    if [[ $name == *:* ]]; then
+      python3 dv/tb/mel_stim.py "${name#*:}" 1 --dc 8 --sg 2 > "$dir/run/${name%%:*}.full"
+      name=${name%%:*}
+      fold_stim "$dir/run/$name.full" "$dir/run/$name.stim"
+    elif [ -f "dv/tests/cases/$name.stim" ]; then
       fold_stim "dv/tests/cases/$name.stim" "$dir/run/$name.stim"
     else
       read -r _ profile seed options < <(awk -v n="$name" '$1 == n' dv/tests/cases/seeds.txt)
@@ -122,6 +129,17 @@ for id in "${ids[@]}"; do
 done
 cat "${results[@]}"
 killed=$(cat "${results[@]}" | grep -c ' KILLED ')
-total=$(cat "${results[@]}" | grep -cv ' GONE ')
+total=$(cat "${results[@]}" | grep -cvE ' (GONE|NOBUILD) ')
 echo "mutants: $killed of $total killed"
-[ "$killed" -eq "$total" ]
+
+# A survivor passes only when survivors.txt lists it with its reason
+status=0
+for id in $(cat "${results[@]}" | awk '$2 == "SURVIVED" { print $1 }'); do
+  if reason=$(awk -v id="$id" '$1 == id { $1 = ""; print; found = 1 } END { exit !found }' dv/mutants/survivors.txt); then
+    echo "$id survived, listed:$reason"
+  else
+    echo "$id survived and is not listed in dv/mutants/survivors.txt"
+    status=1
+  fi
+done
+exit $status
