@@ -59,6 +59,26 @@ generated lossfree_stall_11 lossfree 11 "CFG lanes_stall 40" --ticks 100000
 generated four_lanes_stall_12 knobs 12 "CFG lanes_stall 24\nCFG lane_skew 7" \
   --lanes 4 --rate 5 --ticks 100000
 
+# scripted <name> <scenario> <seed>: directed stimulus from dv/tb/mel_stim.py
+scripted() {
+  local name=$1 scenario=$2 seed=$3
+  [[ $name =~ $pattern ]] || return 0
+  local stim=$work/$name.stim
+  if ! python3 dv/tb/mel_stim.py "$scenario" "$seed" > "$stim"; then
+    setup_failed+=("$name")
+    return
+  fi
+  add "$name" "$seed" "$stim"
+}
+
+scripted tmr_scrub tmr 1
+scripted monitor_service monitor 1
+scripted registers_map registers 1
+scripted lane_changes lanes 1
+scripted lane_changes_2 lanes 2
+scripted cmd_errors_detail cmd_errors 1
+scripted hang_watchdog hang 1
+
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then
   stim=$work/reset_alone.stim

@@ -2,7 +2,8 @@
 
 TB_BUILD   := $(BUILD)/tb
 TB_SV      := dv/tb/mel_tb_pkg.sv dv/tb/mel_tb_top.sv
-TB_DEPS    := $(TB_SV) dv/tb/mel_lane_rx.svh
+TB_DEPS    := $(TB_SV) dv/tb/mel_lane_rx.svh dv/tb/mel_tb.vlt
+TB_C       := $(wildcard dv/tb/*.c)
 MODEL_C    := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))
 MODEL_H    := $(wildcard dv/model/*.h)
 MODEL_LIB  := $(TB_BUILD)/model/libmel_model.a
@@ -14,7 +15,7 @@ TB_CFLAGS  := -O2 -std=gnu11 -Wall -Idv/model
 # +verilator+rand+reset+2 and a fixed seed.
 TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
-              -CFLAGS -I$(CURDIR)/dv/model $(VLT)
+              -CFLAGS -I$(CURDIR)/dv/model $(VLT) dv/tb/mel_tb.vlt
 
 .PHONY: test tb-full tb-small tb-gen
 
@@ -27,7 +28,13 @@ $(TB_BUILD)/model/%.o: dv/model/%.c $(MODEL_H)
 	@mkdir -p $(@D)
 	gcc $(TB_CFLAGS) -c $< -o $@
 
-$(MODEL_LIB): $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(MODEL_C))
+# Testbench queries of the model state
+$(TB_BUILD)/model/%.o: dv/tb/%.c $(MODEL_H)
+	@mkdir -p $(@D)
+	gcc $(TB_CFLAGS) -c $< -o $@
+
+$(MODEL_LIB): $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(MODEL_C)) \
+              $(patsubst dv/tb/%.c,$(TB_BUILD)/model/%.o,$(TB_C))
 	rm -f $@
 	ar rcs $@ $^
 

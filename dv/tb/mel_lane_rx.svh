@@ -22,6 +22,8 @@ class mel_lane_rx;
   int                next_seq;
   bit                seen_align;
   longint            data_blocks;
+  bit                change_pending;
+  longint            lane_changes;
 
   // Word assembly
   logic      [127:0] bits;
@@ -40,6 +42,7 @@ class mel_lane_rx;
     align_rounds = 0;
     idle_blocks  = 0;
     filler_words = 0;
+    lane_changes = 0;
   endfunction
 
   function void reset();
@@ -53,6 +56,7 @@ class mel_lane_rx;
     next_seq = 0;
     seen_align = 0;
     data_blocks = 0;
+    change_pending = 0;
     bits = '0;
     bit_count = 0;
     words.delete();
@@ -191,6 +195,10 @@ class mel_lane_rx;
       next_seq   = (entry.seq + 1) % 65536;
       seen_align = 1;
       align_rounds++;
+      if (entry.count_field + 1 != lane_count) begin
+        change_pending = 1;
+        lane_changes++;
+      end
       lane_count = entry.count_field + 1;
       next_lane  = 0;
     end
@@ -203,6 +211,8 @@ class mel_lane_rx;
     while (bit_count >= WORD_W) begin
       item.word = bits[WORD_W-1:0];
       item.strobe_tick = tick;
+      item.lanes = lane_count;
+      item.after_change = 0;
       bits = bits >> WORD_W;
       bit_count -= WORD_W;
       if (item.word == '0) begin
@@ -211,6 +221,8 @@ class mel_lane_rx;
       end
       if (item.word[WORD_W-1-:4] == WT_FILLER)
         flag($sformatf("tick %0d: filler word %h with non-zero bits", tick, item.word));
+      item.after_change = change_pending;
+      change_pending = 0;
       words.push_back(item);
     end
   endfunction

@@ -35,6 +35,9 @@ package mel_tb_pkg;
   import "DPI-C" function string mel_check_message();
   import "DPI-C" function int mel_check_stat(input int which);
 
+  // Lane count of an epoch as the model configured it, or -1
+  import "DPI-C" function int mel_tb_epoch_lanes(input int epoch_num);
+
   // Checker counters, as numbered in the model header
   localparam int STAT_WORDS = 0;
   localparam int STAT_EVENTS = 1;
@@ -72,11 +75,29 @@ package mel_tb_pkg;
     int     tot;
   } fe_hit_t;
 
-  // A word recovered by the receiver, with the strobe that took its last bit
+  // A word recovered by the receiver, with the strobe that took its last bit,
+  // the lane count it was striped over and whether a lane-count change came
+  // right before it
   typedef struct {
     word_t  word;
     longint strobe_tick;
+    int     lanes;
+    bit     after_change;
   } rx_word_t;
+
+  // A register read on the line, in command order
+  typedef struct {
+    longint tick;
+    int     addr;
+    int     mon_sel;
+  } reg_read_t;
+
+  // A configuration upset deposited by the testbench
+  typedef struct {
+    longint tick;
+    int     copy;
+    int     position;
+  } upset_t;
 
   function automatic bit frame_crc_ok(logic [FRAME_W-1:0] frame);
     return crc4(frame[FRAME_W-1:CRC_W]) == frame[CRC_W-1:0];

@@ -59,6 +59,10 @@ module mel_tb_top
   int                                          lanes_stall = 0;
   int                                          lane_skew = 5;
   int                                          verbose = 0;
+  bit                                          reg_track = 0;
+  longint                                      hang_limit = 200000;
+  longint                                      strobe_stop = -1;
+  bit                                          expect_hang = 0;
 
   // Stimulus
   particle_t                                   pixels                  [        $];
@@ -67,6 +71,9 @@ module mel_tb_top
   bit                                          line_bits               [longint];
   longint                                      validate_ends           [        $];
   int                                          validate_tags           [        $];
+  logic       [FRAME_W-1:0]                    frames                  [longint];
+  upset_t                                      upsets                  [        $];
+  int                                          upset_next = 0;
   int                                          pixel_next = 0;
   int                                          strip_next = 0;
   int                                          reset_next = 0;
@@ -104,6 +111,34 @@ module mel_tb_top
   longint                                      loss_truncated = 0;
   longint                                      hits_matched = 0;
 
+  // Register replies and monitor accounting
+  localparam int GlobalCounterBase = NUM_SRC_MAX * 4;
+  localparam int NumCounters = GlobalCounterBase + 13;
+  localparam int TmrCounter = GlobalCounterBase + 12;
+  localparam int CfgW = $bits(cfg_t);
+  localparam int GlobalFieldBase = 2 * $bits(epoch_cfg_t);
+  reg_read_t             reg_reads             [          $];
+  longint                write_ticks           [int]         [$];
+  longint                svc_sum               [NumCounters];
+  longint                last_low              [int];
+  int                    svc_next_group = 0;
+  int                    svc_group = 0;
+  int                    svc_words_left = 0;
+  int                    svc_words_total = 0;
+  logic      [44*18-1:0] svc_bits;
+  longint                svc_frames = 0;
+
+  // Configuration upsets
+  longint                tmr_expected = 0;
+  longint                upset_check_tick = -1;
+  int                    upset_positions       [          $];
+  logic                  upset_voted           [          $];
+
+  // Hang watchdog
+  longint                units_expected = 0;
+  longint                units_received = 0;
+  longint                last_word_cycle = 0;
+
   // Random numbers for strobe stalls (xorshift, so runs repeat across tools)
   function automatic int unsigned random_below(int unsigned limit);
     rng_state ^= rng_state << 13;
@@ -132,6 +167,7 @@ module mel_tb_top
 
   function automatic void insert_frame(longint tick, logic [FRAME_W-1:0] frame);
     for (int i = 0; i < FRAME_W; i++) line_bits[tick+longint'(i)] = frame[FRAME_W-1-i];
+    frames[tick] = frame;
     if (frame[FRAME_W-1] && frame_crc_ok(frame)) begin
       validate_ends.push_back(tick + longint'(FRAME_W) - 1);
       validate_tags.push_back(int'(frame[9:4]));
@@ -192,6 +228,10 @@ module mel_tb_top
               "lanes_stall": lanes_stall = int'(number(tokens[2]));
               "lane_skew": lane_skew = int'(number(tokens[2]));
               "max_cycles": max_cycles = number(tokens[2]);
+              "reg_track": reg_track = number(tokens[2]) != 0;
+              "hang_limit": hang_limit = number(tokens[2]);
+              "strobe_stop": strobe_stop = number(tokens[2]);
+              "expect_hang": expect_hang = number(tokens[2]) != 0;
               default: ;
             endcase
         end
@@ -221,6 +261,12 @@ module mel_tb_top
           if (tokens.size() != 3) fail($sformatf("%s line %0d: bad bit", stim_file, line_number));
           line_bits[number(tokens[1])] = number(tokens[2]) != 0;
         end
+        "U": begin
+          if (tokens.size() != 4 || number(tokens[2]) > 2 || number(tokens[3]) >= longint'(CfgW))
+            fail($sformatf("%s line %0d: bad upset", stim_file, line_number));
+          upsets.push_back('{tick: number(tokens[1]), copy: int'(number(tokens[2])),
+                           position: int'(number(tokens[3]))});
+        end
         "R": begin
           if (tokens.size() != 3 || number(tokens[2]) < 1)
             fail($sformatf("%s line %0d: bad reset", stim_file, line_number));
@@ -241,6 +287,54 @@ module mel_tb_top
     pixels.sort with (item.tick * 64'd16777216 + item.seq);
     strips.sort with (item.tick * 64'd16777216 + item.seq);
     resets.sort with (item.tick);
+    upsets.sort with (item.tick);
+    if (reg_track) decode_register_commands();
+  endfunction
+
+  // Register commands of a cleanly framed line, in order
+  // Only the frames of F records are decoded, every one of them as if the
+  // line were locked, so tests that track registers keep lock throughout.
+  function automatic void decode_register_commands();
+    int open_addr;
+    int data_count;
+    int data;
+    int mon_sel;
+    open_addr = -1;
+    data_count = 0;
+    data = 0;
+    mon_sel = 0;
+    foreach (frames[tick]) begin
+      logic [FRAME_W-1:0] frame;
+      logic [2:0] opcode;
+      int payload;
+      frame   = frames[tick];
+      opcode  = frame[14:12];
+      payload = int'(frame[11:4]);
+      if (!frame_crc_ok(frame) || frame[FRAME_W-1] || opcode != OP_DATA) begin
+        open_addr  = -1;
+        data_count = 0;
+      end
+      if (!frame_crc_ok(frame) || frame[FRAME_W-1]) continue;
+      case (opcode)
+        OP_REG_WRITE: open_addr = payload;
+        OP_EPOCH_SWITCH: open_addr = 256;
+        OP_REG_READ:
+        reg_reads.push_back('{tick: tick + longint'(FRAME_W) - 1, addr: payload, mon_sel: mon_sel
+                            });
+        OP_DATA:
+        if (open_addr >= 0) begin
+          data = (data << 8 | payload) & 'hffff;
+          data_count++;
+          if (data_count == 2) begin
+            if (open_addr == 'h0a) mon_sel = data & 'h3ff;
+            if (open_addr < 256) write_ticks[open_addr].push_back(tick + longint'(FRAME_W) - 1);
+            open_addr  = -1;
+            data_count = 0;
+          end
+        end
+        default: ;
+      endcase
+    end
   endfunction
 
   // Power-on reset falls after time zero, so every flop with an
@@ -284,6 +378,122 @@ module mel_tb_top
     end
     if (cycle == ReleaseCycle) seg_origin = cycle + 2;
   end
+
+  // Configuration upsets
+  // An upset is deposited between two edges, so the vote at the next edge
+  // sees the copies disagree, and the copies are checked one cycle later.
+  always @(negedge clk) begin
+    if (!finished && cycle == upset_check_tick) check_upsets();
+    if (!finished && upset_next < upsets.size() && upsets[upset_next].tick == cycle) apply_upsets();
+  end
+
+  function automatic logic copy_bit(int copy, int position);
+    return dut.u_config.u_tmr.copy_q[copy][position];
+  endfunction
+
+  function automatic void apply_upsets();
+    upset_positions.delete();
+    upset_voted.delete();
+    while (upset_next < upsets.size() && upsets[upset_next].tick == cycle) begin
+      int position;
+      position = upsets[upset_next].position;
+      dut.u_config.u_tmr.copy_q[upsets[upset_next].copy][position] =
+          ~dut.u_config.u_tmr.copy_q[upsets[upset_next].copy][position];
+      if (!(position inside {upset_positions})) upset_positions.push_back(position);
+      upset_next++;
+    end
+    foreach (upset_positions[i]) begin
+      int ones;
+      ones = 0;
+      for (int copy = 0; copy < 3; copy++) ones += int'(copy_bit(copy, upset_positions[i]));
+      upset_voted.push_back(ones >= 2);
+      if (ones != 0 && ones != 3) tmr_expected++;
+    end
+    upset_check_tick = cycle + 1;
+  endfunction
+
+  function automatic void check_upsets();
+    foreach (upset_positions[i])
+    for (int copy = 0; copy < 3; copy++)
+    if (copy_bit(copy, upset_positions[i]) != upset_voted[i])
+      fail($sformatf(
+           "configuration copy %0d bit %0d is %b after the vote, majority was %b",
+           copy,
+           upset_positions[i],
+           copy_bit(
+               copy, upset_positions[i]
+           ),
+           upset_voted[i]
+           ));
+  endfunction
+
+  // Corrections the testbench caused before a tick
+  // Every bit position flipped in one or two copies in a cycle counts once.
+  function automatic longint upsets_before(longint tick);
+    longint count;
+    count = 0;
+    foreach (upsets[i]) begin
+      int copies;
+      bit first;
+      if (upsets[i].tick >= tick) break;
+      copies = 0;
+      first  = 1;
+      foreach (upsets[j])
+      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
+        copies++;
+        if (j < i) first = 0;
+      end
+      if (first && copies < 3) count++;
+    end
+    return count;
+  endfunction
+
+  // Register bits that a double upset of a global field left flipped at a read
+  function automatic int upset_deviation(int addr, longint tick);
+    int deviation;
+    deviation = 0;
+    foreach (upsets[i]) begin
+      int field_bit;
+      int field_addr;
+      int copies;
+      bit first;
+      bit rewritten;
+      if (upsets[i].tick >= tick || upsets[i].position < GlobalFieldBase) continue;
+
+      // Two copies of one bit in one cycle, counted once
+      copies = 0;
+      first  = 1;
+      foreach (upsets[j])
+      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
+        copies++;
+        if (j < i) first = 0;
+      end
+      if (copies != 2 || !first) continue;
+
+      // Global fields from the low end: SVC_MAX_DEFER, SVC_INTERVAL, COMP_FOCAL, COMP_GAMMA
+      field_bit = upsets[i].position - GlobalFieldBase;
+      if (field_bit < 16) begin
+        field_addr = 'h05;
+      end else if (field_bit < 32) begin
+        field_addr = 'h04;
+        field_bit -= 16;
+      end else if (field_bit < 32 + COMP_W) begin
+        field_addr = 'h03;
+        field_bit -= 32;
+      end else begin
+        field_addr = 'h02;
+        field_bit -= 32 + COMP_W;
+      end
+      if (field_addr != addr) continue;
+
+      rewritten = 0;
+      if (write_ticks.exists(addr))
+        foreach (write_ticks[addr][w])
+        if (write_ticks[addr][w] > upsets[i].tick && write_ticks[addr][w] < tick) rewritten = 1;
+      if (!rewritten) deviation ^= 1 << field_bit;
+    end
+    return deviation;
+  endfunction
 
   // Cycle bookkeeping
   // The block below runs at the edge that ends cycle `cycle`, so it reads
@@ -335,6 +545,12 @@ module mel_tb_top
       rx.reset();
       col_accepted = '0;
       in_event = 0;
+      foreach (svc_sum[i]) svc_sum[i] = 0;
+      svc_next_group  = 0;
+      svc_words_left  = 0;
+      units_expected  = 0;
+      units_received  = 0;
+      last_word_cycle = k;
     end
 
     // Column and strip handshakes
@@ -382,9 +598,32 @@ module mel_tb_top
     // Lanes
     for (int l = 0; l < NUM_LANES; l++) watch_lane(l, k);
     if (rx.error != "") fail(rx.error);
-    while (rx.words.size() > 0) receive(rx.words.pop_front());
+    while (rx.words.size() > 0) receive(rx.words.pop_front(), k);
+
+    // Hang watchdog on events, runs and register replies the model expects
+    if (running) begin
+      longint word;
+      bit idle;
+      idle = units_expected <= units_received;
+      while (mel_model_next_word(
+          word
+      ) != 0)
+      if (word[WORD_W-1-:4] inside {WT_HEADER, WT_RUN, WT_REG_READ}) units_expected++;
+      if (idle) last_word_cycle = k;
+      if (units_expected > units_received && k - last_word_cycle > hang_limit) begin
+        if (expect_hang)
+          finish_test(1, $sformatf("hang watchdog fired at tick %0d", k - seg_origin));
+        else
+          fail($sformatf(
+               "hang: no output word for %0d cycles while the model expects %0d more events, runs or replies",
+               k - last_word_cycle,
+               units_expected - units_received
+               ));
+      end
+    end
 
     // End of the test
+    if (finished) return;
     if (k >= end_tick + drain) finish_run();
     else if (k >= max_cycles) fail("watchdog: cycle limit reached");
   endfunction
@@ -433,11 +672,157 @@ module mel_tb_top
     lane_shown[l] = lane_block[l];
   endfunction
 
+  // Source number at an internal position of the service rotation
+  function automatic int source_at(int position);
+    return position < int'(NUM_DC) ? position : int'(NUM_DC_MAX) + position - int'(NUM_DC);
+  endfunction
+
+  function automatic int counter_of(int mon_sel);
+    int source;
+    if (mon_sel[9]) return mon_sel[3:0] < 13 ? GlobalCounterBase + int'(mon_sel[3:0]) : -1;
+    source = (mon_sel >> 2) & 'h7f;
+    if (source >= int'(NUM_SRC_MAX)) return -1;
+    return source * 4 + (mon_sel & 3);
+  endfunction
+
+  // Service frames: format, rotation and the sum of every reported counter
+  function automatic void service_word(word_t word);
+    int groups;
+    int sources;
+    int expected_words;
+    groups = (int'(NUM_DC + NUM_SG) + int'(SVC_GROUP_SOURCES) - 1) / int'(SVC_GROUP_SOURCES);
+    if (word[WORD_W-1-:4] == WT_SVC_HEAD) begin
+      if (in_event) fail("service frame inside an event");
+      svc_group = int'(word[43:40]);
+      if (svc_group != svc_next_group)
+        fail($sformatf("service frame of group %0d, expected group %0d", svc_group, svc_next_group
+             ));
+      if (svc_group == 15) expected_words = 8;
+      else begin
+        sources = int'(NUM_DC + NUM_SG) - svc_group * 8;
+        if (sources > 8) sources = 8;
+        expected_words = (96 * sources + 43) / 44;
+      end
+      if (int'(word[39:32]) != expected_words)
+        fail($sformatf(
+             "service frame of group %0d has %0d data words, expected %0d",
+             svc_group,
+             word[39:32],
+             expected_words
+             ));
+      svc_words_total = expected_words;
+      svc_words_left = expected_words;
+      svc_bits = '0;
+      svc_next_group = svc_group == 15 ? 0 : svc_group == groups - 1 ? 15 : svc_group + 1;
+      svc_frames++;
+      return;
+    end
+
+    if (svc_words_left == 0) return;
+    svc_bits[44*(svc_words_total-svc_words_left)+:44] = word[43:0];
+    svc_words_left--;
+    if (svc_words_left > 0) return;
+    if (svc_group == 15) begin
+      for (int index = 0; index < 13; index++)
+      svc_sum[GlobalCounterBase+index] += longint'(svc_bits[24*index+:24]);
+    end else begin
+      for (int position = 0; position < 8; position++) begin
+        int source;
+        if (svc_group * 8 + position >= int'(NUM_DC + NUM_SG)) break;
+        source = source_at(svc_group * 8 + position);
+        for (int c = 0; c < 4; c++)
+        svc_sum[source*4+c] += longint'(svc_bits[24*(4*position+c)+:24]);
+      end
+    end
+  endfunction
+
+  // A register reply as the model sees it
+  // The model never clears a counter and knows nothing of upsets, so a
+  // MON_DATA reply gets back what service frames reported and loses the
+  // corrections the testbench caused. A double upset of a global field
+  // flips the bits of its register until software rewrites it.
+  function automatic word_t model_view_of_reply(word_t word);
+    reg_read_t read;
+    int counter;
+    longint adjust;
+    longint value;
+    if (!reg_track) return word;
+    if (reg_reads.size() == 0) begin
+      fail($sformatf("register reply %h with no read on the line", word));
+      return word;
+    end
+    read = reg_reads.pop_front();
+    if (int'(word[39:32]) != read.addr) begin
+      fail($sformatf(
+           "register reply %h for address %02h, next read on the line is %02h",
+           word,
+           word[39:32],
+           read.addr
+           ));
+      return word;
+    end
+    if (word[16]) return word;
+    word[15:0] ^= 16'(upset_deviation(read.addr, read.tick));
+    if (read.addr != 'h0b && read.addr != 'h0c) return word;
+
+    counter = counter_of(read.mon_sel);
+    if (counter < 0) return word;
+    adjust = svc_sum[counter];
+    if (verbose > 0)
+      $display(
+          "reply %h to MON_SEL %03h read at %0d, reported before %0d",
+          word,
+          read.mon_sel,
+          read.tick - seg_origin,
+          adjust
+      );
+    if (counter == TmrCounter) adjust -= upsets_before(read.tick);
+    if (read.addr == 'h0b) begin
+      last_low[counter] = longint'(word[15:0]);
+      word[15:0] = 16'(longint'(word[15:0]) + adjust);
+    end else begin
+      if (!last_low.exists(counter)) begin
+        fail($sformatf("MON_DATA_HI of counter %03h read before its low half", read.mon_sel));
+        return word;
+      end
+      value = (longint'(word[7:0]) << 16 | last_low[counter]) + adjust;
+      word[15:0] = {8'd0, value[23:16]};
+    end
+    return word;
+  endfunction
+
   // One word out of the receiver
-  function automatic void receive(rx_word_t item);
+  function automatic void receive(rx_word_t item, longint k);
     word_type_e word_type;
     int status;
-    status = mel_check_word(longint'(item.word));
+    int lanes;
+    word_t checked;
+
+    word_type = word_type_e'(item.word[WORD_W-1-:4]);
+    last_word_cycle = k;
+    if (word_type inside {WT_HEADER, WT_RUN, WT_REG_READ}) units_received++;
+
+    // Lane count of every event and the change in front of it
+    if (item.after_change && word_type != WT_HEADER)
+      fail($sformatf(
+           "lane count changed to %0d ahead of word %h, not an event header", item.lanes, item.word
+           ));
+    if (word_type == WT_HEADER) begin
+      lanes = mel_tb_epoch_lanes(int'(item.word[39:32]));
+      if (lanes > 0 && lanes != item.lanes)
+        fail($sformatf(
+             "event header %h of an epoch with %0d lanes arrived over %0d lanes",
+             item.word,
+             lanes,
+             item.lanes
+             ));
+    end
+
+    if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item.word);
+    checked = word_type == WT_REG_READ ? model_view_of_reply(item.word) : item.word;
+    if (finished) return;
+
+    status = mel_check_word(longint'(checked));
     words_checked++;
     if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
     if (status != 0) begin
@@ -445,7 +830,6 @@ module mel_tb_top
       return;
     end
 
-    word_type = word_type_e'(item.word[WORD_W-1-:4]);
     case (word_type)
       WT_HEADER: begin
         in_event = 1;
@@ -523,7 +907,7 @@ module mel_tb_top
     end
 
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_strobe[l] <= n == next_strobe[l];
+      lane_strobe[l] <= n == next_strobe[l] && (strobe_stop < 0 || n < strobe_stop);
       if (n == next_strobe[l]) begin
         next_strobe[l] += longint'(LANE_STROBE_PERIOD);
         if (lanes_stall > 0 && random_below(4) == 0)
@@ -548,6 +932,10 @@ module mel_tb_top
     longint missing;
     string stats;
 
+    if (expect_hang) begin
+      fail("the hang watchdog did not fire");
+      return;
+    end
     mel_model_finish();
     errors = mel_check_end();
     if (errors != 0) begin
@@ -562,6 +950,9 @@ module mel_tb_top
     missing = longint'(mel_check_stat(STAT_MISSING_HITS));
     stats = $sformatf("words=%0d events=%0d align_rounds=%0d", words_checked, event_sizes.size(),
                       rx.align_rounds);
+    if (rx.lane_changes > 0) stats = {stats, $sformatf(" lane_changes=%0d", rx.lane_changes)};
+    if (svc_frames > 0) stats = {stats, $sformatf(" service_frames=%0d", svc_frames)};
+    if (upsets.size() > 0) stats = {stats, $sformatf(" tmr_corrections=%0d", tmr_expected)};
     if (expected > 0)
       stats = {
         stats,

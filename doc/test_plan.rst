@@ -1,0 +1,123 @@
+Test plan
+=========
+
+The block is checked at three levels. The match core, where most of the
+hit-path bugs would hide, has a unit testbench with its own reference model.
+The whole block is checked through its top-level ports against the C
+reference model, which is written from the interface specification alone.
+The ordering and ownership rules that simulation reaches least easily are
+proved with SymbiYosys at small sizes (see ``formal/README.rst``).
+
+Top-level tests
+---------------
+
+Every top-level test plays a stimulus file through the front-end, command
+and serializer models of the testbench. The testbench reports every
+accepted hit and every command bit to the model and feeds every received
+word to the checker. Below overflow the checker compares word for word. In
+loss-covered mode (the full-load tests) every received hit must be expected,
+and every expected hit that is missing must be covered by a loss count of
+its source in that event. The checker also checks the three invariants of
+the specification on the received stream alone. A test passes only when
+every expected word has arrived, and it fails when no word arrives for
+200,000 cycles while words are still expected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it covers
+   * - ``lossfree_1``, ``lossfree_2``, ``lossfree_dense_21``
+     - Validated mode on one lane with loss-free traffic, exact agreement
+   * - ``lossfree_stall_11``, ``four_lanes_stall_12``
+     - Stalled serializer strobes and lane skew, backpressure into the
+       builder and the match queues
+   * - ``cmderr_1``, ``cmderr_2``, ``cmd_errors_detail``
+     - CRC errors, lock loss by slipping and by CRC errors, lock from every
+       bit offset, broken multi-frame commands, stray DATA frames and the
+       reserved opcode, with tag accounting and the error counters
+   * - ``corner_wrap``
+     - A window straddling the timestamp wrap
+   * - ``corner_edges``
+     - Validations landing exactly on both inclusive window edges, and hits
+       one tick outside each edge
+   * - ``corner_same_tick``
+     - Two validations on one tick from the gamma array and the focal plane
+   * - ``corner_full_buffer``
+     - A full double-column buffer during a match, with loss words
+   * - ``corner_late``
+     - Hits and a three-strip cluster accepted exactly ``D_fe`` after ``T``
+       on the window edge at short latency, and one tick later
+   * - ``corner_strip_edge``
+     - Eight strip clusters on the last tick of a window at short latency
+   * - ``corner_strip_order``
+     - Strip clusters of two epochs with different ``D_fe`` in closing order
+   * - ``corner_switch_open``
+     - An epoch switch while old-epoch windows are open, with the last
+       old-epoch hit accepted ``D_fe`` after its tick
+   * - ``corner_loss_switch``
+     - A drop right after a switch while the old epoch's drop records are
+       in use
+   * - ``corner_release_race``
+     - Pixels and strips of the live epoch accepted in the cycle the old
+       epoch is released
+   * - ``corner_table_full``
+     - A full table: refused, lost and refused VALIDATEs in a row in one run
+   * - ``corner_long_queue``
+     - Sixteen events of 256 hits on one lane, so the last slot waits more
+       than 27,700 ticks before it is built
+   * - ``corner_hit_cap``
+     - An event of more than 255 hits, with truncation counts and flags
+   * - ``corner_reset``, ``reset_alone``
+     - A reset in mid-traffic and a reset alone, each with an access in the
+       first cycle after it ends
+   * - ``self_validation``, ``self_validation_3``
+     - Self-validation mode with the strip OR, masks and hold-off
+   * - ``slices``, ``slices_3``
+     - Triggerless slices, and the last slice cut short by a switch
+   * - ``knobs_short_latency``, ``knobs_four_lanes``
+     - Short latency and four lanes set by an epoch switch before traffic
+   * - ``fullload_1``, ``fullload_2``
+     - The stated load (20 MHz pixel hits, 50 kHz per strip, 100 kHz
+       validations, ``L`` = 4,095, a 1 us window) on two lanes, reporting
+       the loss fraction, the 99th-percentile latency and the event sizes
+   * - ``reconfig_1``
+     - 200 epoch switches and five timestamp resets under the stated load,
+       changing latency, window, masks, ``D_fe``, mode and lane count,
+       reporting hits judged by the wrong epoch and lost validations
+   * - ``tmr_scrub``
+     - Upsets of single configuration copies under traffic, the scrub and
+       the correction counter
+   * - ``monitor_service``
+     - Several rotations of service frames under traffic, their format and
+       counter sums against the model
+   * - ``registers_map``
+     - Every register, refusals while locked, and mask words in both banks
+   * - ``lane_changes``, ``lane_changes_2``
+     - Live lane-count changes at epoch boundaries under stalled strobes
+   * - ``hang_watchdog``
+     - The testbench's own hang check
+
+Unit tests of the match core
+----------------------------
+
+The unit testbench runs six tests (edges, full, credit, release, reset and
+random) at 4, 32 and 64 entries. Each test names the cover points it must
+reach, and it fails when one is not reached: hits on both window edges and
+one tick outside each, windows across the 2^18 and 2^16 wraps, broadcasts
+four cycles apart and at the credit limit, a full buffer during a match,
+out-of-order and merged drops, an edge hit written in the cycle before its
+broadcast, release with entries and drop records left, and a reset in
+mid-traffic with a write in the first cycle after it.
+
+Coverage and mutants
+--------------------
+
+``make coverage`` builds the top-level testbench at the 8 + 2 size with line
+and branch coverage, runs the directed and seeded tests on it (the traffic
+of absent sources is dropped) and reports per file against the 90% target.
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in its own
+copy of the tree and runs the unit tests or a set of short top-level tests
+at the 8 + 2 size against it. A survivor must be listed with its reason in
+``dv/mutants/survivors.txt``.
