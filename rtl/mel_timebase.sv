@@ -1,8 +1,8 @@
 // Tick counter, epoch records, time bus and validation time
 //
 // We keep the time state one tick ahead of the time bus and register the bus
-// from it. A toggle from the reconfiguration unit is folded into the leading
-// state in the cycle it arrives, so the new epoch starts on the next tick.
+// from it. A toggle from the reconfiguration unit is registered into the
+// leading state, so the new epoch starts two ticks after the toggle cycle.
 // Decoded VALIDATEs pass a three-stage pipeline that adds the phase, takes off
 // the path compensation and converts the result to the current timeline.
 module mel_timebase
