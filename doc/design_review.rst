@@ -36,7 +36,7 @@ First review
      - Data corruption
      - Strict slot-order broadcast. Every readout word carries its slot
        index, and the builder asserts it.
-     - The formal table proof (strict slot order) and the builder's slot-index assertion in every test. A directed case with short latency and compensations 600 ticks apart is not written.
+     - ``order_compensation`` (latency 100 with compensations 600 ticks apart), the formal table proof (strict slot order) and the builder's slot-index assertion in every test.
    * - R3
      - The horizon dropped a broadcast slot before the sources had matched
        it, and the inclusive early-edge hit was marked dead.

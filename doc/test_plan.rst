@@ -96,6 +96,13 @@ every expected word has arrived, and it fails when no word arrives for
      - Every register, refusals while locked, and mask words in both banks
    * - ``lane_changes``, ``lane_changes_2``
      - Live lane-count changes at epoch boundaries under stalled strobes
+   * - ``order_compensation``
+     - Latency below ``D_fe`` with the two sources' compensations 600 ticks
+       apart, so each focal-plane validation is complete before the older
+       gamma one and must still follow it
+   * - ``noepoch_runs``
+     - VALIDATEs while no live epoch is in validated mode, each refused
+       with a no-epoch run
    * - ``hang_watchdog``
      - The testbench's own hang check
 

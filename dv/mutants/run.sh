@@ -21,7 +21,7 @@ corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
 corner_release_race corner_hit_cap corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3"
 TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
-tmr_scrub:tmr lane_changes:lanes"
+tmr_scrub:tmr lane_changes:lanes order_compensation:order noepoch_runs:noepoch"
 
 fold_stim() {
   awk '$1 == "P" { $3 = $3 % 8 } $1 == "S" { $3 = $3 % 2 } { print }' "$1" > "$2"

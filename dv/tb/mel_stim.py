@@ -427,6 +427,39 @@ def scenario_hang(stim):
     return 60000
 
 
+# Short latency with compensations 600 ticks apart: each focal-plane
+# VALIDATE right after a gamma one is complete first, yet must follow it
+def scenario_order(stim):
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_FOCAL, 600)
+    tick = stim.write(tick, LATENCY, 100)
+    tick = stim.write(tick, WINDOW, 300)
+    stim.switch(tick, 1500)
+    stim.traffic(1000, 30000, 0.05, 0.01)
+    tick = 3000
+    while tick < 28000:
+        tick = stim.validate(tick, source=0)
+        tick = stim.validate(tick, source=1)
+        tick += 1000 + stim.rng.randrange(1000)
+    return 20000
+
+
+# VALIDATEs while no live epoch is in validated mode give no-epoch runs.
+# The old validated epoch stays live for about L + W after the switch, so
+# the refused VALIDATEs start well after that.
+def scenario_noepoch(stim):
+    tick = stim.sync(0)
+    tick = stim.write(tick, MODE, 1)
+    stim.switch(tick, 1500)
+    stim.traffic(1000, 24000, 0.02, 0.005)
+    tick = 8000
+    while tick < 12000:
+        tick = stim.validate(tick, source=stim.rng.randrange(2)) + 300
+    tick = stim.write(13000, MODE, 0)
+    stim.switch(tick, 14500)
+    stim.validations(16000, 23000, 600)
+    return 20000
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -434,6 +467,8 @@ SCENARIOS = {
     'lanes': scenario_lanes,
     'cmd_errors': scenario_cmd_errors,
     'hang': scenario_hang,
+    'order': scenario_order,
+    'noepoch': scenario_noepoch,
 }
 
 

@@ -98,7 +98,7 @@ Cycle counts are 3 ns clock cycles.
 | Lint, Verilator -Wall and slang, full and 8 + 2 builds | clean | clean | `make lint` |
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model | all pass | 38 of 38 | `make test` |
+| Top-level tests against the reference model | all pass | 40 of 40 | `make test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 9,829 in-window hits (0%) | `make test` (`fullload_2`, 1,000,000 cycles) |
 | Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 534 cycles (1.60 us), maximum 598 | `make test` (`fullload_2`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
@@ -142,12 +142,9 @@ weakness found by a test, a proof or by reading the design.
 - No test puts runs of two validation kinds on one slot, and the reference
   model would order such runs by arrival, where the specification orders
   them by kind.
-- No test sends a VALIDATE while no live epoch is in validated mode, so the
-  no-epoch run is not checked at the top level.
-- Directed cases for two review findings are not written: a short latency
-  with compensations 600 ticks apart (R2), and a timestamp reset with
-  validations waiting in the table and one in the decoder (R6). Both are
-  exercised only by random traffic (`reconfig_1`).
+- No directed case puts a timestamp reset right where validations wait in
+  the table and one in the decoder (design review R6). Timestamp resets under
+  load are exercised only by random traffic (`reconfig_1`).
 - The command line keeps lock through a slip of one to three bits if only
   SYNC or IDLE frames follow, because those frames read late still have a
   good CRC. The specification tells the host to send five 0xFFFF frames to
