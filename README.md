@@ -102,7 +102,7 @@ Cycle counts are 3 ns clock cycles.
 | Loss at the stated load in validated mode | below 0.2% | 0 of 9,829 in-window hits (0%) | `make test` (`fullload_2`, 1,000,000 cycles) |
 | Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 534 cycles (1.60 us), maximum 598 | `make test` (`fullload_2`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
-| RTL line and branch coverage at 8 + 2 | 90% | 96.4% of lines, 95.1% of branches | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 96.5% of lines, 95.4% of branches | `make coverage` |
 | SymbiYosys proofs (match core, validation table, epoch handover) | all pass | all pass, depths in `formal/README.rst` | `make formal` |
 | Mutants | every one killed or listed | MUTANT_FIGURE | `make mutants` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 339,938 cells, 49,895 flops | `make synth` |
