@@ -15,13 +15,15 @@ fi
 
 # Small tests at the 8 + 2 size. Directed cases have few hits, so their
 # sources are folded onto the small build; random traffic of absent sources
-# is dropped instead, to avoid two hits on one pixel at one tick.
+# is dropped instead, to avoid two hits on one pixel at one tick. Cases whose
+# folded traffic would overflow or collide (corner_hit_cap and the
+# compensation order test) are left out.
 TOP_TESTS="corner_edges corner_full_buffer corner_late corner_same_tick corner_strip_edge
 corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
-corner_release_race corner_hit_cap corner_strip_order"
+corner_release_race corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3"
 TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
-tmr_scrub:tmr lane_changes:lanes order_compensation:order noepoch_runs:noepoch"
+tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch"
 
 fold_stim() {
   awk '$1 == "P" { $3 = $3 % 8 } $1 == "S" { $3 = $3 % 2 } { print }' "$1" > "$2"
