@@ -104,7 +104,7 @@ Cycle counts are 3 ns clock cycles.
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
 | RTL line and branch coverage at 8 + 2 | 90% | 96.5% of lines, 95.4% of branches | `make coverage` |
 | SymbiYosys proofs (match core, validation table, epoch handover) | all pass | all pass, depths in `formal/README.rst` | `make formal` |
-| Mutants | every one killed or listed | MUTANT_FIGURE | `make mutants` |
+| Mutants | every one killed or listed | 22 of 30 killed; 2 waived as equivalent and 6 listed without a test | `make mutants` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 339,938 cells, 49,895 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
@@ -137,8 +137,10 @@ weakness found by a test, a proof or by reading the design.
   ten minutes. Only the reset check from X runs on it (`make gls`), and the
   netlist test that flips one configuration copy is not written.
 - Mutants that survive the mutant suite are listed with their reasons in
-  `dv/mutants/survivors.txt`. Two of them are waived as equivalent; the
-  others need tests that are not written yet.
+  `dv/mutants/survivors.txt` (22 of 30 killed by `make mutants`). Two are
+  waived as equivalent, and six need tests that are not written yet: runs of
+  two kinds on one slot, a service frame held past SVC_MAX_DEFER, and the
+  truncated-hit counters.
 - No test puts runs of two validation kinds on one slot, and the reference
   model would order such runs by arrival, where the specification orders
   them by kind.
