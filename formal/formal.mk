@@ -18,15 +18,12 @@ formal-vt:
 	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_horizon validation_table.sby horizon
 
 formal-handover:
-	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_config handover.sby config
-	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_core handover.sby core
-	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_core_bmc handover.sby core_bmc
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_prove handover.sby prove
+	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_cover handover.sby cover
 
 formal-match:
-	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_queue match_buffer.sby queue
-	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_hold match_buffer.sby hold
-	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_copy match_buffer.sby copy
-	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_expire match_buffer.sby expire
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_prove match_buffer.sby prove
+	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_reach match_buffer.sby reach
 
 # Reach of the bounded runs, outside CI
 formal-cover:

@@ -10,7 +10,8 @@ module mel_config
   import mel_pkg::*;
 #(
     parameter type req_t = reg_req_t,
-    parameter int unsigned NUM_SRC = NUM_SRC_MAX
+    parameter int unsigned NUM_SRC = NUM_SRC_MAX,
+    parameter cfg_t RESET_CFG = CFG_DEFAULT
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -86,7 +87,7 @@ module mel_config
 
   mel_tmr_reg #(
       .WIDTH      (CFG_W),
-      .RESET_VALUE(CFG_DEFAULT)
+      .RESET_VALUE(RESET_CFG)
   ) u_tmr (
       .clk   (clk),
       .rst_n (rst_n),

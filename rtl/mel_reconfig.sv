@@ -1,13 +1,15 @@
 // Epoch handover control
 //
-// We accept an epoch switch for a tick X at least MIN_SWITCH_LEAD ahead, or a
+// We accept an epoch switch for a tick X at least SWITCH_LEAD ahead, or a
 // timestamp reset, only while no handover is in progress, and lock the shadow
 // from then on. The toggle fires so that the time bus shows X with the new
 // epoch index. The old index is released once its last legal hit has had
 // D_fe + M_IN ticks to arrive and its horizon has passed the last old tick.
 module mel_reconfig
   import mel_pkg::*;
-(
+#(
+    parameter int unsigned SWITCH_LEAD = MIN_SWITCH_LEAD
+) (
     input  logic       clk,
     input  logic       rst_n,
     // Shared records carry fields meant for other units
@@ -51,7 +53,7 @@ module mel_reconfig
   assign lead = cmd_epoch_i.switch_at - ts_lead + ts_t'(TIME_LEAD);
   assign locked = (state_q != ST_IDLE);
   assign switch_ok = cmd_epoch_i.switch_valid && !locked
-                     && (lead >= ts_t'(MIN_SWITCH_LEAD)) && !lead[TS_W-1];
+                     && (lead >= ts_t'(SWITCH_LEAD)) && !lead[TS_W-1];
   assign reset_ok = cmd_epoch_i.ts_reset && !cmd_epoch_i.switch_valid && !locked;
 
   // Release conditions on the old index

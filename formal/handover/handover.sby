@@ -1,37 +1,25 @@
-# Epoch handover
-# core: timebase and reconfiguration unit with a free configuration whose
-# live banks hold still, which the config task proves of the real unit.
-# PDR decides the lock, refusal, toggle and reset timing checks. The switch
-# timing and release checks do not converge and run bounded in core_bmc.
+# Epoch handover through the timebase, reconfiguration and configuration units
+# prove: every property, unbounded by k-induction
+# cover: reach, with a lead of 8 ticks and D_fe of 0 so a switch completes early
 [tasks]
-core
-core_bmc
-config
+prove
 cover
 
 [options]
-core: mode prove
-core_bmc: mode bmc
-core_bmc: depth 60
-config: mode prove
+prove: mode prove
+prove: depth 5
 cover: mode cover
-cover: depth 40
+cover: depth 50
+timeout 600
 
 [engines]
-core: abc pdr
-core_bmc: abc bmc3
-config: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-core: read_slang -D SYNTHESIS -D MEL_HO_FREE_CFG --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
-core_bmc: read_slang -D SYNTHESIS -D MEL_HO_FREE_CFG --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
-config: read_slang -D SYNTHESIS --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
-cover: read_slang -D SYNTHESIS -D MEL_HO_FREE_CFG --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
+prove: read_slang -D SYNTHESIS --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
+cover: read_slang -D SYNTHESIS -G SWITCH_LEAD=8 -G RESET_DFE=0 --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_formal.sv
 prep -top mel_ho_formal
-core: chformal -assert -remove mel_ho_formal/u_props.a_locked_* mel_ho_formal/u_props.a_bus_* mel_ho_formal/u_props.a_switch_* mel_ho_formal/u_props.a_release_* mel_ho_formal/u_props.a_toggle_free_index
-core_bmc: chformal -assert -remove mel_ho_formal/u_props.a_locked_* mel_ho_formal/u_props.a_lock_window mel_ho_formal/u_props.a_refusal_counted mel_ho_formal/u_props.a_one_toggle mel_ho_formal/u_props.a_reset_on_time mel_ho_formal/u_props.*a_live_bank_stable
-config: chformal -assert -remove mel_ho_formal/u_props.a_bus_* mel_ho_formal/u_props.a_switch_* mel_ho_formal/u_props.a_reset_* mel_ho_formal/u_props.a_release_* mel_ho_formal/u_props.a_one_toggle mel_ho_formal/u_props.a_toggle_free_index
+cover: chformal -assert -remove
 
 [files]
 ../../rtl/mel_pkg.sv

@@ -11,5 +11,11 @@ bind mel_top mel_ho_props u_ho_props (
     .time_info_i     (time_info),
     .reg_req_i       (reg_req),
     .epoch_ctl_i     (epoch_ctl),
-    .mask_req_i      (mask_req)
+    .mask_req_i      (mask_req),
+    .reconfig_state_i(u_reconfig.state_q),
+    .toggle_at_i     (u_reconfig.toggle_at_q),
+    .last_old_i      (u_reconfig.last_old_q),
+    .fe_span_i       (u_reconfig.fe_span_q),
+    .fe_due_i        (u_reconfig.fe_due_q),
+    .fe_done_i       (u_reconfig.fe_done_q)
 );

@@ -1,9 +1,11 @@
 // Formal harness of the epoch handover: timebase, reconfiguration and configuration
 module mel_ho_formal
   import mel_pkg::*;
-(
+#(
+    parameter int unsigned SWITCH_LEAD = MIN_SWITCH_LEAD,
+    parameter int unsigned RESET_DFE   = DFE_DEFAULT
+) (
     input logic                   clk,
-    input cfg_t                   cfg_i,
     input cmd_epoch_t             cmd_epoch_i,
     input reg_req_t               reg_req_i,
     input horizon_t               horizon_i,
@@ -14,9 +16,21 @@ module mel_ho_formal
 
   localparam int unsigned FRAME_CYCLES = 16;
 
+  // Configuration after reset, with a shorter D_fe for the cover run
+  function automatic cfg_t reset_cfg();
+    cfg_t value;
+    value = CFG_DEFAULT;
+    value.bank[0].dfe = DFE_W'(RESET_DFE);
+    value.bank[1].dfe = DFE_W'(RESET_DFE);
+    return value;
+  endfunction
+
+  localparam cfg_t RESET_CFG = reset_cfg();
+
   // The table registers time_info once and the horizon tree and its output
   // add seven more, so horizon validity trails live by eight cycles.
   localparam int unsigned HORIZON_LAG = 8;
+  localparam int unsigned HORIZON_AGE_MAX = 2 ** 15;
 
   // Reset in the first cycle only
   logic rst_n;
@@ -53,7 +67,9 @@ module mel_ho_formal
       .val_req_o  (val_req)
   );
 
-  mel_reconfig u_reconfig (
+  mel_reconfig #(
+      .SWITCH_LEAD(SWITCH_LEAD)
+  ) u_reconfig (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_i           (cfg),
@@ -64,33 +80,9 @@ module mel_ho_formal
       .refused_switch_o(refused_switch)
   );
 
-  // The configuration unit, or in the core proof a free configuration whose
-  // live banks hold still, which the full proof shows the unit guarantees
-`ifdef MEL_HO_FREE_CFG
-  cfg_t cfg_prev_q;
-
-  always_ff @(posedge clk) begin
-    cfg_prev_q <= cfg_i;
-  end
-
-  always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      if (started_q && time_info.live[e] && u_props.live_prev_q[e]) begin
-        assume (cfg_i.bank[e] == cfg_prev_q.bank[e]);
-      end
-    end
-  end
-
-  assign cfg           = cfg_i;
-  assign mask_req      = '0;
-  assign mon_sel       = '0;
-  assign rd_word       = '0;
-  assign rd_valid      = 1'b0;
-  assign refused_write = 1'b0;
-  assign tmr_corr      = '0;
-`else
   mel_config #(
-      .NUM_SRC(2)
+      .NUM_SRC  (2),
+      .RESET_CFG(RESET_CFG)
   ) u_config (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -110,9 +102,10 @@ module mel_ho_formal
       .tmr_corr_o     (tmr_corr)
   );
 
-`endif
-
-  mel_ho_props u_props (
+  mel_ho_props #(
+      .HORIZON_AGE_MAX(HORIZON_AGE_MAX),
+      .SWITCH_LEAD    (SWITCH_LEAD)
+  ) u_props (
       .clk             (clk),
       .rst_n           (rst_n),
       .time_bus_i      (time_bus),
@@ -124,7 +117,13 @@ module mel_ho_formal
       .refused_switch_i(refused_switch),
       .cfg_i           (cfg),
       .mask_req_i      (mask_req),
-      .refused_write_i (refused_write)
+      .refused_write_i (refused_write),
+      .reconfig_state_i(u_reconfig.state_q),
+      .toggle_at_i     (u_reconfig.toggle_at_q),
+      .last_old_i      (u_reconfig.last_old_q),
+      .fe_span_i       (u_reconfig.fe_span_q),
+      .fe_due_i        (u_reconfig.fe_due_q),
+      .fe_done_i       (u_reconfig.fe_done_q)
   );
 
   // Command spacing and horizon history
@@ -164,12 +163,15 @@ module mel_ho_formal
               32'(reg_req_i.valid) == 1);
     end
 
-    // Horizon as the validation table drives it: valid trails live, and
-    // the time never runs ahead of now or backwards
+    // Horizon as the validation table drives it. Valid trails live, and the
+    // time never runs ahead of the current tick or backwards. It also stays
+    // within HORIZON_AGE_MAX ticks of the current tick, which is the age
+    // limit on every stored time.
     for (int e = 0; e < 2; e++) begin
       assume (horizon_i.valid[e] == live_hist_q[HORIZON_LAG-1][e]);
       if (horizon_i.valid[e]) begin
-        assume (!tsx_before(time_info.now - tsx_t'(TIME_LEAD), horizon_i.time_x[e]));
+        assume (tsx_t'(time_info.now - tsx_t'(TIME_LEAD) - horizon_i.time_x[e]) <=
+                tsx_t'(HORIZON_AGE_MAX));
       end
       if (horizon_i.valid[e] && horizon_prev_q.valid[e]) begin
         assume (!tsx_before(horizon_i.time_x[e], horizon_prev_q.time_x[e]));

@@ -1,22 +1,34 @@
 // Epoch handover checks for formal and for binding into simulation
 module mel_ho_props
   import mel_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic       [TS_W:0] time_bus_i,
-    input cmd_epoch_t          cmd_epoch_i,
-    input horizon_t            horizon_i,
-    input logic                refused_switch_i,
-    input cfg_t                cfg_i,
-    input logic                refused_write_i,
+#(
+    // The environment keeps the horizon of a live epoch at most this many
+    // ticks behind the current tick
+    parameter int unsigned HORIZON_AGE_MAX = 2 ** 15,
+    parameter int unsigned SWITCH_LEAD = MIN_SWITCH_LEAD
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic       [ TS_W:0] time_bus_i,
+    input cmd_epoch_t           cmd_epoch_i,
+    input horizon_t             horizon_i,
+    input logic                 refused_switch_i,
+    input cfg_t                 cfg_i,
+    input logic                 refused_write_i,
     // Shared records carry fields meant for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input time_info_t          time_info_i,
-    input reg_req_t            reg_req_i,
-    input epoch_ctl_t          epoch_ctl_i,
-    input mask_req_t           mask_req_i
+    input time_info_t           time_info_i,
+    input reg_req_t             reg_req_i,
+    input epoch_ctl_t           epoch_ctl_i,
+    input mask_req_t            mask_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // State of the reconfiguration unit, for the induction invariants
+    input logic       [    1:0] reconfig_state_i,
+    input ts_t                  toggle_at_i,
+    input tsx_t                 last_old_i,
+    input logic       [DFE_W:0] fe_span_i,
+    input tsx_t                 fe_due_i,
+    input logic                 fe_done_i
 );
 
   localparam int unsigned RESET_TO_BUS = 3;
@@ -42,7 +54,7 @@ module mel_ho_props
   logic lock_q;
 
   assign lead    = cmd_epoch_i.switch_at - bus_ts;
-  assign lead_ok = (lead >= ts_t'(MIN_SWITCH_LEAD)) && !lead[TS_W-1];
+  assign lead_ok = (lead >= ts_t'(SWITCH_LEAD)) && !lead[TS_W-1];
   assign request = cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset;
   assign accept  = !lock_q && (cmd_epoch_i.switch_valid ? lead_ok : cmd_epoch_i.ts_reset);
 
@@ -251,9 +263,177 @@ module mel_ho_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!locked_write_q[REFUSE_DELAY-1] || refused_write_i));
 
+  // Judgement deadlines of the hits stamped under each index
+  // A hit stamped at tick s can be accepted up to D_fe ticks later and matched
+  // M_IN ticks after that, so its index must stay live and unreleased until
+  // s + D_fe + M_IN. The deadline of the latest stamp covers all earlier ones.
+  logic [1:0] deadline_valid_q;
+  tsx_t [1:0] deadline_q;
+  logic [1:0] deadline_open;
+  logic       toggle_prev_q;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      deadline_open[e] = deadline_valid_q[e] && !tsx_before(deadline_q[e], tick);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deadline_valid_q <= '0;
+      deadline_q       <= '0;
+      toggle_prev_q    <= 1'b0;
+    end else begin
+      toggle_prev_q <= epoch_ctl_i.toggle;
+      for (int e = 0; e < 2; e++) begin
+        if (bus_idx == 1'(e)) begin
+          deadline_valid_q[e] <= 1'b1;
+          deadline_q[e]       <= tick + tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
+        end else if (tsx_before(deadline_q[e], tick)) begin
+          deadline_valid_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hits of the old index
+  for (genvar e = 0; e < 2; e++) begin : g_judge
+    a_judge_no_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(epoch_ctl_i.release_valid && (epoch_ctl_i.release_idx == 1'(e))) || !deadline_open[e]));
+
+    a_judge_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!deadline_valid_q[e] || time_info_i.live[e]));
+  end
+
+  // Induction invariants
+  // These tie the checker state to the timebase and the reconfiguration unit
+  // so that the unbounded proof needs only a few steps.
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_PENDING = 2'd1;
+  localparam logic [1:0] STATE_SPAN = 2'd2;
+  localparam logic [1:0] STATE_DRAIN = 2'd3;
+  localparam int unsigned DRAIN_TICKS_MAX = HORIZON_AGE_MAX + 3;
+
+  logic           old_idx;
+  logic [DFE_W:0] old_span;
+  tsx_t           drain_ticks;
+  logic           bus_turn;
+  logic           in_switch;
+  ts_t            toggle_lead;
+
+  assign old_idx     = epoch_ctl_i.release_idx;
+  assign old_span    = (DFE_W + 1)'(cfg_i.bank[old_idx].dfe) + (DFE_W + 1)'(M_IN);
+  assign drain_ticks = time_info_i.now - last_old_i;
+  assign bus_turn    = (reconfig_state_i == STATE_DRAIN) && pending_q;
+  assign in_switch   = (reconfig_state_i == STATE_SPAN) || (reconfig_state_i == STATE_DRAIN);
+  assign toggle_lead = toggle_at_i - time_info_i.ts[time_info_i.cur_idx];
+
+  a_inv_time_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((bus_idx == (time_info_i.cur_idx ^ toggle_prev_q)) &&
+     (bus_ts == time_info_i.ts[bus_idx] - 1'b1)));
+
+  a_inv_bus_prev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bus_seen_q || bus_turn ||
+     (bus_prev_q == {bus_idx, bus_ts - 1'b1})));
+
+  a_inv_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bus_seen_q || ((reconfig_state_i == STATE_IDLE) && !toggle_prev_q)));
+
+  for (genvar e = 0; e < 2; e++) begin : g_inv_base
+    a_inv_ts_base :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (time_info_i.ts[e] == time_info_i.now[TS_W-1:0] - time_info_i.base[e]));
+  end
+
+  a_inv_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (time_info_i.live[time_info_i.cur_idx] &&
+     (time_info_i.live[!time_info_i.cur_idx] == in_switch)));
+
+  a_inv_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((!epoch_ctl_i.toggle || (reconfig_state_i == STATE_PENDING)) &&
+     (!epoch_ctl_i.ts_reset || epoch_ctl_i.toggle) &&
+     (!epoch_ctl_i.release_valid || (reconfig_state_i == STATE_DRAIN)) &&
+     (!toggle_prev_q || (reconfig_state_i == STATE_SPAN))));
+
+  a_inv_checker_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((lock_q || (!pending_q && !switched_q)) &&
+     (!pending_q || !switched_q) &&
+     (!lock_q || pending_q || switched_q) &&
+     (!switched_q || ((reconfig_state_i == STATE_DRAIN) && (toggles_q == 2'd1) &&
+                      (old_idx_q == old_idx) && (last_old_q == last_old_i)))));
+
+  a_inv_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!((reconfig_state_i == STATE_PENDING) && !epoch_ctl_i.toggle) ||
+     (pending_q && !is_reset_q && (toggles_q == '0) && (target_q == toggle_at_i + ts_t'(2)) &&
+      !toggle_lead[TS_W-1])));
+
+  a_inv_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!epoch_ctl_i.toggle ||
+     (pending_q && (toggles_q == '0) && (is_reset_q == epoch_ctl_i.ts_reset) &&
+      (is_reset_q ? (reset_age_q == '0) :
+                    ((target_q == toggle_at_i + ts_t'(2)) &&
+                     (time_info_i.ts[time_info_i.cur_idx] == toggle_at_i + ts_t'(1)))))));
+
+  a_inv_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(reconfig_state_i == STATE_SPAN) ||
+     (pending_q && (toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) &&
+      (last_old_i == time_info_i.now - 1'b1) && (fe_span_i == old_span) &&
+      (is_reset_q ? ((reset_age_q == 2'd1) && (time_info_i.ts[time_info_i.cur_idx] == '0)) :
+                    (time_info_i.ts[time_info_i.cur_idx] == target_q)))));
+
+  a_inv_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(reconfig_state_i == STATE_DRAIN) ||
+     ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
+      (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
+      (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
+      (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))) &&
+      (!epoch_ctl_i.release_valid || (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(3))) &&
+      (!deadline_valid_q[old_idx] || (deadline_q[old_idx] == fe_due_i)) &&
+      (drain_ticks != tsx_t'(DRAIN_TICKS_MAX) || epoch_ctl_i.release_valid))));
+
+  a_inv_bus_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bus_turn ||
+     (bus_seen_q && !epoch_ctl_i.release_valid && (drain_ticks == tsx_t'(2)) &&
+      (bus_prev_q[TS_W] == old_idx) &&
+      (bus_prev_q[TS_W-1:0] == time_info_i.ts[old_idx] - ts_t'(2)) &&
+      (is_reset_q ? (reset_age_q == 2'd2) : (bus_ts == target_q)))));
+
+  a_inv_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bus_seen_q || bus_turn ||
+     (deadline_valid_q[bus_idx] &&
+      (deadline_q[bus_idx] == tick - 1'b1 + tsx_t'(cfg_i.bank[bus_idx].dfe) + tsx_t'(M_IN)))));
+
+  a_inv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((ready_cycles_q <= 3'd2) && ((ready_cycles_q != 3'd2) || epoch_ctl_i.release_valid) &&
+     ((ready_cycles_q == '0) || ((reconfig_state_i == STATE_DRAIN) && switched_q &&
+                                 (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))))));
+
   // Reach
   c_switch_accepted :
   cover property (@(posedge clk) disable iff (!rst_n) (accept && cmd_epoch_i.switch_valid));
+
+  c_switch_late_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (cmd_epoch_i.switch_valid && !lock_q && !lead_ok));
+
+  c_second_switch_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (cmd_epoch_i.switch_valid && pending_q && !is_reset_q));
 
   c_switch_on_bus :
   cover property (@(posedge clk) disable iff (!rst_n) (bus_changed && !is_reset_q));
@@ -261,13 +441,26 @@ module mel_ho_props
   c_reset_on_bus :
   cover property (@(posedge clk) disable iff (!rst_n) (bus_changed && is_reset_q));
 
-  c_release :
-  cover property (@(posedge clk) disable iff (!rst_n) epoch_ctl_i.release_valid);
+  c_switch_refused_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) (cmd_epoch_i.switch_valid && switched_q));
+
+  c_release_held_by_horizon :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (lock_q && switched_q && !is_reset_q && !tsx_before(
+      tick, fe_due
+  ) && !horizon_past));
+
+  c_switch_release :
+  cover property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.release_valid && !is_reset_q));
+
+  c_reset_release :
+  cover property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.release_valid && is_reset_q));
+
+  c_switch_after_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (accept && cmd_epoch_i.switch_valid && (toggles_q == 2'd1)));
 
   c_locked_write :
   cover property (@(posedge clk) disable iff (!rst_n) locked_write_q[REFUSE_DELAY-1]);
-
-  c_refused_switch :
-  cover property (@(posedge clk) disable iff (!rst_n) (request && lock_q));
 
 endmodule

@@ -96,7 +96,13 @@ module mel_ho_sim
       .refused_switch_i(refused_switch),
       .cfg_i           (cfg),
       .mask_req_i      (mask_req),
-      .refused_write_i (refused_write)
+      .refused_write_i (refused_write),
+      .reconfig_state_i(u_reconfig.state_q),
+      .toggle_at_i     (u_reconfig.toggle_at_q),
+      .last_old_i      (u_reconfig.last_old_q),
+      .fe_span_i       (u_reconfig.fe_span_q),
+      .fe_due_i        (u_reconfig.fe_due_q),
+      .fe_done_i       (u_reconfig.fe_done_q)
   );
 
   // Stimulus state

@@ -1,37 +1,23 @@
-# Match core at four entries. The queue and hold tasks are unbounded proofs.
-# The copy task is a bounded model check to a depth of 18 cycles from reset,
-# and the reach task shows which cases that depth covers. The expire task is
-# bounded to 15 cycles from reset because PDR does not converge on it.
+# Match core at four entries with a match queue of two
+# prove: every property with the invariants its induction needs, unbounded
+# reach: cover run from reset showing that the proven cases occur
 [tasks]
-queue
-hold
-expire
-copy
+prove
 reach
 
 [options]
-queue: mode prove
-hold: mode prove
-expire: mode bmc
-expire: depth 15
-copy: mode bmc
-copy: depth 18
+prove: mode prove
+prove: depth 4
 reach: mode cover
-reach: depth 18
+reach: depth 20
+timeout 600
 
 [engines]
-queue: abc pdr
-hold: abc pdr
-expire: abc bmc3
-copy: abc bmc3
-reach: smtbmc yices
+smtbmc yices
 
 [script]
-queue: read_slang -D SYNTHESIS -D CHECK_QUEUE --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
-hold: read_slang -D SYNTHESIS -D CHECK_HOLD --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
-expire: read_slang -D SYNTHESIS -D CHECK_EXPIRE --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
-copy: read_slang -D SYNTHESIS -D CHECK_COPY --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
-reach: read_slang -D SYNTHESIS -D CHECK_COPY -D COVER_REACH --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+prove: read_slang -D SYNTHESIS -D CHECK_INVARIANTS -D CHECK_QUEUE -D CHECK_HOLD -D CHECK_PENDING -D CHECK_COPY -D CHECK_EXPIRE --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+reach: read_slang -D SYNTHESIS -D COVER_REACH --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
 prep -top mel_match_buffer_formal
 
 [files]

@@ -11,7 +11,8 @@ module mel_match_buffer_formal
     input bcast_t   bcast_i,
     input horizon_t horizon_i,
     input release_t release_i,
-    input logic     cp_ready_i
+    input logic     cp_ready_i,
+    input logic     pending_bcast_i
 );
 
   localparam int unsigned DEPTH = 4;
@@ -20,6 +21,15 @@ module mel_match_buffer_formal
   localparam int unsigned QCNT_W = $clog2(MATCH_Q_DEPTH + 1);
 
   typedef logic [4:0] payload_t;
+
+  function automatic logic [2:0] popcount(logic [DEPTH-1:0] bits);
+    logic [2:0] n;
+    n = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      n = n + 3'(bits[i]);
+    end
+    return n;
+  endfunction
 
   logic                      ne;
   logic                      credit;
@@ -200,12 +210,14 @@ module mel_match_buffer_formal
   logic                    silent_free;
   logic        [      2:0] dead_unclaimed;
   logic        [      6:0] owed;
+  logic        [      2:0] live_unclaimed;
 
   assign silent_free = dut.free_en && !copied_q[dut.head_q];
   assign dead_unclaimed = 3'(dut.entry_valid_q[0] && dut.entry_dead_q[0] && !dut.entry_claimed_q[0]) +
       3'(dut.entry_valid_q[1] && dut.entry_dead_q[1] && !dut.entry_claimed_q[1]) +
       3'(dut.entry_valid_q[2] && dut.entry_dead_q[2] && !dut.entry_claimed_q[2]) +
       3'(dut.entry_valid_q[3] && dut.entry_dead_q[3] && !dut.entry_claimed_q[3]);
+  assign live_unclaimed = popcount(dut.entry_valid_q & ~dut.entry_dead_q & ~dut.entry_claimed_q);
   assign owed = 7'(expired) + 7'(dut.backlog_q) + 7'(dut.release_count_q) +
       7'(dut.group_count_q[0]) + 7'(dut.release_write_q);
 
@@ -225,6 +237,156 @@ module mel_match_buffer_formal
     end
   end
 
+  // Pending window
+  // A free constant window of one epoch index stands for a validation that
+  // the table holds. Until its broadcast reaches the core, the table keeps the
+  // horizon of that index at or before the window start and does not release
+  // the index. The watched entry, if written inside the window before then,
+  // must stay stored and alive until the compare and be matched by it.
+  tsx_t             pending_start;
+  logic [WIN_W-1:0] pending_width;
+  logic             pending_epoch;
+  logic [IDX_W-1:0] pending_index;
+  logic             pending_sent_q;
+  logic             pending_compared_q;
+  logic             pending_stored_q;
+  tsx_t             pending_time_q;
+  logic             pending_compare;
+  logic             pending_write;
+
+  always_ff @(posedge clk) begin
+    pending_start <= pending_start;
+    pending_width <= pending_width;
+    pending_epoch <= pending_epoch;
+    pending_index <= pending_index;
+  end
+
+  assign pending_compare = pending_sent_q && !pending_compared_q;
+  assign pending_write = dut.write_en && (dut.tail_q == pending_index) && !pending_sent_q &&
+      (wr_epoch_i == pending_epoch) && tsx_in_window(
+      wr_t_i, pending_start, pending_width
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_sent_q     <= 1'b0;
+      pending_compared_q <= 1'b0;
+      pending_stored_q   <= 1'b0;
+      pending_time_q     <= '0;
+    end else begin
+      pending_sent_q     <= pending_sent_q || pending_bcast_i;
+      pending_compared_q <= pending_sent_q;
+      if (pending_write) begin
+        pending_stored_q <= 1'b1;
+        pending_time_q   <= wr_t_i;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && pending_bcast_i) begin
+      assume (bcast_i.valid && !pending_sent_q);
+      assume (bcast_i.win[pending_epoch].claim);
+      assume (bcast_i.win[pending_epoch].start == pending_start);
+      assume (bcast_i.win[pending_epoch].width == pending_width);
+    end
+    if (rst_n && !pending_sent_q) begin
+      assume (!(release_i.valid && release_i.idx == pending_epoch));
+      if (horizon_i.valid[pending_epoch]) begin
+        assume (tsx_t'(pending_start - horizon_i.time_x[pending_epoch]) < tsx_t'(2 ** 16));
+      end
+    end
+  end
+
+  // Induction invariants
+  // Valid entries fill the ring from the head, payloads follow the write
+  // sequence, and every broadcast in flight holds one credit. The copier
+  // state is compared with the list of outstanding vectors that the expected
+  // markers describe.
+  localparam int unsigned OWED_MAX = 12;
+
+  logic     [IDX_W-1:0] rank             [DEPTH];
+  logic     [      2:0] valid_count;
+  logic     [      3:0] credit_sum;
+  logic                 cp_copy;
+  logic                 cp_mark;
+  logic                 b_copy;
+  logic                 b_mark;
+  logic     [      2:0] first_remaining;
+  logic     [      2:0] second_remaining;
+  payload_t             seq_base;
+
+  function automatic logic in_step(payload_t step);
+    return (step != '0) && (step < payload_t'(DEPTH));
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      rank[i] = IDX_W'(i) - dut.head_q;
+    end
+    valid_count = popcount(dut.entry_valid_q);
+    credit_sum = 4'(credits_q) + 4'(dut.bcast_q.valid) + 4'(dut.st2_valid_q) +
+        4'(dut.st3_valid_q) + 4'(dut.st4_valid_q) + 4'(dut.queue_count_q) + 4'(credit);
+    cp_copy = cp_valid && !cp_marker;
+    cp_mark = cp_valid && cp_marker;
+    b_copy = dut.b_valid_q && !dut.b_marker_q;
+    b_mark = dut.b_valid_q && dut.b_marker_q;
+    first_remaining = popcount(dut.queue_match_q[dut.queue_rd_q]);
+    second_remaining = popcount(dut.queue_match_q[!dut.queue_rd_q]);
+    seq_base = sequence_q - payload_t'(dut.count_q);
+  end
+
+  // Outstanding vectors in marker order: the marker in the output register,
+  // the marker in stage B, then the queued vectors with a match or a loss
+  logic [           2:0] model_count;
+  logic [           3:0] model_copies  [EXP_DEPTH];
+  logic [    SLOT_W-1:0] model_slot    [EXP_DEPTH];
+  logic [LOSS_CNT_W-1:0] model_loss    [EXP_DEPTH];
+  logic                  head_vector;
+  logic                  second_vector;
+  logic [           1:0] exp_index     [EXP_DEPTH];
+
+  always_comb begin
+    model_count = '0;
+    for (int j = 0; j < EXP_DEPTH; j++) begin
+      model_copies[j] = '0;
+      model_slot[j]   = '0;
+      model_loss[j]   = '0;
+      exp_index[j]    = exp_rd_q + 2'(j);
+    end
+    head_vector   = (dut.queue_count_q != '0) && dut.queue_ne_q[dut.queue_rd_q];
+    second_vector = (dut.queue_count_q == QCNT_W'(2)) && dut.queue_ne_q[!dut.queue_rd_q];
+    if (cp_mark) begin
+      model_copies[0] = 4'(copies_q);
+      model_slot[0]   = cp_slot;
+      model_loss[0]   = cp_loss;
+      model_count     = 3'd1;
+    end
+    if (b_mark) begin
+      model_copies[model_count] = (model_count == '0) ? 4'(copies_q) + 4'(cp_copy) : '0;
+      model_slot[model_count]   = dut.b_slot_q;
+      model_loss[model_count]   = dut.b_loss_q;
+      model_count               = model_count + 1'b1;
+    end
+    if (head_vector) begin
+      model_copies[model_count] = 4'(first_remaining);
+      if (model_count == '0) begin
+        model_copies[model_count] = 4'(copies_q) + 4'(cp_copy) + 4'(b_copy) + 4'(first_remaining);
+      end else if (cp_mark && !b_mark) begin
+        model_copies[model_count] = 4'(b_copy) + 4'(first_remaining);
+      end
+      model_slot[model_count] = dut.queue_slot_q[dut.queue_rd_q];
+      model_loss[model_count] = dut.queue_loss_q[dut.queue_rd_q];
+      model_count             = model_count + 1'b1;
+    end
+    if (second_vector) begin
+      model_copies[model_count] = 4'(second_remaining);
+      model_slot[model_count]   = dut.queue_slot_q[!dut.queue_rd_q];
+      model_loss[model_count]   = dut.queue_loss_q[!dut.queue_rd_q];
+      model_count               = model_count + 1'b1;
+    end
+  end
+
   // Properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -240,12 +402,108 @@ module mel_match_buffer_formal
       // an entry held by a vector is never freed or overwritten
       assert (!(dut.free_en && dut.head_q == watch_q && watch_held != '0));
       assert (!(dut.write_en && dut.tail_q == watch_q && watch_held != '0));
+      assert (pending_q == 3'(dut.st2_match_q[watch_q]) + 3'(dut.st3_match_q[watch_q]) +
+              3'(dut.st4_match_q[watch_q]) + 3'(dut.queue_match_q[0][watch_q]) +
+              3'(dut.queue_match_q[1][watch_q]) + 3'(b_copy && dut.b_index_q == watch_q));
+`endif
+
+`ifdef CHECK_INVARIANTS
+      // ring, counts and credits
+      assert (dut.count_q == valid_count);
+      assert (dut.tail_q == dut.head_q + IDX_W'(dut.count_q));
+      for (int i = 0; i < DEPTH; i++) begin
+        assert (dut.entry_valid_q[i] == (3'(rank[i]) < 3'(dut.count_q)));
+        assert (!dut.entry_valid_q[i] || (dut.entry_payload_q[i] == seq_base + payload_t'(rank[i])));
+      end
+      assert ((dut.entry_claimed_q & ~dut.entry_valid_q) == '0);
+      assert ((dut.entry_dead_q & ~dut.entry_valid_q) == '0);
+      assert ((dut.held & ~dut.entry_claimed_q) == '0);
+      assert (credit_sum == 4'(MATCH_Q_DEPTH));
+      assert (dut.bcast_q.valid == bcast_delay_q[0]);
+      assert (dut.st2_valid_q == bcast_delay_q[1]);
+      assert (dut.st3_valid_q == bcast_delay_q[2]);
+      assert (dut.st4_valid_q == bcast_delay_q[3]);
+
+      // match pipeline and queue
+      assert (dut.st2_valid_q || dut.st2_match_q == '0);
+      assert (dut.st3_valid_q || dut.st3_match_q == '0);
+      assert (dut.st4_valid_q || (dut.st4_match_q == '0 && !dut.st4_ne_q));
+      assert (dut.st3_any_q == (dut.st3_match_q != '0));
+      assert (dut.st4_match_q == '0 || dut.st4_ne_q);
+      assert (dut.queue_count_q <= QCNT_W'(MATCH_Q_DEPTH));
+      assert (dut.queue_wr_q == dut.queue_rd_q + 1'(dut.queue_count_q));
+      assert (dut.queue_count_q != '0 || dut.queue_match_q[dut.queue_rd_q] == '0);
+      assert (dut.queue_count_q == QCNT_W'(2) || dut.queue_match_q[!dut.queue_rd_q] == '0);
+      assert (dut.queue_ne_q[dut.queue_rd_q] || dut.queue_match_q[dut.queue_rd_q] == '0);
+      assert (dut.queue_ne_q[!dut.queue_rd_q] || dut.queue_match_q[!dut.queue_rd_q] == '0);
+
+      // copier stages
+      assert (!b_copy || (dut.entry_claimed_q[dut.b_index_q] && head_vector));
+      assert (!b_copy || !dut.queue_match_q[dut.queue_rd_q][dut.b_index_q]);
+      assert (!b_copy || dut.b_slot_q == dut.queue_slot_q[dut.queue_rd_q]);
+      assert (!cp_copy || b_mark || head_vector);
+      assert (!cp_copy || cp_slot == (b_mark ? dut.b_slot_q : dut.queue_slot_q[dut.queue_rd_q]));
+      assert (!cp_copy || cp_loss == '0);
+      for (int i = 0; i < DEPTH; i++) begin
+        assert (!(b_copy && dut.queue_match_q[dut.queue_rd_q][i]) || rank[i] > rank[dut.b_index_q]);
+        assert (!(cp_copy && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) || in_step(
+            dut.entry_payload_q[i] - cp_payload
+        ));
+        assert (!(copied_any_q && !cp_mark && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) ||
+                in_step(
+            dut.entry_payload_q[i] - last_payload_q
+        ));
+      end
+      assert (!(cp_copy && b_copy) || in_step(dut.entry_payload_q[dut.b_index_q] - cp_payload));
+      assert (!(copied_any_q && b_copy && !cp_mark) || in_step(
+          dut.entry_payload_q[dut.b_index_q] - last_payload_q
+      ));
+      assert (!(copied_any_q && cp_copy) || in_step(cp_payload - last_payload_q));
+
+      // expected markers against the outstanding vectors
+      assert (exp_count_q == model_count);
+      assert (exp_wr_q == exp_rd_q + 2'(exp_count_q));
+      assert (copied_any_q == (copies_q != '0));
+      assert (exp_count_q != '0 || copies_q == '0);
+      for (int j = 0; j < EXP_DEPTH; j++) begin
+        assert (3'(j) >= exp_count_q || 4'(exp_copies_q[exp_index[j]]) == model_copies[j]);
+        assert (3'(j) >= exp_count_q || exp_copies_q[exp_index[j]] <= 3'(DEPTH));
+        assert (3'(j) >= exp_count_q || exp_slot_q[exp_index[j]] == model_slot[j]);
+        assert (3'(j) >= exp_count_q || exp_loss_q[exp_index[j]] == model_loss[j]);
+      end
+`endif
+
+`ifdef CHECK_PENDING
+      // an entry inside a pending window is neither freed nor killed before
+      // the compare, and the compare matches it
+      assert (!(pending_stored_q && !pending_compared_q) ||
+              (dut.entry_valid_q[pending_index] && !dut.entry_dead_q[pending_index] &&
+               dut.entry_epoch_q[pending_index] == pending_epoch &&
+               dut.entry_time_q[pending_index] == pending_time_q));
+      assert (!(pending_stored_q && pending_compare) || dut.match_now[pending_index]);
+
+      // what the table keeps from the watched window until the compare
+      assert (!pending_compared_q || pending_sent_q);
+      assert (!pending_stored_q || tsx_in_window(pending_time_q, pending_start, pending_width));
+      assert (pending_compared_q || !(dut.release_q.valid && dut.release_q.idx == pending_epoch));
+      assert (pending_compared_q || !dut.horizon_q.valid[pending_epoch] ||
+              (tsx_t'(pending_start - dut.horizon_q.time_x[pending_epoch]) < tsx_t'(2 ** 16)));
 `endif
 
 `ifdef CHECK_EXPIRE
       // every unclaimed entry that dies is reported exactly once
       assert (unreported_q + signed'({4'b0, dead_unclaimed}) == signed'(owed));
       assert (!dut.backlog_sum[dut.BACKLOG_W]);
+
+      // claims end in a copy, and reports still owed stay few
+      for (int i = 0; i < DEPTH; i++) begin
+        assert (!copied_q[i] || !dut.entry_valid_q[i] || dut.entry_claimed_q[i]);
+        assert (!dut.entry_claimed_q[i] || copied_q[i] || dut.held[i] ||
+                (b_copy && dut.b_index_q == IDX_W'(i)));
+      end
+      assert (owed + 7'(live_unclaimed) <= 7'(OWED_MAX));
+      assert (4'(dut.group_count_q[0]) <= 4'(DEPTH));
+      assert (4'(dut.release_count_q) <= 4'(DEPTH + 1));
 `endif
 
 `ifdef CHECK_COPY
@@ -268,14 +526,31 @@ module mel_match_buffer_formal
   end
 
 `ifdef COVER_REACH
-  // Reach of the bounded run
+  // Reach from reset
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (marker_out && copies_q == 3'd3);
+      // copier
+      cover (marker_out && copies_q == 3'(DEPTH));
+      cover (marker_out && copies_q == '0 && cp_loss != '0);
       cover (dut.queue_count_q == QCNT_W'(MATCH_Q_DEPTH) && dut.b_valid_q && !dut.b_marker_q);
       cover (dut.issue_copy && dut.copy_index < dut.head_q);
+      cover (cp_valid && !cp_marker && !cp_ready_i && b_copy);
+
+      // head release and drop records
       cover (dut.free_en && dut.queue_count_q != '0);
+      cover (dut.count_q != '0 && dut.entry_dead_q[dut.head_q] && dut.head_held);
       cover (dut.drop_en && !dut.drop_open);
+
+      // pending window, at its inclusive start and with the buffer full
+      cover (pending_stored_q && pending_compare && dut.horizon_q.valid[pending_epoch] &&
+             dut.horizon_q.time_x[pending_epoch] == pending_time_q);
+      cover (pending_stored_q && pending_compare && dut.count_q == 3'(DEPTH));
+
+      // expiry reports
+      cover (dut.scan_expire);
+      cover (dut.group_count_q[0] >= 2 && dut.backlog_q != '0);
+      cover (dut.release_write_q);
+      cover (dut.backlog_q >= 3);
     end
   end
 `endif
