@@ -31,18 +31,21 @@ module mel_match_buffer_formal
     return n;
   endfunction
 
+  // Outputs that no check reads
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                      ne;
+  ts_t                       cp_t;
+  logic                      cp_epoch;
+  logic     [       IDX_W:0] used;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      credit;
   logic                      cp_valid;
   logic                      cp_marker;
   logic     [    SLOT_W-1:0] cp_slot;
   payload_t                  cp_payload;
-  ts_t                       cp_t;
-  logic                      cp_epoch;
   logic     [LOSS_CNT_W-1:0] cp_loss;
   logic                      overflow;
   logic                      expired;
-  logic     [       IDX_W:0] used;
   payload_t                  sequence_q;
 
   mel_match_buffer #(
@@ -75,7 +78,9 @@ module mel_match_buffer_formal
   );
 
   // Reset in the first cycle only
+  /* verilator lint_off PROCASSINIT */
   logic started_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
@@ -363,27 +368,27 @@ module mel_match_buffer_formal
       model_count     = 3'd1;
     end
     if (b_mark) begin
-      model_copies[model_count] = (model_count == '0) ? 4'(copies_q) + 4'(cp_copy) : '0;
-      model_slot[model_count]   = dut.b_slot_q;
-      model_loss[model_count]   = dut.b_loss_q;
-      model_count               = model_count + 1'b1;
+      model_copies[2'(model_count)] = (model_count == '0) ? 4'(copies_q) + 4'(cp_copy) : '0;
+      model_slot[2'(model_count)]   = dut.b_slot_q;
+      model_loss[2'(model_count)]   = dut.b_loss_q;
+      model_count                   = model_count + 1'b1;
     end
     if (head_vector) begin
-      model_copies[model_count] = 4'(first_remaining);
+      model_copies[2'(model_count)] = 4'(first_remaining);
       if (model_count == '0) begin
-        model_copies[model_count] = 4'(copies_q) + 4'(cp_copy) + 4'(b_copy) + 4'(first_remaining);
+        model_copies[2'(model_count)] = 4'(copies_q) + 4'(cp_copy) + 4'(b_copy) + 4'(first_remaining);
       end else if (cp_mark && !b_mark) begin
-        model_copies[model_count] = 4'(b_copy) + 4'(first_remaining);
+        model_copies[2'(model_count)] = 4'(b_copy) + 4'(first_remaining);
       end
-      model_slot[model_count] = dut.queue_slot_q[dut.queue_rd_q];
-      model_loss[model_count] = dut.queue_loss_q[dut.queue_rd_q];
-      model_count             = model_count + 1'b1;
+      model_slot[2'(model_count)] = dut.queue_slot_q[dut.queue_rd_q];
+      model_loss[2'(model_count)] = dut.queue_loss_q[dut.queue_rd_q];
+      model_count                 = model_count + 1'b1;
     end
     if (second_vector) begin
-      model_copies[model_count] = 4'(second_remaining);
-      model_slot[model_count]   = dut.queue_slot_q[!dut.queue_rd_q];
-      model_loss[model_count]   = dut.queue_loss_q[!dut.queue_rd_q];
-      model_count               = model_count + 1'b1;
+      model_copies[2'(model_count)] = 4'(second_remaining);
+      model_slot[2'(model_count)]   = dut.queue_slot_q[!dut.queue_rd_q];
+      model_loss[2'(model_count)]   = dut.queue_loss_q[!dut.queue_rd_q];
+      model_count                   = model_count + 1'b1;
     end
   end
 
@@ -508,7 +513,7 @@ module mel_match_buffer_formal
 
 `ifdef CHECK_COPY
       // copies of one vector come in buffer order, so none twice
-      assert (!(copy_out && copied_any_q && (payload_step == '0 || payload_step >= DEPTH)));
+      assert (!(copy_out && copied_any_q && (payload_step == '0 || payload_step >= payload_t'(DEPTH))));
 
       // copies and markers only for expected vectors
       assert (!(copy_out && exp_count_q == '0));
