@@ -450,6 +450,10 @@ module mel_ho_props
       tick, fe_due
   ) && !horizon_past));
 
+  c_old_hit_judged_after_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (switched_q && !is_reset_q && deadline_open[old_idx_q]));
+
   c_switch_release :
   cover property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.release_valid && !is_reset_q));
 
