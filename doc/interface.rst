@@ -86,10 +86,10 @@ every lane carries ``IDLE_BLOCK`` (sync header ``10``, payload ``0x1E`` in
 bits 7:0 and zero elsewhere, unscrambled). The synchronizer releases the
 reset on the second rising edge after ``rst_n`` rises. In the first cycle
 after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
-line is unlocked, both configuration banks hold their reset values and every
-buffer, queue, slot and counter is empty or zero. A handshake on a column or
-strip bus in the first cycle that shows ``col_ready`` high is accepted as in
-any other cycle.
+line is unlocked, both configuration banks hold their reset values, every
+mask bit is clear and every buffer, queue, slot and counter is empty or
+zero. A handshake on a column or strip bus in the first cycle that shows
+``col_ready`` high is accepted as in any other cycle.
 
 The block has one clock domain, so a reset always resets all of it. A reset
 in mid-traffic discards every buffered hit, pending validation and partly
@@ -245,13 +245,13 @@ validation table (see Validations). Inside an event, sources appear in
 increasing source number: double columns 0 to 63, then strip groups 64 to
 71. Inside one double column, hits appear in the order in which they were
 accepted at the column bus. Inside one strip group, clusters appear in the
-order in which they close, that is in increasing ``T + D_fe`` of their own
-epoch and, for an equal closing tick, in increasing first strip. Within one
-epoch this is increasing ``T``. Across a switch that changes ``D_fe`` the
-two epochs interleave by closing tick: for example, after a switch from
-``D_fe`` = 900 to 320, a new-epoch cluster at ``T`` = 7158 (closing at
-7478) leaves before an old-epoch cluster at ``T`` = 7108 (closing at
-8008).
+order in which they close, that is in increasing ``T + D_fe +
+CLUSTER_CLOSE`` with the ``D_fe`` of their own epoch and, for an equal
+closing tick, in increasing first strip. Within one epoch this is increasing
+``T``. Across a switch that changes ``D_fe`` the two epochs interleave by
+closing tick. For example, after a switch from ``D_fe`` = 900 to 320, a
+new-epoch cluster at ``T`` = 7158 (closing at 7482) leaves before an
+old-epoch cluster at ``T`` = 7108 (closing at 8012).
 
 A hit can be claimed by any number of validations and appears once in every
 event whose window contains it. No hit appears twice in one event.
@@ -283,7 +283,9 @@ holds the epoch index, the earliest and the latest ``T`` of the hits it
 covers and their count. A source keeps two drop records per epoch index.
 A drop that finds both records of its epoch index in use merges into the
 newer one and widens its range, so a record can count hits that no window
-would have claimed, but it never counts fewer than were lost.
+would have claimed, but it never counts fewer than were lost. A record is
+freed once no pending or future validation can claim its latest ``T``, and
+at the release of its epoch.
 
 When a validation's window of epoch ``e`` overlaps the ``[earliest, latest]``
 range of a drop record of that epoch, the record's count is added to the

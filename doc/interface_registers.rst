@@ -86,7 +86,7 @@ ignore writes. Reset values are the same for both banks.
    * - 0x09
      - MASK_DATA
      - 15:0
-     - none
+     - 0
      - RW
      - shadow
      - Mask word at MASK_ADDR
@@ -176,10 +176,14 @@ ignore writes. Reset values are the same for both banks.
      - Fields of the active bank
 
 Addresses 0x06, 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
-to SLICE_LEN is clamped to the range 256 to 1,024 before it is stored, so
-writing 100 stores 256 and reads back as 256.
+to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
+before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
+1,024.
 
-The STATUS fields are sampled in cycle ``n`` of the read:
+The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and 15:8,
+and the choice of bank behind 0x10 to 0x1F, follow the epoch state of tick
+``n + 1``, so a read in the last tick before a switch already sees the new
+epoch.
 
 .. list-table::
    :header-rows: 1
@@ -204,8 +208,8 @@ Writes and reads
 ~~~~~~~~~~~~~~~~
 
 A write that is carried out changes ``cfg`` in cycle ``n + 1``. A write to
-MASK_DATA drives the mask bus in cycle ``n + 1``, and the source carries it
-out as described in the mask bus section of the microarchitecture.
+MASK_DATA drives the mask bus in cycle ``n + 1``, and the addressed source
+applies the word to the hits that it accepts from cycle ``n + 2`` on.
 
 A read samples the register in cycle ``n``, except MASK_DATA, whose mask
 bus request leaves in cycle ``n + 1``. Its response word enters a four-entry
@@ -244,7 +248,9 @@ Masks
 Every source keeps two mask banks, one per epoch index. A pixel source has
 256 mask bits in 16 words and a strip group has 32 bits in words 0 and 1.
 A set bit masks the pixel or strip, and bit ``b`` of word ``w`` belongs to
-pixel or strip ``16 w + b``. The masks are not triplicated.
+pixel or strip ``16 w + b``. Every mask bit is clear after reset. Words 2 to
+15 of a strip group ignore writes and read as zero with the invalid flag
+clear. The masks are not triplicated.
 
 Software sets MASK_ADDR first and then reads or writes MASK_DATA:
 
@@ -415,14 +421,15 @@ An epoch switch command names a timestamp ``X`` of the current timeline. It
 is accepted when no handover is in progress and ``(X - t) mod 2^16`` lies
 between 64 and 32,767, where ``t`` is the timestamp of the cycle in which the
 command reaches the reconfiguration unit. A timestamp reset is accepted
-whenever no handover is in progress and takes effect at once.
+whenever no handover is in progress.
 
 The shadow lock is set in the cycle after acceptance. The new epoch starts
-at tick ``X`` (or at the tick after the command, for a timestamp reset). The
-old bank is released once ``D_fe + M_in`` ticks (with the old bank's ``D_fe``
-and ``M_in = 16``) have passed since tick ``X - 1`` and the horizon of the old
-epoch has passed ``X - 1``, so no pending or future validation can claim an
-old-epoch hit any more. The lock stays set through the release cycle and
+at tick ``X``, or for a timestamp reset three ticks after the cycle in which
+the command reaches the reconfiguration unit (``TS_RESET_DELAY`` after bit 0
+of its frame). The old bank is released once ``D_fe + M_IN`` ticks (with the
+old bank's ``D_fe``) have passed since tick ``X - 1`` and the horizon of the
+old epoch has passed ``X - 1``, so no pending or future validation can claim
+an old-epoch hit any more. The lock stays set through the release cycle and
 clears in the cycle after it. The release copies the active configuration
 bank into the shadow bank, so software starts every new set of epoch writes
 from the configuration in force.
@@ -481,7 +488,8 @@ copy would overwrite it.
 
 **Write and vote.** A write replaces all three copies of the configuration
 in the same cycle. An upset in a copy in that cycle is overwritten with the
-rest of the copy, so it is neither corrected nor counted.
+rest of the copy, but it is still counted in global counter 12, because the
+count is taken from the copies before the edge.
 
 Configuration voting
 ~~~~~~~~~~~~~~~~~~~~

@@ -68,8 +68,9 @@ as full.
 Self-validation
 ~~~~~~~~~~~~~~~
 
-The strip OR is the OR of the unmasked prompt bits of every strip group, as
-seen on the pins at tick ``t``. The table looks at it at tick ``t + 3``, and
+The strip OR is the OR of the prompt bits of every strip group, as seen on
+the pins at tick ``t``, after the mask bank of the epoch current at ``t``
+has removed the masked strips. The table looks at it at tick ``t + 3``, and
 takes the pulse when the epoch current at ``t + 3`` is in self-validation
 mode and no hold-off is running. ``SELF_DELAY`` and ``SELF_HOLDOFF`` are
 taken from that epoch's bank. A pulse that is taken starts a hold-off, and
@@ -124,9 +125,10 @@ A slot holds the kind, the event number, the VALIDATE source, ``V`` for the
 header, the epoch number and lane count for the header, and for each epoch
 index a claim flag, the window start and the width. It also holds the
 nonempty bits returned by the sources and three runs (see Refusals and
-runs). A slot is freed on the tick after the builder has handed its last
-word to the framer. A slot freed on the tick of a decision does not count as
-free for that decision.
+runs). A slot is free again from the third tick after the tick in which the
+framer accepts its last word. For example, when the framer takes the trailer
+of a slot without runs at tick 1,000, a decision at tick 1,003 can use that
+slot and a decision at tick 1,002 cannot.
 
 Broadcast and completeness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,10 +1,96 @@
 Melodica-ROC microarchitecture
 ==============================
 
-This document describes how the units of the block talk to each other. What
-is visible at the top-level ports is specified in the interface specification
-(``doc/interface.rst``), and that document decides wherever the two seem to
-differ. Every width, field and record named here is defined in ``mel_pkg``.
+Melodica-ROC is one synchronous block. Hits wait in 72 sources until the
+validation table broadcasts a window that claims them, and the event builder
+and the output framer turn the copies into the lane stream. What is visible
+at the top-level ports is specified in the Melodica-ROC interface
+specification, which decides wherever the two documents seem to differ.
+Every width, field and record named here is defined in ``mel_pkg``.
+
+Units
+-----
+
+Each unit is one module in its own file. The double column and the strip
+group wrap the same three source modules, so the match rule, the drop
+records and the readout queue are one design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Module
+     - Instances
+     - Job
+   * - ``mel_top``
+     - 1
+     - Reset synchronizer, unit wiring, OR of the mask readback
+   * - ``mel_cmd_decoder``
+     - 1
+     - Line synchronizer, frame lock and slip, CRC, command decode, error pulses
+   * - ``mel_timebase``
+     - 1
+     - Tick counter, epoch records, time bus, validation time ``V_x``
+   * - ``mel_reconfig``
+     - 1
+     - Acceptance of switches and timestamp resets, toggle, release, shadow lock
+   * - ``mel_config``
+     - 1
+     - Register file, voted configuration banks, mask bus, read pipeline and
+       response queue
+   * - ``mel_monitor``
+     - 1
+     - Counters, counter select for register reads, service frames
+   * - ``mel_dc_buffer``
+     - ``NUM_DC``
+     - Column handshake and pixel words around the source modules
+   * - ``mel_strip_group``
+     - ``NUM_SG``
+     - Strip handshake, prompt OR, queue of dropped strips and strip words
+       around the source modules
+   * - ``mel_source_check``
+     - 1 per source
+     - Capture, mask lookup, liveness and late checks, extension of ``T``, and
+       the cluster close tick for strips
+   * - ``mel_source_mask``
+     - 1 per source
+     - Two mask banks, mask bus write and readback, copy at release
+   * - ``mel_cluster_table``
+     - 1 per strip group
+     - Eight open clusters, closing batches in first-strip order
+   * - ``mel_source_readout``
+     - 1 per source
+     - Match core, marker words, readout queue, monitor events of the source
+   * - ``mel_match_buffer``
+     - 1 per source
+     - Entries, parallel compare, drop records, match queue, copier, expiry
+       scan, head release
+   * - ``mel_validation_table``
+     - 1
+     - Decisions, slots, runs, completeness, broadcast, credits, nonempty
+       capture
+   * - ``mel_vt_self``
+     - 1
+     - Strip-OR self-validations with hold-off
+   * - ``mel_vt_slicer``
+     - 2
+     - Triggerless slices of one epoch index
+   * - ``mel_vt_horizon``
+     - 1
+     - Registered tree of the expiry horizon
+   * - ``mel_event_builder``
+     - 1
+     - Slot walk over the readout queues, truncation, loss words, trailer, runs
+   * - ``mel_output_framer``
+     - 1
+     - Word selection, packing into groups, striping, alignment rounds, lane
+       change
+   * - ``mel_framer_lane``
+     - 4
+     - Two-block holding register, scrambler and output register of one lane
+
+The primitives ``mel_fifo``, ``mel_prio_enc``, ``mel_sync``,
+``mel_reset_sync`` and ``mel_tmr_reg`` sit in ``rtl/prim``.
 
 Clock, reset and time
 ---------------------
@@ -65,10 +151,12 @@ queue can never overflow, and each source asserts that.
 ``horizon_t`` gives, per epoch index, the earliest window start that a
 pending or future validation can still use. It is registered in the table
 and once more on entry to every source, the same depth as ``bcast``. A
-source entry of epoch ``e`` whose ``T_x`` lies before ``horizon.time_x[e]``
-is dead. The table keeps a broadcast slot inside the horizon until its
-``ne`` vector is back, so the horizon never passes a window whose match the
-sources have not yet captured.
+rotating scan visits one entry per cycle and marks it dead when it is of
+epoch ``e`` and its ``T_x`` lies before ``horizon.time_x[e]``. A drop record
+is freed when its latest time lies before the horizon of its epoch. The
+table keeps a broadcast slot inside the horizon until its ``ne`` vector is
+back, so the horizon never passes a window whose match the sources have not
+yet captured.
 
 ``release_t`` from the reconfiguration unit marks every entry and drop
 record of the released epoch index dead. A dead entry still held by a
@@ -77,15 +165,16 @@ queued match vector is copied as usual before it is freed.
 Sources to the event builder
 ----------------------------
 
-Every source ends in a readout queue of ``RQ_DEPTH`` words of ``rq_word_t``.
-For each match vector the copier pushes the matching entries in buffer order
-from the head as formatted hit words, then one marker word with
-``marker = 1`` whose ``word[LOSS_CNT_W-1:0]`` holds the overflow count of
-the overlapping drop records (zero when there is none). Every word carries
-the slot index of the broadcast that produced it.
+Every source ends in a readout queue of ``RQ_DEPTH`` (four) words of
+``rq_word_t``. For each match vector whose ``ne`` bit was set, the copier
+pushes the matching entries in buffer order from the head as formatted hit
+words, then one marker word with ``marker = 1`` whose
+``word[LOSS_CNT_W-1:0]`` holds the overflow count of the overlapping drop
+records (zero when there is none). Every word carries the slot index of the
+broadcast that produced it.
 
-The head of the queue is presented from a register (``rq_valid_o``,
-``rq_word_o``). ``rq_pop_i`` high in a cycle in which ``rq_valid_o`` is high
+The head of the queue is presented straight from the queue's flops
+(``rq_valid_o``, ``rq_word_o``), with no logic from ``rq_pop_i`` in front. ``rq_pop_i`` high in a cycle in which ``rq_valid_o`` is high
 removes the head, and the next word is presented in the following cycle.
 Popping an empty queue is an assertion failure.
 
