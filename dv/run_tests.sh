@@ -80,6 +80,10 @@ scripted cmd_errors_detail cmd_errors 1
 scripted hang_watchdog hang 1
 scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
+scripted runs_two_kinds runs 1
+scripted ts_reset_pending ts_reset 1
+scripted pairs_full_queue pairs 1
+scripted service_defer defer 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

@@ -841,6 +841,25 @@ static mel_slots slot_bounds(int64_t tick) {
   return b;
 }
 
+/*
+ * A slot sends its runs in kind order, whatever order they opened in. The
+ * new run moves ahead of the joined runs of a later kind on the same slot.
+ * Register replies in between keep their places, because the checker reads
+ * them on a cursor of their own.
+ */
+static void order_runs(int index) {
+  int at = index;
+  for (int i = index - 1; i >= 0; i--) {
+    mel_item *prev = &mel_exp.items[i];
+    if (prev->type == ITEM_REG) continue;
+    if (prev->type != ITEM_RUN || !prev->joined || prev->kind <= mel_exp.items[at].kind) break;
+    mel_item moved = mel_exp.items[at];
+    mel_exp.items[at] = *prev;
+    *prev = moved;
+    at = i;
+  }
+}
+
 static void add_run(int kind, int flags, int first, int count, int64_t line_tick) {
   mel_slots b = slot_bounds(mel_exp.now);
 
@@ -868,6 +887,7 @@ static void add_run(int kind, int flags, int first, int count, int64_t line_tick
   it->run_count = count;
   it->line_tick = line_tick;
   it->final = 1;
+  if (it->joined) order_runs(mel_exp.num_items - 1);
 }
 
 static int table_full(int64_t tick, int kind, int number, int64_t line_tick, int *may_refuse) {

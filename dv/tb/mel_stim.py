@@ -460,6 +460,162 @@ def scenario_noepoch(stim):
     stim.validations(16000, 23000, 600)
     return 20000
 
+
+# Refusals of two kinds on one slot across a change to triggerless mode.
+# Sixteen VALIDATEs at latency 0 and D_fe 1,023 hold every slot for about
+# 1,040 ticks. A slice is refused first, then VALIDATEs (one tag lost on the
+# line between two refused ones), then more slices, so the youngest slot
+# opens its slice run before its VALIDATE run and must still send the
+# VALIDATE run first.
+def scenario_runs(stim):
+    tick = stim.sync(0)
+    tick = stim.write(tick, LATENCY, 0)
+    tick = stim.write(tick, WINDOW, 20)
+    tick = stim.write(tick, DFE, 1023)
+    stim.switch(tick, 800)
+
+    # Epoch 0 is released about 4,460 ticks after the switch
+    tick = stim.write(5600, MODE, 1)
+    tick = stim.write(tick, SLICE_LEN, 256)
+    tick = stim.write(tick, DFE, 100)
+    triggerless_at = 7000
+    stim.switch(tick, triggerless_at)
+
+    # Full table from about triggerless_at + 215 to triggerless_at + 989
+    tick = triggerless_at - 50
+    for index in range(16):
+        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
+        tick = stim.validate(tick, source=index & 1)
+
+    # First slice is placed at triggerless_at + 372 and refused
+    tick = stim.validate(triggerless_at + 380)
+    tick = stim.command(tick, [validate_frame(stim.tag % 64) ^ 0x0001])
+    stim.tag += 1
+    tick = stim.validate(tick, source=1)
+
+    # Second and third slices refused, then one more VALIDATE
+    stim.validate(triggerless_at + 700)
+
+    # Back to validated mode, which ends the slices
+    validated_at = triggerless_at + 5000
+    tick = stim.write(triggerless_at + 3000, MODE, 0)
+    stim.switch(tick, validated_at)
+    stim.traffic(800, validated_at + 3000, 0.01, 0.002)
+    tick = validated_at + 600
+    for index in range(6):
+        tick = stim.validate(tick + 200, source=index & 1)
+    return 10000
+
+
+# Timestamp resets with validations waiting in the table, one VALIDATE in
+# the decoder across the restart and old-epoch windows still open. At
+# latency 300 and D_fe 1,023 a slot waits about 740 ticks for its windows.
+def scenario_ts_reset(stim):
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_GAMMA, 20)
+    tick = stim.write(tick, COMP_FOCAL, 50)
+    tick = stim.write(tick, LATENCY, 300)
+    tick = stim.write(tick, WINDOW, 1000)
+    tick = stim.write(tick, DFE, 1023)
+    stim.switch(tick, 1200)
+
+    # The new timelines use their own latency and window
+    tick = stim.write(6000, LATENCY, 200)
+    tick = stim.write(tick, WINDOW, 600)
+
+    # One lane keeps up with an event of about ten hits every 300 ticks
+    stim.traffic(1300, 24000, 0.01, 0.002)
+    tick = 6500
+    for reset_near in (11000, 17000):
+        while tick < reset_near - 300:
+            tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
+                                 phase=stim.rng.randrange(16))
+
+        # A burst, then the reset between two VALIDATE frames
+        for _ in range(4):
+            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+        frames = [validate_frame(stim.tag % 64, 1, 15), opcode_frame(OP_TS_RESET),
+                  validate_frame((stim.tag + 1) % 64, 0, 3)]
+        tick = stim.command(tick, frames)
+        stim.tag += 2
+        for _ in range(3):
+            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+        tick += 100
+
+    while tick < 23000:
+        tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
+                             phase=stim.rng.randrange(16))
+    return 10000
+
+
+# Bursts of eight VALIDATE pairs with the same V at a stalled two-lane output.
+# Each pair claims the same 30 hits of double column 5, so its readout queue
+# fills while the builder waits for the lanes, and every match vector must
+# still turn into its event. A burst takes about 10,000 cycles to drain, and
+# the next one waits for that, because hits held by queued matches would
+# otherwise overflow the column.
+def scenario_pairs(stim):
+    stim.settings.append('lanes_stall 100')
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_FOCAL, FRAME)
+    tick = stim.write(tick, WINDOW, 1000)
+    tick = stim.write(tick, LANES, 1)
+    stim.switch(tick, 800)
+
+    full_dc = 5 % stim.num_dc
+    others = [dc for dc in range(stim.num_dc) if dc != full_dc]
+    for burst in range(4):
+        base = 2000 + 20000 * burst
+        for index in range(30):
+            stim.pixel(base + 15 * index, full_dc, 7 * index, stim.rng.randint(4, 30))
+        for dc in others:
+            if stim.rng.random() < 0.1:
+                stim.pixel(base + stim.rng.randrange(600), dc, stim.rng.randrange(256), 10)
+        for group in range(min(2, stim.num_sg)):
+            stim.strip(base + stim.rng.randrange(600), group, stim.rng.randrange(32), 10)
+
+        # Eight pairs: gamma, then focal one frame later with the same phase
+        tick = base + 4600
+        for _ in range(8):
+            phase = stim.rng.randrange(16)
+            tick = stim.validate(tick, source=0, phase=phase)
+            tick = stim.validate(tick, source=1, phase=phase)
+    return 20000
+
+
+# A service frame that falls due while a run of sixteen 240-hit events
+# leaves on one lane must go out once SVC_MAX_DEFER has passed, ahead of the
+# remaining events. A counter read in the middle of the run only adds up
+# when that frame has arrived first.
+def scenario_defer(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, WINDOW, 1023)
+    stim.switch(tick, 700)
+    stim.write(1000, SVC_MAX_DEFER, 1000)
+
+    base = 21000
+    for dc in range(min(8, stim.num_dc)):
+        for index in range(30):
+            stim.pixel(base + 20 * index + dc, dc, 8 * index + dc, 6)
+    first = base + 4095 + 650
+    due = first + 6000
+    stim.write(due - 20000 - 3 * FRAME, SVC_INTERVAL, 20000)
+    tick = first
+    for index in range(16):
+        tick = stim.validate(tick, source=index & 1)
+
+    # The run lasts about 46,000 cycles
+    stim.read_counter(due + 12000, 3 << 2)
+    tick = stim.write(first + 52000, SVC_INTERVAL, 0)
+    tick += 25000
+    for dc in range(min(8, stim.num_dc)):
+        tick = stim.read_counter(tick, dc << 2)
+    for counter in (0, 1):
+        tick = stim.read_counter(tick, GLOBAL | counter)
+    return 30000
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -469,6 +625,10 @@ SCENARIOS = {
     'hang': scenario_hang,
     'order': scenario_order,
     'noepoch': scenario_noepoch,
+    'runs': scenario_runs,
+    'ts_reset': scenario_ts_reset,
+    'pairs': scenario_pairs,
+    'defer': scenario_defer,
 }
 
 

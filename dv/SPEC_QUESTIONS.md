@@ -12,7 +12,7 @@
 9. Decoder start and TS_RESET delay, revised. The specification now fixes both. The model makes its first check on the bits that end at tick 12, and a TS_RESET whose bit 0 is on tick `k` starts the new timeline at `k + 8`. Readings 1 and 2 are replaced by this, except that an EPOCH_SWITCH lead is still measured at `k + 5`.
 10. Drop record lifetime. Records are said to go at release, but nothing says whether a record expires earlier. The model assumes it does not, so its records give an upper bound. The checker accepts an overflow count between the drops that lie inside the window and the sum of the records of the claimed epochs that overlap it.
 11. Table full. Whether a slot is free depends on the lanes. The model refuses a validation as full only when sixteen slots cannot have been freed (none of them has reached completeness plus one tick, or an older one is in that state). When the table may be full, it expects an event and the checker also accepts the number inside a run with the full reason.
-12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model keeps them in arrival order rather than kind order.
+12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model sends them in kind order (VALIDATE, self-validation, slice), as Event composition says, whatever order they opened in.
 13. Release and VALIDATE. The model releases an old epoch at the earliest tick allowed. A VALIDATE that arrives after that tick but before the chip releases can claim the old epoch in the chip. When the old epoch is the only one in validated mode, the chip may then give an event where the model gives a no-epoch run. The generators keep VALIDATEs away from that interval.
 
 ## Testbench readings
