@@ -38,6 +38,12 @@ package mel_tb_pkg;
   // Lane count of an epoch as the model configured it, or -1
   import "DPI-C" function int mel_tb_epoch_lanes(input int epoch_num);
 
+  // Model tick at which a slice was placed in the table, or -1
+  import "DPI-C" function longint mel_tb_slice_placed(
+    input int epoch_num,
+    input int v_ts
+  );
+
   // Checker counters, as numbered in the model header
   localparam int STAT_WORDS = 0;
   localparam int STAT_EVENTS = 1;

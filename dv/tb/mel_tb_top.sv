@@ -102,6 +102,8 @@ module mel_tb_top
   bit                                          finished = 0;
   longint                                      words_checked = 0;
   longint                                      latency                 [        $];
+  longint                                      slice_latency           [        $];
+  longint                                      slice_start = -1;
   int                                          event_sizes             [        $];
   int                                          event_hits = 0;
   bit                                          in_event = 0;
@@ -836,6 +838,12 @@ module mel_tb_top
         event_hits = 0;
         event_start = -1;
         if (item.word[43:42] == KIND_VALIDATE) event_start = match_validate(int'(item.word[21:16]));
+        slice_start = -1;
+        if (item.word[43:42] == KIND_SLICE) begin
+          longint placed;
+          placed = mel_tb_slice_placed(int'(item.word[39:32]), int'(item.word[15:0]));
+          if (placed >= 0) slice_start = placed + seg_origin;
+        end
       end
       WT_PIXEL, WT_STRIP: event_hits++;
       WT_LOSS: begin
@@ -847,8 +855,10 @@ module mel_tb_top
         if (in_event) event_sizes.push_back(event_hits);
         hits_matched += longint'(item.word[15:0]);
         if (event_start >= 0) latency.push_back(item.strobe_tick - event_start);
+        if (slice_start >= 0) slice_latency.push_back(item.strobe_tick - slice_start);
         in_event = 0;
         event_start = -1;
+        slice_start = -1;
       end
       default: ;
     endcase
@@ -944,6 +954,7 @@ module mel_tb_top
     end
 
     latency.sort();
+    slice_latency.sort();
     foreach (event_sizes[i]) sizes.push_back(longint'(event_sizes[i]));
     sizes.sort();
     expected = longint'(mel_check_stat(STAT_EXPECTED_HITS));
@@ -973,6 +984,22 @@ module mel_tb_top
             ),
             latency[latency.size()-1],
             latency.size()
+        )
+      };
+    // Slices count from the tick the table placed them
+    if (slice_latency.size() > 0)
+      stats = {
+        stats,
+        $sformatf(
+            " slice_latency_p50=%0d slice_latency_p99=%0d slice_latency_max=%0d slices=%0d",
+            percentile(
+                slice_latency, 50
+            ),
+            percentile(
+                slice_latency, 99
+            ),
+            slice_latency[slice_latency.size()-1],
+            slice_latency.size()
         )
       };
     if (sizes.size() > 0)
