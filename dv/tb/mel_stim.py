@@ -499,11 +499,19 @@ def scenario_runs(stim):
     # Back to validated mode, which ends the slices
     validated_at = triggerless_at + 5000
     tick = stim.write(triggerless_at + 3000, MODE, 0)
+    tick = stim.write(tick, DFE, 1023)
     stim.switch(tick, validated_at)
     stim.traffic(800, validated_at + 3000, 0.01, 0.002)
     tick = validated_at + 600
     for index in range(6):
         tick = stim.validate(tick + 200, source=index & 1)
+
+    # A VALIDATE run alone on the youngest slot. The read after it is
+    # answered only if the run word closes the slot, since no event follows.
+    tick = validated_at + 4000
+    for index in range(17):
+        tick = stim.validate(tick, source=index & 1)
+    stim.read(tick + 1300, ID)
     return 10000
 
 
