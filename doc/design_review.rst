@@ -28,7 +28,7 @@ First review
      - Per-source credit counters in the table. A broadcast needs a credit
        from every source, and a source returns one when a vector leaves its
        queue.
-     - Match-queue overflow assertion in every source, the formal proofs of the table (no broadcast without a credit) and of the match core (queue), and the stalled-lane tests ``lossfree_stall_11`` and ``four_lanes_stall_12``. A directed burst of same-tick pairs at a full readout queue is not written.
+     - Match-queue overflow assertion in every source, the formal proofs of the table (no broadcast without a credit) and of the match core (queue), the stalled-lane tests ``lossfree_stall_11`` and ``four_lanes_stall_12``, and ``pairs_full_queue`` (bursts of same-tick VALIDATE pairs while one readout queue is full and the lanes stall).
    * - R2
      - A focal-plane validation with large compensation was complete first
        and was broadcast before an older gamma validation, so its hits landed
@@ -69,7 +69,7 @@ First review
      - Every stored time is on an 18-bit internal tick count that the
        timestamp reset never touches. Only the time bus and the output words
        use an epoch's timeline, so nothing needs rebasing.
-     - ``reconfig_1`` (five timestamp resets under the stated load) and ``corner_reset``. A directed reset with validations waiting in the table and one in the decoder is not written.
+     - ``ts_reset_pending`` (resets with validations waiting in the table, one in the decoder and old-epoch windows open), ``reconfig_1`` (five timestamp resets under the stated load) and ``corner_reset``.
    * - R7
      - At short latency the old bank was released before a legal late
        old-epoch hit arrived, which was then judged by the next epoch.
@@ -100,13 +100,13 @@ First review
      - Throughput
      - Slices are 256 to 1,024 ticks, and the builder skips an empty source
        with at most one idle cycle.
-     - ``slices`` and ``slices_3`` run triggerless mode with the slice bounds. A full-load run at both slice limits on two lanes is not written.
+     - ``triggerless_256`` and ``triggerless_1024`` run the stated hit load on two lanes at both slice limits and report loss and slice latency. ``slices`` and ``slices_3`` cover the slice tiling and the cut at a switch.
    * - R12
      - Ten-word service frames forced counters that wrapped in milliseconds.
      - Monitor
      - 24-bit saturating counters, cleared when reported, in frames of at
        most 19 words.
-     - ``monitor_service`` checks counter sums over several rotations against the model. It runs at moderate load, not at full load.
+     - ``monitor_service`` checks counter sums over several rotations against the model at moderate load, and ``monitor_fullload_1`` does the same at the stated validated-mode load. That test fails on one strip-group count, because the specification does not say whether a strip group counts strips or clusters, and it is listed with the known failures. ``service_defer`` holds a frame behind a run of events past ``SVC_MAX_DEFER``.
    * - R13
      - The VALIDATE layout and the decode time were not fixed.
      - Latency budget
@@ -169,4 +169,4 @@ Second review
      - Broken invariant
      - Each slot has one run per validation kind with first number, count
        and a set of reason flags.
-     - ``corner_table_full`` (refused, lost and refused tags in one run).
+     - ``corner_table_full`` (refused, lost and refused tags in one run) and ``runs_two_kinds`` (a VALIDATE run and a slice run on one slot, sent in kind order).

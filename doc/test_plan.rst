@@ -103,6 +103,34 @@ every expected word has arrived, and it fails when no word arrives for
    * - ``noepoch_runs``
      - VALIDATEs while no live epoch is in validated mode, each refused
        with a no-epoch run
+   * - ``runs_two_kinds``
+     - A full table across a change from validated to triggerless mode. The
+       youngest slot collects a refused slice, then refused VALIDATEs with a
+       tag lost on the line between two of them, then more refused slices,
+       and must send its VALIDATE run ahead of its slice run
+   * - ``ts_reset_pending``
+     - Two timestamp resets, each with validations waiting in the table for
+       their windows, a VALIDATE in the decoder across the restart and
+       old-epoch windows still open
+   * - ``pairs_full_queue``
+     - Bursts of twelve VALIDATE pairs with the same ``V`` (gamma array, then
+       focal plane) on two lanes with stalled strobes. Every validation
+       claims the same 30 hits of one double column, so its readout queue
+       fills and the pairs meet a stalled copier
+   * - ``service_defer``
+     - A service frame that falls due during a run of sixteen 240-hit events
+       on one lane. A counter read in the middle of the run adds up only
+       when the frame went out once ``SVC_MAX_DEFER`` had passed
+   * - ``monitor_fullload_1``
+     - Service frames every 1,500 cycles at the stated validated-mode load on
+       two lanes, then every counter except the expiry counters read back
+       against the model. It is a known failure on the accepted count of one
+       strip group
+   * - ``triggerless_256``, ``triggerless_1024``
+     - Triggerless mode at the stated hit load on two lanes at both
+       slice-length limits, reporting loss and the slice latency (from the
+       tick the slice is placed in the table to the strobe that takes its
+       trailer)
    * - ``hang_watchdog``
      - The testbench's own hang check
 

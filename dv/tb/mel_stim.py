@@ -559,7 +559,7 @@ def scenario_ts_reset(stim):
 # Bursts of eight VALIDATE pairs with the same V at a stalled two-lane output.
 # Each pair claims the same 30 hits of double column 5, so its readout queue
 # fills while the builder waits for the lanes, and every match vector must
-# still turn into its event. A burst takes about 10,000 cycles to drain, and
+# still turn into its event. A burst takes about 8,000 cycles to drain, and
 # the next one waits for that, because hits held by queued matches would
 # otherwise overflow the column.
 def scenario_pairs(stim):
