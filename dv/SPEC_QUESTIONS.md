@@ -38,3 +38,5 @@
 29. Hang watchdog. A test fails when no word other than a filler has arrived for 200,000 cycles (`CFG hang_limit`) while the model has released more events, runs and register replies than were received. Runs that the chip merges differently from the model count as outstanding, so a long idle stretch after such a run would also trip it.
 30. Clamp of SLICE_LEN, model. The model now clamps the whole 16-bit write data, as reading 24 reads it, so writing 0x5A5A stores 1,024 in the model too.
 31. Checker counters. `mel_check_stat` has two more counters, `MEL_STAT_WRONG_EPOCH` (15) and `MEL_STAT_LOST_VALIDATIONS` (16), and the DPI functions are unchanged. Every hit or tag they count is also a checker error, so a passing test has zero of each.
+32. Accepted count of a strip group. Per-source counter 0 counts "hits accepted into the buffer", which for a strip group can mean strips taken from the bus or clusters written into the 64-entry buffer. The model counts clusters. In `monitor_fullload_1` the chip's total for strip group 67 is one higher, and that group has the only strip of the run that joined an open cluster, so the chip seems to count strips. The test stays a known failure until the specification settles it.
+33. Release under an output backlog. The model releases an old epoch once no slot that claims it is within eight ticks of its completeness. A slot that is complete but not yet broadcast, because the output is backed up, still holds the old epoch's horizon in the chip, so the chip releases later. With validations arriving about five times faster than one lane could send their events, the chip kept the old epoch live about 8,000 ticks longer than the model, and the model then expected a second reset to be accepted that the chip refused. `ts_reset_pending` keeps its output below the lane rate for this reason.
