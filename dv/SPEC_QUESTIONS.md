@@ -12,7 +12,7 @@
 9. Decoder start and TS_RESET delay, revised. The specification now fixes both. The model makes its first check on the bits that end at tick 12, and a TS_RESET whose bit 0 is on tick `k` starts the new timeline at `k + 8`. Readings 1 and 2 are replaced by this, except that an EPOCH_SWITCH lead is still measured at `k + 5`.
 10. Drop record lifetime. Records are said to go at release, but nothing says whether a record expires earlier. The model assumes it does not, so its records give an upper bound. The checker accepts an overflow count between the drops that lie inside the window and the sum of the records of the claimed epochs that overlap it.
 11. Table full. Whether a slot is free depends on the lanes. The model refuses a validation as full only when sixteen slots cannot have been freed (none of them has reached completeness plus one tick, or an older one is in that state). When the table may be full, it expects an event and the checker also accepts the number inside a run with the full reason.
-12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model keeps them in arrival order rather than kind order.
+12. Runs of one slot. The model merges a refusal into the run of the youngest slot when that slot cannot have been started, and otherwise gives it a run of its own. The checker compares runs number by number, so either split is accepted. When one slot carries runs of two kinds, the model sends them in kind order (VALIDATE, self-validation, slice), as Event composition says, whatever order they opened in.
 13. Release and VALIDATE. The model releases an old epoch at the earliest tick allowed. A VALIDATE that arrives after that tick but before the chip releases can claim the old epoch in the chip. When the old epoch is the only one in validated mode, the chip may then give an event where the model gives a no-epoch run. The generators keep VALIDATEs away from that interval.
 
 ## Testbench readings
@@ -38,3 +38,5 @@
 29. Hang watchdog. A test fails when no word other than a filler has arrived for 200,000 cycles (`CFG hang_limit`) while the model has released more events, runs and register replies than were received. Runs that the chip merges differently from the model count as outstanding, so a long idle stretch after such a run would also trip it.
 30. Clamp of SLICE_LEN, model. The model now clamps the whole 16-bit write data, as reading 24 reads it, so writing 0x5A5A stores 1,024 in the model too.
 31. Checker counters. `mel_check_stat` has two more counters, `MEL_STAT_WRONG_EPOCH` (15) and `MEL_STAT_LOST_VALIDATIONS` (16), and the DPI functions are unchanged. Every hit or tag they count is also a checker error, so a passing test has zero of each.
+32. Accepted count of a strip group. Per-source counter 0 counts "hits accepted into the buffer", which for a strip group can mean strips taken from the bus or clusters written into the 64-entry buffer. The model counts clusters. In `monitor_fullload_1` the chip's total for strip group 67 is one higher, and that group has the only strip of the run that joined an open cluster, so the chip seems to count strips. The test stays a known failure until the specification settles it.
+33. Release under an output backlog. The model releases an old epoch once no slot that claims it is within eight ticks of its completeness. A slot that is complete but not yet broadcast, because the output is backed up, still holds the old epoch's horizon in the chip, so the chip releases later. With validations arriving about five times faster than one lane could send their events, the chip kept the old epoch live about 8,000 ticks longer than the model, and the model then expected a second reset to be accepted that the chip refused. `ts_reset_pending` keeps its output below the lane rate for this reason.
