@@ -13,9 +13,13 @@ FORMAL_HO_RTL := rtl/mel_pkg.sv rtl/prim/mel_fifo.sv rtl/prim/mel_tmr_reg.sv \
 
 formal: formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) formal-sva
 
+FORMAL_VT_SBY := formal/validation_table/validation_table.sby
+
 formal-vt:
-	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_bmc validation_table.sby bmc
-	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_horizon validation_table.sby horizon
+	formal/run_sby.sh $(FORMAL_VT_SBY) credit $(abspath $(FORMAL_BUILD))/vt_credit
+	formal/run_sby.sh $(FORMAL_VT_SBY) order $(abspath $(FORMAL_BUILD))/vt_order
+	formal/run_sby.sh $(FORMAL_VT_SBY) numbers $(abspath $(FORMAL_BUILD))/vt_numbers
+	formal/run_sby.sh $(FORMAL_VT_SBY) horizon $(abspath $(FORMAL_BUILD))/vt_horizon
 
 formal-handover:
 	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_config handover.sby config
@@ -30,7 +34,7 @@ formal-match:
 
 # Reach of the bounded runs, outside CI
 formal-cover:
-	cd formal/validation_table && sby -f -d $(abspath $(FORMAL_BUILD))/vt_cover validation_table.sby cover
+	formal/run_sby.sh $(FORMAL_VT_SBY) cover $(abspath $(FORMAL_BUILD))/vt_cover
 	cd formal/handover && sby -f -d $(abspath $(FORMAL_BUILD))/ho_cover handover.sby cover
 	cd formal/match_buffer && sby -f -d $(abspath $(FORMAL_BUILD))/mb_reach match_buffer.sby reach
 

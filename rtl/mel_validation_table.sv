@@ -8,11 +8,18 @@
 module mel_validation_table
   import mel_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = NUM_SRC_MAX,
-    parameter int unsigned NUM_SG  = NUM_SG_MAX,
-    parameter type         req_t   = val_req_t,
-    parameter type         slot_t  = slot_info_t,
-    parameter type         bcast_t = mel_pkg::bcast_t
+    parameter int unsigned NUM_SRC       = NUM_SRC_MAX,
+    parameter int unsigned NUM_SG        = NUM_SG_MAX,
+    // Table size and credit depth, smaller only in the formal proof. They hide
+    // the package constants of the same name inside this module.
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,
+    parameter int unsigned SLOT_W        = $clog2(NUM_SLOTS),
+    parameter int unsigned MATCH_Q_DEPTH = mel_pkg::MATCH_Q_DEPTH,
+    // verilator lint_on VARHIDDEN
+    parameter type         req_t         = val_req_t,
+    parameter type         slot_t        = slot_info_t,
+    parameter type         bcast_t       = mel_pkg::bcast_t
 ) (
     input  logic                     clk,
     input  logic                     rst_n,

@@ -1,6 +1,8 @@
 // Validation table checks bound into every simulation that elaborates the table
 bind mel_validation_table mel_vt_props #(
-    .NUM_SRC(NUM_SRC)
+    .NUM_SRC      (NUM_SRC),
+    .NUM_SLOTS    (NUM_SLOTS),
+    .MATCH_Q_DEPTH(MATCH_Q_DEPTH)
 ) u_vt_props (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -15,8 +17,34 @@ bind mel_validation_table mel_vt_props #(
     .alloc_valid_i   (do_alloc || run_new_slot),
     .alloc_run_only_i(run_new_slot),
     .alloc_slot_i    (tail_idx),
+    .alloc_kind_i    (alloc.kind),
+    .alloc_num_i     (alloc.evt_num),
     .alloc_claim_i   (alloc.claim),
     .alloc_start_i   (alloc.start),
     .alloc_width_i   (alloc.width),
-    .used_i          (used_q)
+    .run_valid_i     (do_run),
+    .run_kind_i      (run_kind),
+    .run_first_i     (run_first),
+    .run_count_i     (run_count),
+    .run_flags_i     (run_flags),
+    .used_i          (used_q),
+    .head_i          (head_q),
+    .tail_i          (tail_q),
+    .bcast_ptr_i     (bptr_q),
+    .run_only_i      (run_only_q),
+    .started_i       (started_q),
+    .ne_back_i       (ne_back_q),
+    .nonempty_i      (nonempty_q),
+    .info_i          (info_q),
+    .runs_i          (runs_q),
+    .val_pend_i      (val_pend_q),
+    .val_lost_pend_i (val_lost_pend_q),
+    .val_tag_i       (val_tag_q),
+    .val_lost_i      (val_lost_q),
+    .val_in_i        (val_in_q),
+    .self_count_i    (self_cnt_q),
+    .slice_count_i   (slice_cnt_q),
+    .credit_count_i  (credit_q),
+    .bcast_gap_i     (gap_q),
+    .credit_ok_i     (credit_ok_q)
 );

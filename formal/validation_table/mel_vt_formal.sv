@@ -1,9 +1,12 @@
-// Formal harness of the validation table with two sources and one strip group
+// Formal harness of the validation table at four slots, two sources and one strip group
 module mel_vt_formal
   import mel_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 2,
-    parameter int unsigned NUM_SG  = 1
+    parameter int unsigned NUM_SRC   = 2,
+    parameter int unsigned NUM_SG    = 1,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned NUM_SLOTS = 4
+    // verilator lint_on VARHIDDEN
 ) (
     input logic                     clk,
     input cfg_t                     cfg_i,
@@ -21,37 +24,65 @@ module mel_vt_formal
   localparam int unsigned STAMP_AGE = 21;
   localparam int unsigned FRAME_CYCLES = 16;
 
+  // VALIDATEs come every five cycles instead of every frame. That is the
+  // shortest spacing at which the table has taken a VALIDATE and its lost
+  // run before the next arrives, with a self-validation in every other tick.
+  localparam int unsigned VAL_SPACING = 5;
+
+  // Short D_fe and slices, so windows complete inside the bound
+  localparam int unsigned DFE_MAX = 7;
+  localparam int unsigned SLICE_MIN = 4;
+
   // Banks of the concrete runs
-  localparam epoch_cfg_t BANK_DEFAULT = EPOCH_CFG_DEFAULT;
+  localparam epoch_cfg_t BANK_LONG = '{
+      latency: LAT_W'(60),
+      window: WIN_W'(9),
+      mode: MODE_VALIDATED,
+      lanes_m1: 2'd0,
+      dfe: DFE_W'(3),
+      slice_len: SLICE_W'(256),
+      self_delay: SELF_DELAY_W'(0),
+      self_holdoff: HOLDOFF_W'(0)
+  };
   localparam epoch_cfg_t BANK_SHORT = '{
-      latency: LAT_W'(40),
-      window: WIN_W'(12),
+      latency: LAT_W'(0),
+      window: WIN_W'(3),
       mode: MODE_VALIDATED,
       lanes_m1: 2'd1,
       dfe: DFE_W'(6),
       slice_len: SLICE_W'(256),
-      self_delay: SELF_DELAY_W'(4200),
+      self_delay: SELF_DELAY_W'(0),
       self_holdoff: HOLDOFF_W'(0)
   };
   localparam epoch_cfg_t BANK_SELF = '{
-      latency: LAT_W'(30),
-      window: WIN_W'(8),
-      mode: MODE_SELF,
-      lanes_m1: 2'd0,
-      dfe: DFE_W'(4),
-      slice_len: SLICE_W'(256),
-      self_delay: SELF_DELAY_W'(36),
-      self_holdoff: HOLDOFF_W'(0)
-  };
-  localparam epoch_cfg_t BANK_SELF_LATE = '{
-      latency: LAT_W'(20),
-      window: WIN_W'(5),
+      latency: LAT_W'(10),
+      window: WIN_W'(4),
       mode: MODE_SELF,
       lanes_m1: 2'd0,
       dfe: DFE_W'(2),
       slice_len: SLICE_W'(256),
-      self_delay: SELF_DELAY_W'(36),
+      self_delay: SELF_DELAY_W'(0),
+      self_holdoff: HOLDOFF_W'(0)
+  };
+  localparam epoch_cfg_t BANK_SELF_LATE = '{
+      latency: LAT_W'(2),
+      window: WIN_W'(5),
+      mode: MODE_SELF,
+      lanes_m1: 2'd0,
+      dfe: DFE_W'(1),
+      slice_len: SLICE_W'(256),
+      self_delay: SELF_DELAY_W'(9),
       self_holdoff: HOLDOFF_W'(1)
+  };
+  localparam epoch_cfg_t BANK_SLICE = '{
+      latency: LAT_W'(0),
+      window: WIN_W'(0),
+      mode: MODE_TRIGGERLESS,
+      lanes_m1: 2'd1,
+      dfe: DFE_W'(0),
+      slice_len: SLICE_W'(SLICE_MIN),
+      self_delay: SELF_DELAY_W'(0),
+      self_holdoff: HOLDOFF_W'(0)
   };
 
   // Prompt bits reach the table two ticks after the pins
@@ -103,8 +134,9 @@ module mel_vt_formal
   glb_evt_t   glb_evt;
 
   mel_validation_table #(
-      .NUM_SRC(NUM_SRC),
-      .NUM_SG (NUM_SG)
+      .NUM_SRC  (NUM_SRC),
+      .NUM_SG   (NUM_SG),
+      .NUM_SLOTS(NUM_SLOTS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -123,7 +155,8 @@ module mel_vt_formal
   );
 
   mel_vt_props #(
-      .NUM_SRC(NUM_SRC)
+      .NUM_SRC  (NUM_SRC),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_props (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -138,10 +171,36 @@ module mel_vt_formal
       .alloc_valid_i   (dut.do_alloc || dut.run_new_slot),
       .alloc_run_only_i(dut.run_new_slot),
       .alloc_slot_i    (dut.tail_idx),
+      .alloc_kind_i    (dut.alloc.kind),
+      .alloc_num_i     (dut.alloc.evt_num),
       .alloc_claim_i   (dut.alloc.claim),
       .alloc_start_i   (dut.alloc.start),
       .alloc_width_i   (dut.alloc.width),
-      .used_i          (dut.used_q)
+      .run_valid_i     (dut.do_run),
+      .run_kind_i      (dut.run_kind),
+      .run_first_i     (dut.run_first),
+      .run_count_i     (dut.run_count),
+      .run_flags_i     (dut.run_flags),
+      .used_i          (dut.used_q),
+    .head_i          (dut.head_q),
+    .tail_i          (dut.tail_q),
+    .bcast_ptr_i     (dut.bptr_q),
+    .run_only_i      (dut.run_only_q),
+    .started_i       (dut.started_q),
+    .ne_back_i       (dut.ne_back_q),
+    .nonempty_i      (dut.nonempty_q),
+    .info_i          (dut.info_q),
+    .runs_i          (dut.runs_q),
+    .val_pend_i      (dut.val_pend_q),
+    .val_lost_pend_i (dut.val_lost_pend_q),
+    .val_tag_i       (dut.val_tag_q),
+    .val_lost_i      (dut.val_lost_q),
+    .val_in_i        (dut.val_in_q),
+    .self_count_i    (dut.self_cnt_q),
+    .slice_count_i   (dut.slice_cnt_q),
+    .credit_count_i  (dut.credit_q),
+    .bcast_gap_i     (dut.gap_q),
+    .credit_ok_i     (dut.credit_ok_q)
   );
 
   // Environment state
@@ -151,8 +210,6 @@ module mel_vt_formal
   logic [      4:0] cmd_gap_q;
   logic [      4:0] val_gap_q;
   logic [TAG_W-1:0] tag_expected_q;
-  logic             building_q;
-  logic [      1:0] build_age_q;
   logic [      4:0] since_reset_q;
 
   // A bank changes by a register write, which is a command of its own, or
@@ -166,12 +223,10 @@ module mel_vt_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      val_gap_q      <= 5'(FRAME_CYCLES);
+      val_gap_q      <= 5'(VAL_SPACING);
       cmd_gap_q      <= 5'(FRAME_CYCLES);
       since_reset_q  <= '0;
       tag_expected_q <= '0;
-      building_q     <= 1'b0;
-      build_age_q    <= '0;
     end else begin
       if (since_reset_q != '1) begin
         since_reset_q <= since_reset_q + 1'b1;
@@ -186,17 +241,8 @@ module mel_vt_formal
       if (cmd_val_i.valid) begin
         val_gap_q      <= 5'd1;
         tag_expected_q <= cmd_val_i.tag + 1'b1;
-      end else if (val_gap_q != 5'(FRAME_CYCLES)) begin
+      end else if (val_gap_q != 5'(VAL_SPACING)) begin
         val_gap_q <= val_gap_q + 1'b1;
-      end
-
-      if (slot_start_i) begin
-        building_q  <= 1'b1;
-        build_age_q <= '0;
-      end else if (slot_done_i) begin
-        building_q <= 1'b0;
-      end else if (build_age_q != '1) begin
-        build_age_q <= build_age_q + 1'b1;
       end
     end
   end
@@ -213,16 +259,15 @@ module mel_vt_formal
     // index is not live and the shadow is not locked
 `ifdef MEL_VT_BANK_SET
     // The horizon checks need concrete banks, since a free latency, window
-    // and compensation leave the solver adders it cannot cancel. Both
-    // self-validation banks share one SELF_DELAY, because the horizon bound
-    // of an epoch uses its own SELF_DELAY while V uses the current one.
-    assume (cfg_i.glb.comp_gamma == COMP_W'(20) && cfg_i.glb.comp_focal == COMP_W'(300));
+    // and compensation leave the solver adders it cannot cancel
+    assume (cfg_i.glb.comp_gamma == COMP_W'(0) && cfg_i.glb.comp_focal == COMP_W'(6));
     for (int e = 0; e < 2; e++) begin
-      assume (cfg_i.bank[e] inside {BANK_DEFAULT, BANK_SHORT, BANK_SELF, BANK_SELF_LATE});
+      assume (cfg_i.bank[e] inside {BANK_LONG, BANK_SHORT, BANK_SELF, BANK_SELF_LATE, BANK_SLICE});
     end
 `endif
     for (int e = 0; e < 2; e++) begin
-      assume ((cfg_i.bank[e].slice_len >= SLICE_W'(256)) &&
+      assume (cfg_i.bank[e].dfe <= DFE_W'(DFE_MAX));
+      assume ((cfg_i.bank[e].slice_len >= SLICE_W'(SLICE_MIN)) &&
               (cfg_i.bank[e].slice_len <= SLICE_W'(1024)));
       if (started_q && (time_info.live[e] || epoch_ctl.shadow_lock) && !release_prev_q) begin
         assume (cfg_i.bank[e] == cfg_prev_q.bank[e]);
@@ -247,12 +292,16 @@ module mel_vt_formal
       assume (prompt_i == '0);
     end
 
-    // VALIDATEs as the decoder reports them, one per frame at most
+    // VALIDATEs as the decoder reports them
     if (cmd_val_i.valid) begin
-      assume (val_gap_q == 5'(FRAME_CYCLES));
+      assume (val_gap_q == 5'(VAL_SPACING));
       assume (cmd_val_i.stamp == time_info.now - tsx_t'(STAMP_AGE));
       assume (cmd_val_i.tag == tag_expected_q + cmd_val_i.lost_cnt);
     end
+
+    // No run collects 65,535 numbers, which would take a million cycles of
+    // stalled output. Induction starts from any count and needs this bound.
+    assume (!(dut.do_run && !dut.run_new_slot && dut.run_old.valid && dut.run_sum[RUN_CNT_W]));
 
     // Credits only for broadcasts a source has taken
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -263,11 +312,48 @@ module mel_vt_formal
 
     // Builder handshakes
     if (slot_start_i) begin
-      assume (slot_info.valid && !building_q);
+      assume (slot_info.valid && !u_props.building_q);
     end
     if (slot_done_i) begin
-      assume (building_q && (build_age_q != '0));
+      assume (u_props.building_q && (u_props.build_age_q != '0));
     end
   end
+
+  // The shorter VALIDATE spacing must stay legal for the table
+  a_val_spacing_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) (!(dut.val_in_q.valid && dut.val_pend_q)));
+
+  // VALIDATE tags in the timebase pipeline continue the table's numbers and
+  // end where the decoder stands, which the numbers proof needs as an invariant
+  logic [TAG_W-1:0] tag_walk;
+  logic             tag_walk_ok;
+
+  always_comb begin
+    tag_walk    = u_props.tag_after_table;
+    tag_walk_ok = 1'b1;
+    if (u_timebase.val_req_o.valid) begin
+      tag_walk_ok = tag_walk_ok &&
+          (TAG_W'(u_timebase.val_req_o.tag - u_timebase.val_req_o.lost_cnt) == tag_walk);
+      tag_walk = u_timebase.val_req_o.tag + 1'b1;
+    end
+    if (u_timebase.sub_valid_q) begin
+      tag_walk_ok = tag_walk_ok &&
+          (TAG_W'(u_timebase.sub_tag_q - u_timebase.sub_lost_q) == tag_walk);
+      tag_walk = u_timebase.sub_tag_q + 1'b1;
+    end
+    if (u_timebase.add_valid_q) begin
+      tag_walk_ok = tag_walk_ok &&
+          (TAG_W'(u_timebase.add_tag_q - u_timebase.add_lost_q) == tag_walk);
+      tag_walk = u_timebase.add_tag_q + 1'b1;
+    end
+    tag_walk_ok = tag_walk_ok && (tag_walk == tag_expected_q);
+  end
+
+  a_inv_tag_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_walk_ok);
+
+  // Reach of the bounded runs
+  c_release :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_ctl.release_valid);
 
 endmodule

@@ -2,7 +2,15 @@
 module mel_vt_props
   import mel_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 2
+    parameter int unsigned NUM_SRC       = 2,
+    // Follow the table, which the formal harness shrinks
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,
+    parameter int unsigned SLOT_W        = $clog2(NUM_SLOTS),
+    parameter int unsigned MATCH_Q_DEPTH = mel_pkg::MATCH_Q_DEPTH,
+    // verilator lint_on VARHIDDEN
+    parameter int unsigned CREDIT_W      = $clog2(MATCH_Q_DEPTH + 1),
+    parameter int unsigned INFO_W        = 4 + EVT_NUM_W + TS_W + 2 * (1 + TSX_W + WIN_W)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -24,13 +32,46 @@ module mel_vt_props
     input logic                                  alloc_valid_i,
     input logic                                  alloc_run_only_i,
     input logic       [   SLOT_W-1:0]            alloc_slot_i,
+    input kind_e                                 alloc_kind_i,
+    input logic       [EVT_NUM_W-1:0]            alloc_num_i,
     input logic       [          1:0]            alloc_claim_i,
     input tsx_t       [          1:0]            alloc_start_i,
     input logic       [          1:0][WIN_W-1:0] alloc_width_i,
-    input logic       [NUM_SLOTS-1:0]            used_i
+    // Refused numbers joining a run
+    input logic                                  run_valid_i,
+    input kind_e                                 run_kind_i,
+    input logic       [EVT_NUM_W-1:0]            run_first_i,
+    input logic       [RUN_CNT_W-1:0]            run_count_i,
+    input logic       [RUN_FLAG_W-1:0]           run_flags_i,
+    input logic       [NUM_SLOTS-1:0]            used_i,
+    // Table state behind the helper invariants
+    input logic       [   SLOT_W:0]              head_i,
+    input logic       [   SLOT_W:0]              tail_i,
+    input logic       [   SLOT_W:0]              bcast_ptr_i,
+    input logic       [NUM_SLOTS-1:0]            run_only_i,
+    input logic       [NUM_SLOTS-1:0]            started_i,
+    input logic       [NUM_SLOTS-1:0]            ne_back_i,
+    input logic       [NUM_SLOTS-1:0][NUM_SRC-1:0] nonempty_i,
+    // Slot records of the table, which end with claim, start and width
+    input logic       [NUM_SLOTS-1:0][ INFO_W-1:0] info_i,
+    input run_t       [NUM_SLOTS-1:0][      2:0] runs_i,
+    input logic                                  val_pend_i,
+    input logic                                  val_lost_pend_i,
+    input logic       [    TAG_W-1:0]            val_tag_i,
+    input logic       [    TAG_W-1:0]            val_lost_i,
+    // Only the valid bit, tag and lost count of the request are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input val_req_t                              val_in_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [EVT_NUM_W-1:0]            self_count_i,
+    input logic       [EVT_NUM_W-1:0]            slice_count_i,
+    input logic       [  NUM_SRC-1:0][CREDIT_W-1:0] credit_count_i,
+    input logic       [          1:0]            bcast_gap_i,
+    input logic                                  credit_ok_i
 );
 
   localparam int unsigned STAMP_W = SLOT_W + 1;
+  localparam int unsigned BCAST_GAP = 4;
   localparam int unsigned OUT_W = $clog2(MATCH_Q_DEPTH + 2);
 
   // Slot records
@@ -45,6 +86,13 @@ module mel_vt_props
   tsx_t [ NUM_SLOTS-1:0][        1:0]            start_q;
   logic [ NUM_SLOTS-1:0][        1:0][WIN_W-1:0] width_q;
   logic [ NUM_SLOTS-1:0][NUM_SRC-1:0]            ne_q;
+
+  // Slot fields of the shared records are as wide as the full table
+  logic [SLOT_W-1:0] bcast_slot;
+  logic [SLOT_W-1:0] offer_slot;
+
+  assign bcast_slot = SLOT_W'(bcast_i.slot);
+  assign offer_slot = SLOT_W'(slot_i.slot);
 
   // Broadcasts waiting for their ne vector
   logic [NE_LATENCY-1:0]                         ne_pipe_q;
@@ -80,11 +128,11 @@ module mel_vt_props
       runs_prev_q    <= '0;
     end else begin
       ne_pipe_q      <= {ne_pipe_q[NE_LATENCY-2:0], bcast_i.valid};
-      ne_slot_pipe_q <= {ne_slot_pipe_q[NE_LATENCY-2:0], bcast_i.slot};
+      ne_slot_pipe_q <= {ne_slot_pipe_q[NE_LATENCY-2:0], bcast_slot};
       runs_prev_q    <= slot_i.runs;
 
       if (bcast_i.valid) begin
-        to_send_q[bcast_i.slot] <= 1'b0;
+        to_send_q[bcast_slot] <= 1'b0;
       end
 
       if (ne_capture) begin
@@ -95,7 +143,7 @@ module mel_vt_props
       if (slot_start_i) begin
         building_q  <= 1'b1;
         build_age_q <= '0;
-        built_q     <= slot_i.slot;
+        built_q     <= offer_slot;
       end else if (building_q && build_age_q != '1) begin
         build_age_q <= build_age_q + 1'b1;
       end
@@ -240,17 +288,56 @@ module mel_vt_props
     end
   end
 
+  // Event numbers that enter the table, per kind
+  logic                      alloc_event;
+  logic [2:0][EVT_NUM_W-1:0] entered_q;
+  logic                      enter_ok;
+
+  assign alloc_event = alloc_valid_i && !alloc_run_only_i;
+
+  always_comb begin
+    enter_ok = 1'b1;
+    if (alloc_event) begin
+      enter_ok = (alloc_kind_i != KIND_NONE) &&
+          same_number(alloc_kind_i, entered_q[alloc_kind_i], alloc_num_i);
+    end
+    if (run_valid_i) begin
+      enter_ok = (run_kind_i != KIND_NONE) && (run_count_i != '0) &&
+          same_number(run_kind_i, entered_q[run_kind_i], run_first_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= '0;
+    end else begin
+      for (int k = 0; k < 3; k++) begin
+        if (alloc_event && (alloc_kind_i == kind_e'(k))) begin
+          entered_q[k] <= entered_q[k] + 1'b1;
+        end
+        if (run_valid_i && (run_kind_i == kind_e'(k))) begin
+          entered_q[k] <= entered_q[k] + run_count_i;
+        end
+      end
+      entered_q[KIND_VALIDATE][EVT_NUM_W-1:TAG_W] <= '0;
+    end
+  end
+
   // Broadcast order and content
   a_bcast_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!bcast_i.valid || (to_send_q[bcast_i.slot] && !older_to_send[bcast_i.slot])));
+    (!bcast_i.valid || (to_send_q[bcast_slot] && !older_to_send[bcast_slot])));
+
+  a_slot_field_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((32'(bcast_i.slot) < NUM_SLOTS) && (32'(slot_i.slot) < NUM_SLOTS)));
 
   for (genvar e = 0; e < 2; e++) begin : g_window
     a_bcast_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!bcast_i.valid || ((bcast_i.win[e].claim == claim_q[bcast_i.slot][e]) &&
-       (!bcast_i.win[e].claim || ((bcast_i.win[e].start == start_q[bcast_i.slot][e]) &&
-                                  (bcast_i.win[e].width == width_q[bcast_i.slot][e]))))));
+      (!bcast_i.valid || ((bcast_i.win[e].claim == claim_q[bcast_slot][e]) &&
+       (!bcast_i.win[e].claim || ((bcast_i.win[e].start == start_q[bcast_slot][e]) &&
+                                  (bcast_i.win[e].width == width_q[bcast_slot][e]))))));
   end
 
   // Match-queue credit on every source
@@ -284,13 +371,13 @@ module mel_vt_props
   // Slots toward the builder
   a_offer_after_ne :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!slot_i.valid || (held_q[slot_i.slot] &&
-     (slot_i.run_only || (!ne_wait_q[slot_i.slot] &&
-                          (slot_i.nonempty[NUM_SRC-1:0] == ne_q[slot_i.slot]))))));
+    (!slot_i.valid || (held_q[offer_slot] &&
+     (slot_i.run_only || (!ne_wait_q[offer_slot] &&
+                          (slot_i.nonempty[NUM_SRC-1:0] == ne_q[offer_slot]))))));
 
   a_start_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!slot_start_i || (held_q[slot_i.slot] && !older_held[slot_i.slot])));
+    (!slot_start_i || (held_q[offer_slot] && !older_held[offer_slot])));
 
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) (!alloc_valid_i || !held_q[alloc_slot_i]));
@@ -306,6 +393,9 @@ module mel_vt_props
   a_event_number :
   assert property (@(posedge clk) disable iff (!rst_n) (!slot_done_i || event_ok));
 
+  a_enter_number :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_ok);
+
   a_run_only_has_run :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!(slot_done_i && slot_i.run_only) ||
@@ -315,6 +405,165 @@ module mel_vt_props
     a_run_number :
     assert property (@(posedge clk) disable iff (!rst_n) (!slot_done_i || run_ok[k]));
   end
+
+  // Helper invariants for induction
+  // A slot's position is its offset from the head, and the props stamp of a
+  // held slot is exactly the table pointer that allocated it.
+  logic [STAMP_W-1:0]                count;
+  logic [NUM_SLOTS-1:0][STAMP_W-1:0] position;
+  logic [NUM_SLOTS-1:0]              ring_used;
+  logic [NUM_SLOTS-1:0]              ring_to_send;
+
+  assign count = tail_i - head_i;
+
+  // Window fields of each slot record
+  localparam int unsigned WIDTHS_W = 2 * WIN_W;
+  localparam int unsigned STARTS_W = 2 * TSX_W;
+
+  logic [NUM_SLOTS-1:0][      1:0]            info_claim;
+  tsx_t [NUM_SLOTS-1:0][      1:0]            info_start;
+  logic [NUM_SLOTS-1:0][      1:0][WIN_W-1:0] info_width;
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_info
+    assign info_width[i] = info_i[i][WIDTHS_W-1:0];
+    assign info_start[i] = info_i[i][WIDTHS_W+:STARTS_W];
+    assign info_claim[i] = info_i[i][WIDTHS_W+STARTS_W+:2];
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      position[i] = {1'b0, SLOT_W'(SLOT_W'(i) - head_i[SLOT_W-1:0])};
+      ring_used[i] = (position[i] < count);
+      ring_to_send[i] = ring_used[i] && !run_only_i[i] &&
+          ((position[i] >= STAMP_W'(bcast_ptr_i - head_i)) ||
+           (bcast_i.valid && (bcast_slot == SLOT_W'(i))));
+    end
+  end
+
+  a_inv_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((count <= STAMP_W'(NUM_SLOTS)) && (STAMP_W'(bcast_ptr_i - head_i) <= count) &&
+     (next_stamp_q == tail_i)));
+
+  a_inv_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ((held_q == ring_used) &&
+     (to_send_q == ring_to_send)));
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_inv_slot
+    a_inv_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || (stamp_q[i] == STAMP_W'(head_i + position[i]))));
+
+    a_inv_ne :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || run_only_i[i] ||
+       ((ne_wait_q[i] == !ne_back_i[i]) && (ne_wait_q[i] || (ne_q[i] == nonempty_i[i])))));
+
+    a_inv_info :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || run_only_i[i] ||
+       ((info_claim[i] == claim_q[i]) && (info_start[i] == start_q[i]) &&
+        (info_width[i] == width_q[i]))));
+
+    a_inv_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || (run_only_i[i] ?
+       (runs_i[i][0].valid || runs_i[i][1].valid || runs_i[i][2].valid) :
+       (info_i[i][INFO_W-1-:2] != KIND_NONE))));
+
+    a_inv_started :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || (started_i[i] == (building_q && (built_q == SLOT_W'(i))))));
+
+    a_inv_to_send :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((!to_send_q[i] || ne_wait_q[i]) && (!(held_q[i] && run_only_i[i]) || !ne_wait_q[i])));
+  end
+
+  for (genvar d = 0; d < NE_LATENCY; d++) begin : g_inv_ne_pipe
+    a_inv_ne_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!ne_pipe_q[d] || (held_q[ne_slot_pipe_q[d]] && ne_wait_q[ne_slot_pipe_q[d]] &&
+                         !to_send_q[ne_slot_pipe_q[d]])));
+  end
+
+  a_inv_building :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!building_q || (held_q[built_q] && (built_q == head_i[SLOT_W-1:0]) && !ne_wait_q[built_q])));
+
+  a_inv_bcast_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bcast_i.valid || (bcast_gap_i == 2'(BCAST_GAP - 1))));
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_inv_credit
+    a_inv_credit_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((32'(credit_count_i[s]) + 32'(outstanding_q[s]) + 32'(bcast_i.valid)) == MATCH_Q_DEPTH));
+
+    a_inv_credit_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!((bcast_gap_i == '0) && credit_ok_i) || (credit_count_i[s] != '0)));
+  end
+
+  // Numbers held in the table
+  // Walking the held slots from the head, every event and run of a kind
+  // continues the numbers of that kind where the builder stands, and the
+  // walk ends at the next number to enter. A pending VALIDATE and one in the
+  // request register continue the VALIDATE numbers after that.
+  logic [2:0][EVT_NUM_W-1:0] walk_end;
+  logic [2:0]                walk_ok;
+  logic [    TAG_W-1:0]      tag_after_table;
+  logic                      pending_ok;
+
+  function automatic logic same_count(logic [1:0] kind, logic [EVT_NUM_W-1:0] a,
+                                      logic [EVT_NUM_W-1:0] b);
+    if (kind == KIND_VALIDATE) begin
+      return a[TAG_W-1:0] == b[TAG_W-1:0];
+    end
+    return a == b;
+  endfunction
+
+  always_comb begin
+    logic [SLOT_W-1:0] index;
+    for (int k = 0; k < 3; k++) begin
+      walk_end[k] = next_num_q[k];
+      walk_ok[k]  = 1'b1;
+      for (int p = 0; p < NUM_SLOTS; p++) begin
+        index = head_i[SLOT_W-1:0] + SLOT_W'(p);
+        if (STAMP_W'(p) < count) begin
+          if (!run_only_i[index] && (info_i[index][INFO_W-1-:2] == 2'(k))) begin
+            walk_ok[k]  = walk_ok[k] &&
+                same_number(2'(k), walk_end[k], info_i[index][INFO_W-4-:EVT_NUM_W]);
+            walk_end[k] = walk_end[k] + 1'b1;
+          end
+          if (runs_i[index][k].valid) begin
+            walk_ok[k]  = walk_ok[k] && (runs_i[index][k].count != '0) &&
+                same_number(2'(k), walk_end[k], runs_i[index][k].first);
+            walk_end[k] = walk_end[k] + runs_i[index][k].count;
+          end
+        end
+      end
+      walk_ok[k] = walk_ok[k] && same_count(2'(k), walk_end[k], entered_q[k]);
+    end
+
+    pending_ok      = 1'b1;
+    tag_after_table = entered_q[KIND_VALIDATE][TAG_W-1:0];
+    if (val_pend_i) begin
+      pending_ok = (val_lost_pend_i ? (val_tag_i - val_lost_i) : val_tag_i) ==
+          tag_after_table;
+      pending_ok = pending_ok && (!val_lost_pend_i || (val_lost_i != '0));
+      tag_after_table = val_tag_i + 1'b1;
+    end
+    if (val_in_i.valid) begin
+      pending_ok = pending_ok && (TAG_W'(val_in_i.tag - val_in_i.lost_cnt) == tag_after_table);
+      tag_after_table = val_in_i.tag + 1'b1;
+    end
+  end
+
+  a_inv_numbers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((&walk_ok) && pending_ok && (entered_q[KIND_SELF] == self_count_i) &&
+     (entered_q[KIND_SLICE] == slice_count_i)));
 
   // Reach of the bounded proof
   c_table_full :
@@ -337,6 +586,25 @@ module mel_vt_props
   c_two_epoch_bcast :
   cover property (@(posedge clk) disable iff (!rst_n)
     (bcast_i.valid && bcast_i.win[0].claim && bcast_i.win[1].claim));
+
+  c_first_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n) (run_valid_i && run_flags_i[RUN_FULL]));
+
+  c_run_on_youngest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (run_valid_i && !alloc_run_only_i && (used_i != '0)));
+
+  c_slot_index_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (alloc_valid_i && (next_stamp_q == STAMP_W'(NUM_SLOTS))));
+
+  c_pointer_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) (alloc_valid_i && (next_stamp_q == '1)));
+
+  c_two_kind_runs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (slot_done_i && ((2'(slot_i.runs[0].valid) + 2'(slot_i.runs[1].valid) +
+                      2'(slot_i.runs[2].valid)) >= 2'd2)));
 
   c_credit_stall :
   cover property (@(posedge clk) disable iff (!rst_n) (outstanding_q[0] == OUT_W'(MATCH_Q_DEPTH)));
