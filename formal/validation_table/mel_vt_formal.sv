@@ -28,6 +28,8 @@ module mel_vt_formal
   // shortest spacing at which the table has taken a VALIDATE and its lost
   // run before the next arrives, with a self-validation in every other tick.
   localparam int unsigned VAL_SPACING = 5;
+  localparam int unsigned VAL_AGE_MAX = 15;
+  localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
 
   // Short D_fe and slices, so windows complete inside the bound
   localparam int unsigned DFE_MAX = 7;
@@ -182,25 +184,25 @@ module mel_vt_formal
       .run_count_i     (dut.run_count),
       .run_flags_i     (dut.run_flags),
       .used_i          (dut.used_q),
-    .head_i          (dut.head_q),
-    .tail_i          (dut.tail_q),
-    .bcast_ptr_i     (dut.bptr_q),
-    .run_only_i      (dut.run_only_q),
-    .started_i       (dut.started_q),
-    .ne_back_i       (dut.ne_back_q),
-    .nonempty_i      (dut.nonempty_q),
-    .info_i          (dut.info_q),
-    .runs_i          (dut.runs_q),
-    .val_pend_i      (dut.val_pend_q),
-    .val_lost_pend_i (dut.val_lost_pend_q),
-    .val_tag_i       (dut.val_tag_q),
-    .val_lost_i      (dut.val_lost_q),
-    .val_in_i        (dut.val_in_q),
-    .self_count_i    (dut.self_cnt_q),
-    .slice_count_i   (dut.slice_cnt_q),
-    .credit_count_i  (dut.credit_q),
-    .bcast_gap_i     (dut.gap_q),
-    .credit_ok_i     (dut.credit_ok_q)
+      .head_i          (dut.head_q),
+      .tail_i          (dut.tail_q),
+      .bcast_ptr_i     (dut.bptr_q),
+      .run_only_i      (dut.run_only_q),
+      .started_i       (dut.started_q),
+      .ne_back_i       (dut.ne_back_q),
+      .nonempty_i      (dut.nonempty_q),
+      .info_i          (dut.info_q),
+      .runs_i          (dut.runs_q),
+      .val_pend_i      (dut.val_pend_q),
+      .val_lost_pend_i (dut.val_lost_pend_q),
+      .val_tag_i       (dut.val_tag_q),
+      .val_lost_i      (dut.val_lost_q),
+      .val_in_i        (dut.val_in_q),
+      .self_count_i    (dut.self_cnt_q),
+      .slice_count_i   (dut.slice_cnt_q),
+      .credit_count_i  (dut.credit_q),
+      .bcast_gap_i     (dut.gap_q),
+      .credit_ok_i     (dut.credit_ok_q)
   );
 
   // Environment state
@@ -209,6 +211,7 @@ module mel_vt_formal
   logic             bank_write;
   logic [      4:0] cmd_gap_q;
   logic [      4:0] val_gap_q;
+  logic [      4:0] request_age_q;
   logic [TAG_W-1:0] tag_expected_q;
   logic [      4:0] since_reset_q;
 
@@ -223,7 +226,8 @@ module mel_vt_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      val_gap_q      <= 5'(VAL_SPACING);
+      val_gap_q      <= 5'(VAL_AGE_MAX);
+      request_age_q  <= 5'(VAL_AGE_MAX);
       cmd_gap_q      <= 5'(FRAME_CYCLES);
       since_reset_q  <= '0;
       tag_expected_q <= '0;
@@ -241,8 +245,14 @@ module mel_vt_formal
       if (cmd_val_i.valid) begin
         val_gap_q      <= 5'd1;
         tag_expected_q <= cmd_val_i.tag + 1'b1;
-      end else if (val_gap_q != 5'(VAL_SPACING)) begin
+      end else if (val_gap_q != 5'(VAL_AGE_MAX)) begin
         val_gap_q <= val_gap_q + 1'b1;
+      end
+
+      if (dut.val_in_q.valid) begin
+        request_age_q <= 5'd1;
+      end else if (request_age_q != 5'(VAL_AGE_MAX)) begin
+        request_age_q <= request_age_q + 1'b1;
       end
     end
   end
@@ -294,14 +304,16 @@ module mel_vt_formal
 
     // VALIDATEs as the decoder reports them
     if (cmd_val_i.valid) begin
-      assume (val_gap_q == 5'(VAL_SPACING));
+      assume (val_gap_q >= 5'(VAL_SPACING));
       assume (cmd_val_i.stamp == time_info.now - tsx_t'(STAMP_AGE));
       assume (cmd_val_i.tag == tag_expected_q + cmd_val_i.lost_cnt);
     end
 
+`ifdef MEL_VT_RUN_BOUND
     // No run collects 65,535 numbers, which would take a million cycles of
     // stalled output. Induction starts from any count and needs this bound.
     assume (!(dut.do_run && !dut.run_new_slot && dut.run_old.valid && dut.run_sum[RUN_CNT_W]));
+`endif
 
     // Credits only for broadcasts a source has taken
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -322,6 +334,63 @@ module mel_vt_formal
   // The shorter VALIDATE spacing must stay legal for the table
   a_val_spacing_legal :
   assert property (@(posedge clk) disable iff (!rst_n) (!(dut.val_in_q.valid && dut.val_pend_q)));
+
+  // Request pipeline against the decoder spacing. A VALIDATE reaches the
+  // table's request register four cycles after the decoder, and the table
+  // takes it and its lost run within four more, because a self-validation
+  // can take at most every other decision.
+  a_inv_val_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((val_gap_q != '0) && (val_gap_q <= 5'(VAL_AGE_MAX)) && (request_age_q != '0) &&
+     (request_age_q <= 5'(VAL_AGE_MAX)) && (u_timebase.add_valid_q == (val_gap_q == 5'd1)) &&
+     (u_timebase.sub_valid_q == (val_gap_q == 5'd2)) &&
+     (u_timebase.val_req_o.valid == (val_gap_q == 5'd3)) &&
+     (dut.val_in_q.valid == (val_gap_q == 5'd4))));
+
+  a_inv_val_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((!dut.val_pend_q || ((request_age_q <= 5'd4) &&
+                          (!dut.val_lost_pend_q || (request_age_q <= 5'd2)))) &&
+     ((val_gap_q > 5'd4) || (request_age_q > val_gap_q))));
+
+  a_inv_self_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!dut.u_self.v_valid_q || ((dut.u_self.holdoff_q != '0) && !dut.u_self.req_valid_o)));
+
+  // Completeness stages hold the slot at the broadcast pointer
+  logic [3:0] stage_valid;
+  logic [3:0] stage_at_pointer;
+
+  assign stage_valid = {
+    dut.stage_d_q.valid, dut.stage_c_q.valid, dut.stage_b_q.valid, dut.stage_a_q.valid
+  };
+  assign stage_at_pointer = {
+    dut.stage_d_q.slot == dut.bptr_idx,
+    dut.stage_c_q.slot == dut.bptr_idx,
+    dut.stage_b_q.slot == dut.bptr_idx,
+    dut.stage_a_q.slot == dut.bptr_idx
+  };
+
+  a_inv_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((stage_valid == '0) || ((stage_valid & ~stage_at_pointer) == '0) &&
+     dut.bcast_pending && !dut.run_only_q[dut.bptr_idx]));
+
+  a_inv_bcast_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bcast.valid || (bcast.slot == SLOT_W'(SLOT_BITS'(dut.bptr_idx - 1'b1)))));
+
+  // Broadcasts are four cycles apart, so the ne pipeline holds at most one
+  a_inv_ne_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (((dut.ne_wait_q & (dut.ne_wait_q - 1'b1)) == '0) && (!dut.ne_wait_q[0] || (dut.gap_q == 2'd2)) &&
+     (!dut.ne_wait_q[1] || (dut.gap_q == 2'd1)) && (!(|dut.ne_wait_q[2:0]) || !bcast.valid)));
+
+  // The property module mirrors the table's ne pipeline
+  a_inv_ne_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((u_props.ne_pipe_q == dut.ne_wait_q) &&
+     (u_props.ne_slot_pipe_q == dut.ne_slot_q)));
 
   // VALIDATE tags in the timebase pipeline continue the table's numbers and
   // end where the decoder stands, which the numbers proof needs as an invariant

@@ -12,62 +12,62 @@ module mel_vt_props
     parameter int unsigned CREDIT_W      = $clog2(MATCH_Q_DEPTH + 1),
     parameter int unsigned INFO_W        = 4 + EVT_NUM_W + TS_W + 2 * (1 + TSX_W + WIN_W)
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input bcast_t                                bcast_i,
-    input logic       [  NUM_SRC-1:0]            credit_i,
-    input logic       [  NUM_SRC-1:0]            ne_i,
-    input horizon_t                              horizon_i,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input bcast_t                                    bcast_i,
+    input logic       [   NUM_SRC-1:0]               credit_i,
+    input logic       [   NUM_SRC-1:0]               ne_i,
+    input horizon_t                                  horizon_i,
     // Only now and live are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input time_info_t                            time_info_i,
+    input time_info_t                                time_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Header fields of the slot are the builder's business
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_info_t                            slot_i,
+    input slot_info_t                                slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                  slot_start_i,
-    input logic                                  slot_done_i,
+    input logic                                      slot_start_i,
+    input logic                                      slot_done_i,
     // Allocation and slot occupancy inside the table
-    input logic                                  alloc_valid_i,
-    input logic                                  alloc_run_only_i,
-    input logic       [   SLOT_W-1:0]            alloc_slot_i,
-    input kind_e                                 alloc_kind_i,
-    input logic       [EVT_NUM_W-1:0]            alloc_num_i,
-    input logic       [          1:0]            alloc_claim_i,
-    input tsx_t       [          1:0]            alloc_start_i,
-    input logic       [          1:0][WIN_W-1:0] alloc_width_i,
+    input logic                                      alloc_valid_i,
+    input logic                                      alloc_run_only_i,
+    input logic       [    SLOT_W-1:0]               alloc_slot_i,
+    input kind_e                                     alloc_kind_i,
+    input logic       [ EVT_NUM_W-1:0]               alloc_num_i,
+    input logic       [           1:0]               alloc_claim_i,
+    input tsx_t       [           1:0]               alloc_start_i,
+    input logic       [           1:0][   WIN_W-1:0] alloc_width_i,
     // Refused numbers joining a run
-    input logic                                  run_valid_i,
-    input kind_e                                 run_kind_i,
-    input logic       [EVT_NUM_W-1:0]            run_first_i,
-    input logic       [RUN_CNT_W-1:0]            run_count_i,
-    input logic       [RUN_FLAG_W-1:0]           run_flags_i,
-    input logic       [NUM_SLOTS-1:0]            used_i,
+    input logic                                      run_valid_i,
+    input kind_e                                     run_kind_i,
+    input logic       [ EVT_NUM_W-1:0]               run_first_i,
+    input logic       [ RUN_CNT_W-1:0]               run_count_i,
+    input logic       [RUN_FLAG_W-1:0]               run_flags_i,
+    input logic       [ NUM_SLOTS-1:0]               used_i,
     // Table state behind the helper invariants
-    input logic       [   SLOT_W:0]              head_i,
-    input logic       [   SLOT_W:0]              tail_i,
-    input logic       [   SLOT_W:0]              bcast_ptr_i,
-    input logic       [NUM_SLOTS-1:0]            run_only_i,
-    input logic       [NUM_SLOTS-1:0]            started_i,
-    input logic       [NUM_SLOTS-1:0]            ne_back_i,
-    input logic       [NUM_SLOTS-1:0][NUM_SRC-1:0] nonempty_i,
+    input logic       [      SLOT_W:0]               head_i,
+    input logic       [      SLOT_W:0]               tail_i,
+    input logic       [      SLOT_W:0]               bcast_ptr_i,
+    input logic       [ NUM_SLOTS-1:0]               run_only_i,
+    input logic       [ NUM_SLOTS-1:0]               started_i,
+    input logic       [ NUM_SLOTS-1:0]               ne_back_i,
+    input logic       [ NUM_SLOTS-1:0][ NUM_SRC-1:0] nonempty_i,
     // Slot records of the table, which end with claim, start and width
-    input logic       [NUM_SLOTS-1:0][ INFO_W-1:0] info_i,
-    input run_t       [NUM_SLOTS-1:0][      2:0] runs_i,
-    input logic                                  val_pend_i,
-    input logic                                  val_lost_pend_i,
-    input logic       [    TAG_W-1:0]            val_tag_i,
-    input logic       [    TAG_W-1:0]            val_lost_i,
+    input logic       [ NUM_SLOTS-1:0][  INFO_W-1:0] info_i,
+    input run_t       [ NUM_SLOTS-1:0][         2:0] runs_i,
+    input logic                                      val_pend_i,
+    input logic                                      val_lost_pend_i,
+    input logic       [     TAG_W-1:0]               val_tag_i,
+    input logic       [     TAG_W-1:0]               val_lost_i,
     // Only the valid bit, tag and lost count of the request are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input val_req_t                              val_in_i,
+    input val_req_t                                  val_in_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [EVT_NUM_W-1:0]            self_count_i,
-    input logic       [EVT_NUM_W-1:0]            slice_count_i,
-    input logic       [  NUM_SRC-1:0][CREDIT_W-1:0] credit_count_i,
-    input logic       [          1:0]            bcast_gap_i,
-    input logic                                  credit_ok_i
+    input logic       [ EVT_NUM_W-1:0]               self_count_i,
+    input logic       [ EVT_NUM_W-1:0]               slice_count_i,
+    input logic       [   NUM_SRC-1:0][CREDIT_W-1:0] credit_count_i,
+    input logic       [           1:0]               bcast_gap_i,
+    input logic                                      credit_ok_i
 );
 
   localparam int unsigned STAMP_W = SLOT_W + 1;
@@ -77,28 +77,28 @@ module mel_vt_props
   // Slot records
   // A stamp gives the allocation order. At most NUM_SLOTS slots are held, so
   // comparing ages modulo 2 * NUM_SLOTS is exact.
-  logic [   STAMP_W-1:0]                         next_stamp_q;
-  logic [ NUM_SLOTS-1:0][STAMP_W-1:0]            stamp_q;
-  logic [ NUM_SLOTS-1:0]                         held_q;
-  logic [ NUM_SLOTS-1:0]                         to_send_q;
-  logic [ NUM_SLOTS-1:0]                         ne_wait_q;
-  logic [ NUM_SLOTS-1:0][        1:0]            claim_q;
-  tsx_t [ NUM_SLOTS-1:0][        1:0]            start_q;
-  logic [ NUM_SLOTS-1:0][        1:0][WIN_W-1:0] width_q;
-  logic [ NUM_SLOTS-1:0][NUM_SRC-1:0]            ne_q;
+  logic [  STAMP_W-1:0]                         next_stamp_q;
+  logic [NUM_SLOTS-1:0][STAMP_W-1:0]            stamp_q;
+  logic [NUM_SLOTS-1:0]                         held_q;
+  logic [NUM_SLOTS-1:0]                         to_send_q;
+  logic [NUM_SLOTS-1:0]                         ne_wait_q;
+  logic [NUM_SLOTS-1:0][        1:0]            claim_q;
+  tsx_t [NUM_SLOTS-1:0][        1:0]            start_q;
+  logic [NUM_SLOTS-1:0][        1:0][WIN_W-1:0] width_q;
+  logic [NUM_SLOTS-1:0][NUM_SRC-1:0]            ne_q;
 
   // Slot fields of the shared records are as wide as the full table
-  logic [SLOT_W-1:0] bcast_slot;
-  logic [SLOT_W-1:0] offer_slot;
+  logic [   SLOT_W-1:0]                         bcast_slot;
+  logic [   SLOT_W-1:0]                         offer_slot;
 
   assign bcast_slot = SLOT_W'(bcast_i.slot);
   assign offer_slot = SLOT_W'(slot_i.slot);
 
   // Broadcasts waiting for their ne vector
-  logic [NE_LATENCY-1:0]                         ne_pipe_q;
-  logic [NE_LATENCY-1:0][ SLOT_W-1:0]            ne_slot_pipe_q;
-  logic                                          ne_capture;
-  logic [    SLOT_W-1:0]                         ne_slot;
+  logic [NE_LATENCY-1:0]             ne_pipe_q;
+  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_slot_pipe_q;
+  logic                              ne_capture;
+  logic [    SLOT_W-1:0]             ne_slot;
 
   assign ne_capture = ne_pipe_q[NE_LATENCY-1];
   assign ne_slot    = ne_slot_pipe_q[NE_LATENCY-1];
@@ -409,7 +409,7 @@ module mel_vt_props
   // Helper invariants for induction
   // A slot's position is its offset from the head, and the props stamp of a
   // held slot is exactly the table pointer that allocated it.
-  logic [STAMP_W-1:0]                count;
+  logic [  STAMP_W-1:0]              count;
   logic [NUM_SLOTS-1:0][STAMP_W-1:0] position;
   logic [NUM_SLOTS-1:0]              ring_used;
   logic [NUM_SLOTS-1:0]              ring_to_send;
@@ -420,9 +420,9 @@ module mel_vt_props
   localparam int unsigned WIDTHS_W = 2 * WIN_W;
   localparam int unsigned STARTS_W = 2 * TSX_W;
 
-  logic [NUM_SLOTS-1:0][      1:0]            info_claim;
-  tsx_t [NUM_SLOTS-1:0][      1:0]            info_start;
-  logic [NUM_SLOTS-1:0][      1:0][WIN_W-1:0] info_width;
+  logic [NUM_SLOTS-1:0][1:0]            info_claim;
+  tsx_t [NUM_SLOTS-1:0][1:0]            info_start;
+  logic [NUM_SLOTS-1:0][1:0][WIN_W-1:0] info_width;
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_info
     assign info_width[i] = info_i[i][WIDTHS_W-1:0];
@@ -510,10 +510,10 @@ module mel_vt_props
   // continues the numbers of that kind where the builder stands, and the
   // walk ends at the next number to enter. A pending VALIDATE and one in the
   // request register continue the VALIDATE numbers after that.
-  logic [2:0][EVT_NUM_W-1:0] walk_end;
-  logic [2:0]                walk_ok;
-  logic [    TAG_W-1:0]      tag_after_table;
-  logic                      pending_ok;
+  logic [      2:0][EVT_NUM_W-1:0] walk_end;
+  logic [      2:0]                walk_ok;
+  logic [TAG_W-1:0]                tag_after_table;
+  logic                            pending_ok;
 
   function automatic logic same_count(logic [1:0] kind, logic [EVT_NUM_W-1:0] a,
                                       logic [EVT_NUM_W-1:0] b);
@@ -532,12 +532,12 @@ module mel_vt_props
         index = head_i[SLOT_W-1:0] + SLOT_W'(p);
         if (STAMP_W'(p) < count) begin
           if (!run_only_i[index] && (info_i[index][INFO_W-1-:2] == 2'(k))) begin
-            walk_ok[k]  = walk_ok[k] &&
+            walk_ok[k] = walk_ok[k] &&
                 same_number(2'(k), walk_end[k], info_i[index][INFO_W-4-:EVT_NUM_W]);
             walk_end[k] = walk_end[k] + 1'b1;
           end
           if (runs_i[index][k].valid) begin
-            walk_ok[k]  = walk_ok[k] && (runs_i[index][k].count != '0) &&
+            walk_ok[k] = walk_ok[k] && (runs_i[index][k].count != '0) &&
                 same_number(2'(k), walk_end[k], runs_i[index][k].first);
             walk_end[k] = walk_end[k] + runs_i[index][k].count;
           end
@@ -549,8 +549,7 @@ module mel_vt_props
     pending_ok      = 1'b1;
     tag_after_table = entered_q[KIND_VALIDATE][TAG_W-1:0];
     if (val_pend_i) begin
-      pending_ok = (val_lost_pend_i ? (val_tag_i - val_lost_i) : val_tag_i) ==
-          tag_after_table;
+      pending_ok = (val_lost_pend_i ? (val_tag_i - val_lost_i) : val_tag_i) == tag_after_table;
       pending_ok = pending_ok && (!val_lost_pend_i || (val_lost_i != '0));
       tag_after_table = val_tag_i + 1'b1;
     end
@@ -559,6 +558,15 @@ module mel_vt_props
       tag_after_table = val_in_i.tag + 1'b1;
     end
   end
+
+  a_inv_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!building_q || ((offer_slot == head_i[SLOT_W-1:0]) &&
+                     (slot_i.run_only == run_only_i[offer_slot]) &&
+                     (slot_i.runs == runs_i[offer_slot]) &&
+                     (slot_i.run_only || ((slot_i.kind == info_i[offer_slot][INFO_W-1-:2]) &&
+                                          (slot_i.evt_num ==
+                                           info_i[offer_slot][INFO_W-4-:EVT_NUM_W]))))));
 
   a_inv_numbers :
   assert property (@(posedge clk) disable iff (!rst_n)

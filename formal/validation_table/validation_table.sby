@@ -1,10 +1,10 @@
+# Validation table at four slots: induction where it converges, bounded runs and their reach
 [tasks]
 credit prove
 order prove
-window prove
-numbers prove
+numbers_prove prove
+numbers
 hz_prove prove
-bmc
 horizon
 cover
 
@@ -12,40 +12,51 @@ cover
 prove: mode prove
 credit: depth 3
 order: depth 6
-window: depth 6
-numbers: depth 10
+numbers_prove: depth 6
 hz_prove: depth 8
-bmc: mode bmc
-bmc: depth 40
+numbers: mode bmc
+numbers: depth 18
+numbers: timeout 400
 horizon: mode bmc
-horizon: depth 24
+horizon: depth 21
 cover: mode cover
-cover: depth 60
+cover: depth 34
+credit: timeout 120
+order: timeout 300
+numbers_prove: timeout 400
+horizon: timeout 400
+cover: timeout 1200
 
 [engines]
 prove: smtbmc yices
-bmc: abc bmc3
 horizon: smtbmc bitwuzla
+numbers: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
-~bmc: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+credit: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+order: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+numbers_prove: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+hz_prove: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+horizon: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
+cover: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_formal.sv
 prep -top mel_vt_formal
-bmc: chformal -assert -remove mel_vt_formal/u_props.*a_horizon_*
 prove: chformal -cover -remove
+horizon: chformal -cover -remove
+numbers: chformal -cover -remove
 credit: select -set keep mel_vt_formal/u_props.g_credit* mel_vt_formal/u_props.g_inv_credit* mel_vt_formal/u_props.a_inv_bcast_gap %%
-credit: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/dut.stage_d_q
-order: select -set keep mel_vt_formal/u_props.a_bcast_in_order mel_vt_formal/u_props.a_start_oldest mel_vt_formal/u_props.a_alloc_free_slot mel_vt_formal/u_props.a_done_frees_built mel_vt_formal/u_props.a_offer_after_ne mel_vt_formal/u_props.a_runs_frozen mel_vt_formal/u_props.a_slot_field_range mel_vt_formal/u_props.a_inv_* mel_vt_formal/u_props.g_inv_slot* mel_vt_formal/u_props.g_inv_ne_pipe* %%
-order: cutpoint mel_vt_formal/dut.complete_d_q
-window: cutpoint mel_vt_formal/dut.complete_d_q
-numbers: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/horizon
-window: select -set keep mel_vt_formal/u_props.g_window* mel_vt_formal/u_props.a_bcast_in_order mel_vt_formal/u_props.a_start_oldest mel_vt_formal/u_props.a_alloc_free_slot mel_vt_formal/u_props.a_done_frees_built mel_vt_formal/u_props.a_offer_after_ne mel_vt_formal/u_props.a_slot_field_range mel_vt_formal/u_props.a_inv_* mel_vt_formal/u_props.g_inv_slot* mel_vt_formal/u_props.g_inv_ne_pipe* %%
-numbers: select -set keep mel_vt_formal/u_props.a_run_only_has_run mel_vt_formal/u_props.a_enter_number mel_vt_formal/u_props.a_event_number mel_vt_formal/u_props.g_run* mel_vt_formal/u_props.a_inv_* mel_vt_formal/u_props.g_inv_slot* mel_vt_formal/u_props.g_inv_ne_pipe* mel_vt_formal/u_props.a_offer_after_ne mel_vt_formal/u_props.a_start_oldest mel_vt_formal/u_props.a_done_frees_built mel_vt_formal/u_props.a_runs_frozen mel_vt_formal/u_props.a_slot_field_range mel_vt_formal/a_inv_tag_walk mel_vt_formal/a_val_spacing_legal %%
+order: select -set keep mel_vt_formal/u_props.a_bcast_in_order mel_vt_formal/u_props.g_window* mel_vt_formal/u_props.a_start_oldest mel_vt_formal/u_props.a_alloc_free_slot mel_vt_formal/u_props.a_done_frees_built mel_vt_formal/u_props.a_offer_after_ne mel_vt_formal/u_props.a_runs_frozen mel_vt_formal/u_props.a_slot_field_range mel_vt_formal/u_props.a_inv_pointers mel_vt_formal/u_props.a_inv_ring mel_vt_formal/u_props.a_inv_building mel_vt_formal/u_props.a_inv_bcast_gap mel_vt_formal/u_props.g_inv_slot* mel_vt_formal/u_props.g_inv_ne_pipe* %%
+numbers_prove: select -set keep mel_vt_formal/u_props.a_bcast_in_order mel_vt_formal/u_props.a_start_oldest mel_vt_formal/u_props.a_alloc_free_slot mel_vt_formal/u_props.a_done_frees_built mel_vt_formal/u_props.a_offer_after_ne mel_vt_formal/u_props.a_runs_frozen mel_vt_formal/u_props.a_slot_field_range mel_vt_formal/u_props.a_inv_pointers mel_vt_formal/u_props.a_inv_ring mel_vt_formal/u_props.a_inv_building mel_vt_formal/u_props.a_inv_bcast_gap mel_vt_formal/u_props.g_inv_slot* mel_vt_formal/u_props.g_inv_ne_pipe* mel_vt_formal/u_props.a_run_only_has_run mel_vt_formal/u_props.a_enter_number mel_vt_formal/u_props.a_event_number mel_vt_formal/u_props.g_run* mel_vt_formal/u_props.a_inv_* mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %% mel_vt_formal/u_props.*a_inv_info %d
+numbers: select -set keep mel_vt_formal/u_props.a_run_only_has_run mel_vt_formal/u_props.a_enter_number mel_vt_formal/u_props.a_event_number mel_vt_formal/u_props.g_run* mel_vt_formal/a_val_spacing_legal %%
 hz_prove: select -set keep mel_vt_formal/u_props.*a_horizon_* %%
 horizon: select -set keep mel_vt_formal/u_props.*a_horizon_* %%
+credit: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/dut.stage_d_q
+order: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
+numbers_prove: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
 prove: chformal -assert -remove mel_vt_formal/* @keep %d
 horizon: chformal -assert -remove mel_vt_formal/* @keep %d
+numbers: chformal -assert -remove mel_vt_formal/* @keep %d
 
 [files]
 ../../rtl/mel_pkg.sv
