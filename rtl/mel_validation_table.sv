@@ -10,7 +10,7 @@ module mel_validation_table
 #(
     parameter int unsigned NUM_SRC       = NUM_SRC_MAX,
     parameter int unsigned NUM_SG        = NUM_SG_MAX,
-    // Table size and credit depth, smaller only in the formal proof. They hide
+    // Table size and credit depth, which the formal proof can shrink. They hide
     // the package constants of the same name inside this module.
     // verilator lint_off VARHIDDEN
     parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,
