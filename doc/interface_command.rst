@@ -3,9 +3,9 @@ Command line and timebase
 
 The host controls the chip over one serial line, ``cmd_serial``, which
 carries 16-bit frames at one bit per clock. The command decoder finds the
-frame boundary by hunting for SYNC frames, checks a 4-bit CRC on every frame
-and turns the good frames into validations, timestamp resets, epoch switches
-and register accesses. The timebase owns the tick counter and the timestamp
+frame boundary by hunting for SYNC and IDLE frames, checks a 4-bit CRC on
+every frame and turns the good frames into validations, timestamp resets,
+epoch switches and register accesses. The timebase owns the tick counter and the timestamp
 that the front ends see on ``time_bus``, and it turns a decoded VALIDATE into
 the validation time ``V`` that the rest of the chip uses.
 
@@ -28,8 +28,8 @@ same rule by which the front-end latch stamps a hit, so a hit and a
 validation bit sampled at one edge carry the same timestamp.
 
 The line has no clock of its own and no idle state. A host that has nothing
-to send keeps sending frames (IDLE or SYNC). The all-zero frame ``0x0000`` is
-a valid IDLE frame.
+to send keeps sending IDLE (``0x0BC9``) or SYNC (``0x173D``) frames, in any
+mix. A line stuck at zero or at one gives CRC errors.
 
 Frame format
 ~~~~~~~~~~~~
@@ -79,10 +79,14 @@ earliest tick and bit 0 the latest. Bit 15 selects one of two layouts.
      - CRC-4 of bits 15:4
 
 The CRC uses the polynomial x^4 + x + 1 with an initial value of zero. It is
-computed over bits 15:4 in the order they are sent, and no final XOR is
-applied. For example, the SYNC frame has bits 15:4 equal to ``0x1B5`` and CRC
-``0x1``, so the whole frame is ``0x1B51``. None of its 15 rotations is a
-SYNC frame, and each differs from it in at least six bits.
+computed over bits 15:4 in the order they are sent, and the result is
+inverted (XOR with ``0xF``) before it goes into bits 3:0. For example, the
+SYNC frame has bits 15:4 equal to ``0x173``, whose CRC before the inversion
+is ``0x2``, so the whole frame is ``0x173D``.
+
+The inversion is there for framing. Shifting a CRC codeword left by a bit
+gives another codeword, so without it every opcode frame, whose leading bits
+are zero, would still pass the check when read one to three bits late.
 
 Commands
 ~~~~~~~~
@@ -97,12 +101,12 @@ Commands
      - Action
    * - 0
      - IDLE
-     - ignored
+     - ``0xBC``
      - none
-     - none
+     - frame alignment, no action while locked
    * - 1
      - SYNC
-     - ``0xB5``
+     - ``0x73``
      - none
      - frame alignment, no action while locked
    * - 2
@@ -160,8 +164,9 @@ After reset the decoder is unlocked and hunts for the frame boundary. It
 keeps a candidate boundary and, once every 16 cycles, looks at the 16 bits
 that end there:
 
-- If they form the SYNC frame ``0x1B51``, a count of consecutive SYNC frames
-  goes up. When it reaches ``LOCK_SYNCS`` (4), the decoder is locked at that
+- If they form an alignment frame, which is the SYNC frame ``0x173D`` or the
+  IDLE frame ``0x0BC9``, a count of consecutive alignment frames goes up.
+  When it reaches ``LOCK_SYNCS`` (4), the decoder is locked at that
   boundary.
 - Any other value clears the count and moves the boundary one bit later, so
   the next check comes 17 cycles after this one. Sixteen such slips try every
@@ -171,9 +176,10 @@ The first check after reset looks at the 16 bits that end at tick 12, and
 bits before tick 0 read as zero. A reference model that starts from reset
 therefore follows the decoder exactly.
 
-Frames are decoded only while the decoder is locked. The SYNC frame that
-completes lock is not decoded, and the frame after it is the first one
-decoded. While locked the boundary stays fixed, and SYNC frames are no-ops.
+Frames are decoded only while the decoder is locked. The alignment frame
+that completes lock is not decoded, and the frame after it is the first one
+decoded. While locked the boundary stays fixed, and SYNC and IDLE frames are
+no-ops.
 
 The decoder loses lock when ``UNLOCK_ERRORS`` (4) consecutive frames have a
 CRC error. Any frame with a good CRC clears that count. On the fourth error
@@ -181,17 +187,36 @@ the frame is counted as a CRC error as usual, ``lock_loss`` is counted once,
 and hunting resumes one bit later than the old boundary (the first check
 comes 17 cycles after the failing frame).
 
-A host that sends SYNC frames without a break to a hunting decoder (for
-example after reset) gets lock at the latest by the last bit of the 20th
-SYNC frame. We recommend sending 24 SYNC frames before the first command.
+A host that sends SYNC or IDLE frames without a break to a hunting decoder
+(for example after reset) gets lock at the latest by the last bit of the
+20th frame. We recommend sending 24 SYNC frames before the first command.
 
-Note that the SYNC frame read one to three bits late still has a good CRC
-(``0x36A2``, ``0x6D44`` and ``0xDA88``, which decode as EPOCH_SWITCH,
-reserved and VALIDATE). If the line drops or adds a bit while the decoder is
-locked, a stream of SYNC or IDLE frames therefore need not break lock. To
-force the decoder to hunt again, the host sends at least 79 ones in a row
-(five ``0xFFFF`` frames). ``0xFFFF`` has a bad CRC, so every check inside the
-run is a CRC error whatever the boundary.
+Slips
+~~~~~
+
+The SYNC and IDLE codes are chosen so that reading two consecutive
+alignment frames at a wrong offset never gives a good frame. This covers the
+15 rotations of each frame and every read across a SYNC/IDLE, IDLE/SYNC,
+SYNC/SYNC or IDLE/IDLE boundary, 60 reads in all, and each of them differs
+from both SYNC and IDLE in at least six bits. When the line drops or repeats
+1 to 15 bits while the host sends any mix of SYNC and IDLE frames, every
+frame check after the slip is therefore a CRC error, except the one or two
+checks whose window holds the slipped bits.
+
+We call the first bit that arrives out of place (the first repeated bit, or
+the bit after the dropped ones) the first slipped bit. The decoder loses lock
+at the latest at the sixth frame check whose window ends at or after it. The
+last bit of that window comes at most 93 ticks after the first slipped bit,
+and ``lock_loss`` is counted once.
+The decoder then hunts and locks again on the SYNC and IDLE frames that
+follow. The window that completes the new lock ends at most 303 ticks after
+the one that lost it. The host takes no part in either step.
+
+A frame other than SYNC and IDLE can form a good frame when it is read at a
+wrong offset. Commands sent in the six frames after a slip can therefore be
+misread, and a VALIDATE sent while the decoder hunts is lost. Its tag shows
+up as ``lost_cnt`` of the next decoded VALIDATE, as for a VALIDATE with a
+CRC error.
 
 Command timing
 ~~~~~~~~~~~~~~
@@ -209,7 +234,7 @@ depend on the line or on other traffic.
      - Cycle, tick of bit 0 = ``k``
    * - decoder outputs (``val_o``, ``epoch_o``, ``reg_o``, ``err_o``)
      - ``k + 5``
-   * - ``locked_o`` rises after the locking SYNC frame
+   * - ``locked_o`` rises after the locking alignment frame
      - ``k + 5``
    * - ``locked_o`` falls after the fourth CRC-error frame
      - ``k + 5``
@@ -288,7 +313,10 @@ pulse in ``err_o`` (a ``cmd_err_t``), and the monitor counts the pulses.
    * - DATA frame while no command is open
      - frame ignored
      - ``bad_opcode``
-   * - SYNC frame with a payload other than ``0xB5``
+   * - SYNC frame with a payload other than ``0x73``
+     - frame ignored
+     - ``bad_opcode``
+   * - IDLE frame with a payload other than ``0xBC``
      - frame ignored
      - ``bad_opcode``
    * - non-DATA frame or CRC-error frame while a command is open

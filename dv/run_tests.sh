@@ -80,16 +80,18 @@ scripted cmd_errors_detail cmd_errors 1
 scripted hang_watchdog hang 1
 scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
+scripted cmd_slips slip 1
+scripted cmd_slips_2 slip 2
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then
   stim=$work/reset_alone.stim
   {
     echo "CFG drain 4000"
-    for i in $(seq 0 23); do echo "F $((i * 16)) 1b51"; done
+    for i in $(seq 0 23); do echo "F $((i * 16)) 173d"; done
     echo "R 1000 3"
-    for i in $(seq 0 23); do echo "F $((1005 + i * 16)) 1b51"; done
-    echo "F 1389 5006"
+    for i in $(seq 0 23); do echo "F $((1005 + i * 16)) 173d"; done
+    echo "F 1389 5009"
     echo "END 1500"
   } > "$stim"
   add reset_alone 5 "$stim"

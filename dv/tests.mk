@@ -17,7 +17,7 @@ TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
               -CFLAGS -I$(CURDIR)/dv/model $(VLT) dv/tb/mel_tb.vlt
 
-.PHONY: test tb-full tb-small tb-gen
+.PHONY: test tb-full tb-small tb-gen slip-check
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
@@ -52,5 +52,9 @@ $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
-test: tb-full tb-gen
+# Slip detection with the command line codes, every slip and idle mix
+slip-check:
+	python3 dv/tb/mel_slip_check.py
+
+test: slip-check tb-full tb-gen
 	dv/run_tests.sh $(TB_BUILD)

@@ -2,10 +2,11 @@
 //
 // The serial line is synchronized and shifted into a 16-bit window that is
 // checked at one frame boundary every 16 cycles. While unlocked we hunt for
-// SYNC frames and slip the boundary one bit after every miss. Once locked,
-// the aligner registers each frame with its CRC result and stamp, and the
-// command stage turns it into a validation, epoch request, register request
-// or error pulse, all DECODE_DELAY cycles after the tick of bit 0.
+// alignment frames (SYNC or IDLE) and slip the boundary one bit after every
+// miss. Once locked, the aligner registers each frame with its CRC result and
+// stamp, and the command stage turns it into a validation, epoch request,
+// register request or error pulse, all DECODE_DELAY cycles after the tick of
+// bit 0.
 module mel_cmd_decoder
   import mel_pkg::*;
 (
@@ -31,7 +32,9 @@ module mel_cmd_decoder
   localparam int HEAD_W = FRAME_W - CRC_W;
   localparam int PAYLOAD_W = HEAD_W - 1 - $bits(opcode_e);
   localparam logic [HEAD_W-1:0] SYNC_HEAD = {1'b0, OP_SYNC, SYNC_PAYLOAD};
+  localparam logic [HEAD_W-1:0] IDLE_HEAD = {1'b0, OP_IDLE, IDLE_PAYLOAD};
   localparam logic [FRAME_W-1:0] SYNC_FRAME = {SYNC_HEAD, crc4(SYNC_HEAD)};
+  localparam logic [FRAME_W-1:0] IDLE_FRAME = {IDLE_HEAD, crc4(IDLE_HEAD)};
 
   // The aligner sees bit 0 of a frame SYNC_STAGES + 1 cycles after its tick,
   // and bit 15 went in FRAME_W - 1 ticks earlier.
@@ -106,14 +109,14 @@ module mel_cmd_decoder
   logic [SYNC_CNT_W-1:0] sync_cnt_q;
   logic [ ERR_CNT_W-1:0] err_cnt_q;
   logic                  window_crc_ok;
-  logic                  window_is_sync;
+  logic                  window_is_align;
   logic                  locked_d;
   logic [SYNC_CNT_W-1:0] sync_cnt_d;
   logic [ ERR_CNT_W-1:0] err_cnt_d;
   logic                  lose_lock;
 
-  assign window_crc_ok  = (crc4(shift_q[FRAME_W-1:CRC_W]) == shift_q[CRC_W-1:0]);
-  assign window_is_sync = (shift_q == SYNC_FRAME);
+  assign window_crc_ok   = (crc4(shift_q[FRAME_W-1:CRC_W]) == shift_q[CRC_W-1:0]);
+  assign window_is_align = (shift_q == SYNC_FRAME) || (shift_q == IDLE_FRAME);
 
   always_comb begin
     locked_d   = locked_q;
@@ -123,7 +126,7 @@ module mel_cmd_decoder
     lose_lock  = 1'b0;
 
     if (at_boundary && !locked_q) begin
-      if (!window_is_sync) begin
+      if (!window_is_align) begin
         sync_cnt_d = '0;
         slip_d     = 1'b1;
       end else if (sync_cnt_q == SYNC_CNT_W'(LOCK_SYNCS - 1)) begin
@@ -249,6 +252,7 @@ module mel_cmd_decoder
       end else begin
         unique case (frame_opcode)
           OP_IDLE: begin
+            err_d.bad_opcode = (frame_payload != IDLE_PAYLOAD);
           end
 
           OP_SYNC: begin
@@ -358,10 +362,10 @@ module mel_cmd_decoder
       since_boundary_q == (BIT_CNT_W + 1)'(FRAME_W - 1) || since_boundary_q == (BIT_CNT_W + 1)'(FRAME_W))
   else $error("frame boundaries are not 16 or 17 cycles apart");
 
-  a_no_slip_on_sync :
+  a_no_slip_on_align :
   assert property (@(posedge clk) disable iff (!rst_n)
-    at_boundary && !locked_q && window_is_sync |=> !slip_q)
-  else $error("slip after a SYNC frame while hunting");
+    at_boundary && !locked_q && window_is_align |=> !slip_q)
+  else $error("slip after an alignment frame while hunting");
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

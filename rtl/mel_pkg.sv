@@ -84,7 +84,9 @@ package mel_pkg;
   // Command line
   localparam int unsigned FRAME_W = 16;
   localparam int unsigned CRC_W = 4;
-  localparam logic [7:0] SYNC_PAYLOAD = 8'hB5;
+  localparam logic [7:0] SYNC_PAYLOAD = 8'h73;
+  localparam logic [7:0] IDLE_PAYLOAD = 8'hBC;
+  localparam logic [3:0] CRC_XOR = 4'hF;
   localparam int unsigned LOCK_SYNCS = 4;
   localparam int unsigned UNLOCK_ERRORS = 4;
 
@@ -513,7 +515,9 @@ package mel_pkg;
     return (d[TSX_W-1:WIN_W] == '0) && (d[WIN_W-1:0] <= width);
   endfunction
 
-  // CRC-4, x^4 + x + 1, initial value zero, over the 12 upper frame bits MSB first
+  // CRC-4, x^4 + x + 1, initial value zero, over the 12 upper frame bits MSB
+  // first, sent inverted. The inversion keeps a shifted frame that has leading
+  // zeros from passing the check.
   function automatic logic [CRC_W-1:0] crc4(logic [FRAME_W-CRC_W-1:0] data);
     logic [CRC_W-1:0] c;
     logic fb;
@@ -522,7 +526,7 @@ package mel_pkg;
       fb = c[3] ^ data[i];
       c = {c[2:0], 1'b0} ^ (fb ? 4'b0011 : 4'b0000);
     end
-    return c;
+    return c ^ CRC_XOR;
   endfunction
 
 endpackage

@@ -9,7 +9,10 @@
 #define NUM_SG 8
 #define STRIPS 32
 #define PIXELS 256
-#define SYNC_FRAME 0x1B51
+#define SYNC_FRAME 0x173D
+#define IDLE_FRAME 0x0BC9
+#define CRC_XOR 0xF
+#define SLIP_IDLE_FRAMES 32
 #define PREAMBLE 24
 #define DFE_DEFAULT 320
 #define LATENCY_DEFAULT 4095
@@ -51,7 +54,7 @@ static int crc4(int data12) {
     int feedback = ((c >> 3) ^ (data12 >> i)) & 1;
     c = ((c << 1) & 0xF) ^ (feedback ? 0x3 : 0);
   }
-  return c;
+  return c ^ CRC_XOR;
 }
 
 static int frame(int upper12) { return (upper12 << 4) | crc4(upper12); }
@@ -95,7 +98,7 @@ static void put_frame(int value) {
 }
 
 static void idle_until(long tick) {
-  while (line_tick < tick) put_frame(0);
+  while (line_tick < tick) put_frame(IDLE_FRAME);
 }
 
 static void preamble(void) {
@@ -125,7 +128,7 @@ static void validate_at(int source, long v) {
     fprintf(stderr, "mel_gen: VALIDATE for V = %ld is too late\n", v);
     exit(2);
   }
-  while (line_tick + 15 < stamp) put_frame(0);
+  while (line_tick + 15 < stamp) put_frame(IDLE_FRAME);
   put_frame(validate_frame(source, (int)(stamp - line_tick)));
 }
 
@@ -193,12 +196,20 @@ static void put_checked(int value, double rate) {
   put_frame(value);
 }
 
-/* The line slips one bit, the host forces a new hunt with 79 ones and sends SYNC again */
+/*
+ * The line repeats or drops one bit while the host idles. The host never
+ * learns of it, so it simply goes on idling until the decoder has lost lock
+ * and found the frames again.
+ */
 static void slip(void) {
-  printf("B %ld 0\n", line_tick);
-  line_tick++;
-  for (int i = 0; i < 5; i++) put_frame(0xFFFF);
-  preamble();
+  put_frame(IDLE_FRAME);
+  if (below(2)) {
+    printf("B %ld %d\n", line_tick, below(2));
+    line_tick++;
+  } else {
+    line_tick--;
+  }
+  for (int i = 0; i < SLIP_IDLE_FRAMES; i++) put_frame(below(2) ? SYNC_FRAME : IDLE_FRAME);
 }
 
 static void commands(const knobs_t *k, long start, long end) {
@@ -237,7 +248,7 @@ static void commands(const knobs_t *k, long start, long end) {
       if (next < line_tick) next = line_tick;
       continue;
     }
-    put_checked(0, k->error_rate);
+    put_checked(IDLE_FRAME, k->error_rate);
   }
 }
 
@@ -599,7 +610,7 @@ static void reconfig_line(const knobs_t *k, long until, long quiet_from, long qu
       continue;
     }
     if (now >= next_validate) next_validate = now + exponential(1.0 / rate);
-    put_frame(0);
+    put_frame(IDLE_FRAME);
   }
 }
 

@@ -7,7 +7,11 @@
 
 #define TS_MASK 0xFFFF
 #define NEVER INT64_MAX
-#define SYNC_FRAME 0x1B51
+#define SYNC_FRAME 0x173D
+#define IDLE_FRAME 0x0BC9
+#define SYNC_PAYLOAD 0x73
+#define IDLE_PAYLOAD 0xBC
+#define CRC_XOR 0xF
 #define LOCK_SYNCS 4
 #define UNLOCK_ERRORS 4
 #define DECODE_DELAY 5
@@ -183,7 +187,7 @@ static int crc4(int data12) {
     int fb = ((c >> 3) ^ (data12 >> i)) & 1;
     c = ((c << 1) & 0xF) ^ (fb ? 0x3 : 0);
   }
-  return c;
+  return c ^ CRC_XOR;
 }
 
 static mel_epoch *epoch_at(int id) { return id >= 0 ? &mel_exp.epochs[id] : NULL; }
@@ -1056,9 +1060,11 @@ static void frame_done(int64_t k, int frame) {
   int op = (frame >> 12) & 7;
   int payload = (frame >> 4) & 0xFF;
   switch (op) {
-    case 0: break;
+    case 0:
+      if (payload != IDLE_PAYLOAD) mel_exp.global_count[7]++;
+      break;
     case 1:
-      if (payload != 0xB5) mel_exp.global_count[7]++;
+      if (payload != SYNC_PAYLOAD) mel_exp.global_count[7]++;
       break;
     case 2: schedule(k + DECODE_DELAY, ACT_CMD, CMD_TS_RESET, 0, 0, k); break;
     case 3:
@@ -1092,7 +1098,7 @@ static void line_bit(int64_t k, int bit) {
   if (k != m.next_check) return;
   int frame = (int)m.shift;
   if (!m.locked) {
-    if (frame == SYNC_FRAME) {
+    if (frame == SYNC_FRAME || frame == IDLE_FRAME) {
       m.next_check = k + 16;
       if (++m.sync_count >= LOCK_SYNCS) {
         m.locked = 1;

@@ -5,6 +5,7 @@
 
 #include "mel_model_int.h"
 
+#define IDLE_FRAME 0x0BC9
 
 typedef struct {
   long tick;
@@ -177,6 +178,8 @@ int main(int argc, char **argv) {
       bit = raw;
     else if (tick <= line_until)
       bit = line_bits[15 - (line_until - tick)];
+    else if (line_until >= 0)
+      bit = (IDLE_FRAME >> (15 - (tick - line_until - 1) % 16)) & 1;
     if (in_reset) continue;
     mel_model_cmd_bit(tick, bit);
 

@@ -5,9 +5,9 @@ import argparse
 import random
 import sys
 
-SYNC = 0x1B51
 FRAME = 16
 OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
+SYNC_PAYLOAD, IDLE_PAYLOAD, CRC_XOR = 0x73, 0xBC, 0xF
 
 # Register addresses
 ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER = range(6)
@@ -31,7 +31,7 @@ def crc4(data):
     for i in range(11, -1, -1):
         feedback = ((crc >> 3) ^ (data >> i)) & 1
         crc = ((crc << 1) & 0xF) ^ (0x3 if feedback else 0)
-    return crc
+    return crc ^ CRC_XOR
 
 
 def with_crc(upper):
@@ -44,6 +44,10 @@ def opcode_frame(opcode, payload=0):
 
 def validate_frame(tag, source=0, phase=0):
     return with_crc(1 << 11 | source << 10 | phase << 6 | tag)
+
+
+SYNC = opcode_frame(OP_SYNC, SYNC_PAYLOAD)
+IDLE = opcode_frame(OP_IDLE, IDLE_PAYLOAD)
 
 
 class Stimulus:
@@ -460,6 +464,55 @@ def scenario_noepoch(stim):
     stim.validations(16000, 23000, 600)
     return 20000
 
+
+# Slips of 1 to 15 bits, dropped and repeated, while the host idles with
+# SYNC and IDLE frames. The decoder must lose lock and find the frames again
+# by itself. VALIDATEs sent while it hunts are lost and come back as a run
+# in front of the next decoded one.
+def scenario_slip(stim):
+    tick = stim.sync(0)
+    tick = stim.validate(tick + 300)
+    tick = stim.command(tick, [opcode_frame(OP_IDLE, 0x00), opcode_frame(OP_SYNC, 0xB5)])
+    for size in range(1, 16):
+        for repeat in (False, True):
+            tick = slip_while_idle(stim, tick, size, repeat)
+            for _ in range(stim.rng.randrange(3)):
+                tick = stim.validate(tick)
+            tick = idle_mix(stim, tick, 24)
+            for _ in range(2):
+                tick = stim.validate(tick, phase=stim.rng.randrange(16))
+    stim.traffic(500, tick, 0.005, 0.001)
+    tick += 6000
+    for counter in (0, 2, 6, 7, 9):
+        tick = stim.read_counter(tick, GLOBAL | counter)
+    return 20000
+
+
+def idle_mix(stim, tick, count):
+    for _ in range(count):
+        stim.frame(tick, stim.rng.choice((SYNC, IDLE)))
+        tick += FRAME
+    return tick
+
+
+# Idle frames with size bits dropped or repeated at a random point, written
+# bit by bit, then the frame grid moves by the slip
+def slip_while_idle(stim, tick, size, repeat):
+    frames = [stim.rng.choice((SYNC, IDLE)) for _ in range(10)]
+    sent = [value >> (FRAME - 1 - i) & 1 for value in frames for i in range(FRAME)]
+    cut = FRAME * 2 + stim.rng.randrange(FRAME)
+    if repeat:
+        line = sent[:cut] + sent[cut - size:cut] + sent[cut:]
+    else:
+        line = sent[:cut] + sent[cut + size:]
+    for offset, bit in enumerate(line):
+        stim.records.append((tick + offset, 'B %d %d' % (tick + offset, bit)))
+    tick += len(line)
+    stim.end = max(stim.end, tick)
+    stim.origin = tick
+    return tick
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -469,6 +522,7 @@ SCENARIOS = {
     'hang': scenario_hang,
     'order': scenario_order,
     'noepoch': scenario_noepoch,
+    'slip': scenario_slip,
 }
 
 

@@ -867,11 +867,24 @@ module mel_tb_top
     return -1;
   endfunction
 
+  // A line with nothing scheduled carries IDLE frames on the grid of the
+  // last frame, and zero before the first one.
+  localparam logic [FRAME_W-CRC_W-1:0] IdleHead = {1'b0, OP_IDLE, IDLE_PAYLOAD};
+  localparam logic [FRAME_W-1:0] IdleFrame = {IdleHead, crc4(IdleHead)};
+  longint idle_grid = -1;
+
+  function automatic logic line_bit(longint n);
+    if (frames.exists(n)) idle_grid = n;
+    if (line_bits.exists(n)) return line_bits[n];
+    if (idle_grid < 0) return 1'b0;
+    return IdleFrame[FRAME_W-1-int'((n-idle_grid)%longint'(FRAME_W))];
+  endfunction
+
   function automatic void drive_next();
     longint n;
     n = cycle + 1;
 
-    cmd_serial   <= line_bits.exists(n) ? line_bits[n] : 1'b0;
+    cmd_serial   <= line_bit(n);
     strip_prompt <= prompt_next;
 
     for (int dc = 0; dc < NUM_DC; dc++) begin
