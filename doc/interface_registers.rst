@@ -103,14 +103,14 @@ ignore writes. Reset values are the same for both banks.
      - 0
      - RO
      - global
-     - Bits 15:0 of the selected counter
+     - Bits 15:0 of the selected counter, whose 24 bits are kept as the snapshot
    * - 0x0C
      - MON_DATA_HI
      - 7:0
      - 0
      - RO
      - global
-     - Bits 23:16 of the selected counter
+     - Bits 23:16 of the snapshot
    * - 0x10
      - LATENCY
      - 11:0
@@ -333,10 +333,22 @@ thirteen global counters.
 MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
 9 set, bits 3:0 give the global index. With bit 9 clear, bits 8:2 give the
 source number as in hit words and bits 1:0 the per-source counter. An index
-that names no counter reads zero. A MON_DATA read in cycle ``n`` returns the
-counter as it stood in cycle ``n``. The two halves are read by two commands,
-so the counter can move between them. Software that needs a consistent value
-reads HI, LO and HI again and repeats when the two HI reads differ.
+that names no counter reads zero.
+
+A MON_DATA_LO read in cycle ``n`` returns bits 15:0 of the selected counter
+as it stood in cycle ``n``, and it copies all 24 bits of that value into a
+snapshot register. MON_DATA_HI returns bits 23:16 of the snapshot and leaves
+the snapshot as it is. Software reads LO and then HI and gets one 24-bit
+value, even when the counter carries into bit 16 between the two commands.
+For example, if the counter holds 0x02FFFE when LO is read and 0x030004 when
+HI is read, LO returns 0xFFFE and HI returns 0x02.
+
+Only a MON_DATA_LO read changes the snapshot. It holds zero after reset, so
+a HI read before the first LO read returns zero. A HI read returns the same
+snapshot as often as it is repeated. A MON_SEL write between LO and HI does
+not touch the snapshot, and HI still returns the counter that was selected
+when LO was read. A LO read whose response is dropped because the response
+queue is full still takes its snapshot.
 
 An event reaches its counter two cycles after the unit that saw it reports
 it at the monitor. The late, masked and no-epoch sums pass an adder tree
@@ -462,10 +474,13 @@ in cycle ``n + 4`` of the refused request.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-**Counter read and service report in one cycle.** A MON_DATA read in cycle
-``n`` returns the counter of cycle ``n``. When the frame that reports the
-counter is built in that same cycle, the read returns the value that the
-frame carries. A read one cycle later returns the count gathered since.
+**Counter read and service report in one cycle.** A MON_DATA_LO read in
+cycle ``n`` takes the counter of cycle ``n``. When the frame that reports the
+counter is built in that same cycle, the read and its snapshot hold the value
+that the frame carries. A read one cycle later returns the count gathered
+since. A frame that clears the counter between the LO and the HI read does
+not reach the snapshot, so HI returns the high bits of the value before the
+clear.
 
 **Mask write and hit lookup.** A mask write lands in the shadow bank, and
 writes are refused while the lock is set. The shadow bank is therefore never

@@ -82,6 +82,7 @@ scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
 scripted cmd_slips slip 1
 scripted cmd_slips_2 slip 2
+scripted mon_snapshot mon_snapshot 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

@@ -12,8 +12,8 @@
 #define MEL_REG_MASK_ADDR        0x08u
 #define MEL_REG_MASK_DATA        0x09u
 #define MEL_REG_MON_SEL          0x0Au
-#define MEL_REG_MON_DATA_LO      0x0Bu
-#define MEL_REG_MON_DATA_HI      0x0Cu
+#define MEL_REG_MON_DATA_LO      0x0Bu /* also takes the snapshot */
+#define MEL_REG_MON_DATA_HI      0x0Cu /* from the snapshot */
 
 /* Epoch fields, shadow bank (read and write) */
 #define MEL_REG_LATENCY          0x10u
@@ -116,6 +116,13 @@
 #define MEL_MON_SEL_GLOBAL(index)                                        \
   (MEL_MON_SEL_GLOBAL_MASK | ((unsigned)(index) & MEL_MON_SEL_GINDEX_MASK))
 #define MEL_MON_DATA_HI_MASK     0x00FFu
+
+/*
+ * A MON_DATA_LO read keeps the whole counter in a snapshot, and MON_DATA_HI
+ * returns the high bits of that snapshot. Read LO, then HI, and join them.
+ */
+#define MEL_MON_VALUE(lo, hi)                                            \
+  ((((unsigned long)(hi) & MEL_MON_DATA_HI_MASK) << 16) | ((unsigned long)(lo) & 0xFFFFu))
 
 /* Per-source counters */
 #define MEL_CNT_ACCEPTED         0u

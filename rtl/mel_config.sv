@@ -290,23 +290,38 @@ module mel_config
   end
 
   // Read pipeline
-  stage_t stage1_q;
-  stage_t stage2_q;
-  stage_t stage3_q;
-  stage_t with_monitor;
+  stage_t             stage1_q;
+  stage_t             stage2_q;
+  stage_t             stage3_q;
+  stage_t             with_monitor;
   // Only the payload of the last stage reaches the FIFO
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t with_mask;
+  stage_t             with_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // mon_value_i lags mon_sel by two cycles, so the value taken in stage 2 is
-  // the counter as it stood in the cycle of the request.
+  // the counter as it stood in the cycle of the request. A low-half read also
+  // keeps the whole counter, and the high half is always read from that copy
+  // so that the two halves belong together.
+  logic   [CNT_W-1:0] mon_snapshot_q;
+  logic               snapshot_take;
+
+  assign snapshot_take = stage2_q.valid && stage2_q.read && stage2_q.src == SRC_MON_LO;
+
   always_comb begin
     with_monitor = stage2_q;
     if (stage2_q.src == SRC_MON_LO) begin
       with_monitor.data = mon_value_i[15:0];
     end else if (stage2_q.src == SRC_MON_HI) begin
-      with_monitor.data = 16'(mon_value_i[CNT_W-1:16]);
+      with_monitor.data = 16'(mon_snapshot_q[CNT_W-1:16]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_snapshot_q <= '0;
+    end else if (snapshot_take) begin
+      mon_snapshot_q <= mon_value_i;
     end
   end
 
@@ -432,6 +447,9 @@ module mel_config
   a_release_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
     epoch_ctl_i.release_valid |=> cfg_o.bank[0] == cfg_o.bank[1]);
+
+  a_snapshot_only_on_low_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_take |=> $stable(mon_snapshot_q));
 
   a_mask_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -117,6 +117,7 @@ static struct {
   int svc_max_defer;
   int mask_addr;
   int mon_sel;
+  long long mon_snapshot;
   mel_bank bank[2];
   uint16_t mask[2][MEL_NUM_SRC][16];
   int lock;
@@ -373,9 +374,11 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
       data = m.mask[(m.mask_addr >> 7) & 1][src][word];
   } else if (addr == 0x0A) {
     data = m.mon_sel;
-  } else if (addr == 0x0B || addr == 0x0C) {
-    long long v = counter_value(m.mon_sel);
-    data = addr == 0x0B ? (int)(v & 0xFFFF) : (int)((v >> 16) & 0xFF);
+  } else if (addr == 0x0B) {
+    m.mon_snapshot = counter_value(m.mon_sel);
+    data = (int)(m.mon_snapshot & 0xFFFF);
+  } else if (addr == 0x0C) {
+    data = (int)((m.mon_snapshot >> 16) & 0xFF);
   } else if (addr >= 0x10 && addr <= 0x17) {
     data = bank_field(&m.bank[!m.cur_idx], addr - 0x10);
   } else {

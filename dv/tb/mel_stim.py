@@ -513,6 +513,62 @@ def slip_while_idle(stim, tick, size, repeat):
     return tick
 
 
+# Counter reads while the late-hit sum grows by one for every double column
+# every other cycle, so its low half carries between the two reads of a pair.
+# The flood pauses around every MON_DATA_LO read, so the value read does not
+# depend on how many cycles a late hit takes to reach its counter.
+def scenario_mon_snapshot(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+
+    # No snapshot yet, so the high half reads zero
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+
+    rate = stim.num_dc // 2
+    carry_gap = -(-0x10000 // rate) + 200
+    start = tick + 200
+    end = start + 2 * carry_gap + 3000
+    lows = []
+
+    def read_low(at):
+        after = stim.read(at, MON_DATA_LO)
+        lows.append(after - FRAME)
+        return after
+
+    # Pairs read back to back, pairs with more than 2^16 counts between the
+    # halves and other reads in between, and a MON_SEL write between the
+    # halves
+    tick = start + 600
+    for _ in range(6):
+        tick = read_low(tick)
+        tick = stim.read(tick, MON_DATA_HI)
+        tick += FRAME * stim.rng.randrange(1, 8)
+    for _ in range(2):
+        low = read_low(tick)
+        tick = stim.read(tick + carry_gap, MON_DATA_HI)
+        stim.read(low + 600, ID)
+        stim.read(low + 1200, MON_DATA_HI)
+        tick = read_low(tick)
+    tick = read_low(tick)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 0)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = read_low(tick)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = read_low(end + 1000)
+    stim.read(tick, MON_DATA_HI)
+
+    # Late hits, offered 400 ticks after their stamp against a D_fe of 320
+    offer = 4 + 2 + 400
+    for dc in range(stim.num_dc):
+        for index, hit in enumerate(range(start + dc % 2, end, 2)):
+            if any(low - 16 <= hit + offer <= low + 48 for low in lows):
+                continue
+            stim.pixel(hit, dc, index % 256, 4, 400)
+    return 10000
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -523,6 +579,7 @@ SCENARIOS = {
     'order': scenario_order,
     'noepoch': scenario_noepoch,
     'slip': scenario_slip,
+    'mon_snapshot': scenario_mon_snapshot,
 }
 
 

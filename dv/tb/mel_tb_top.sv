@@ -120,7 +120,10 @@ module mel_tb_top
   reg_read_t             reg_reads             [          $];
   longint                write_ticks           [int]         [$];
   longint                svc_sum               [NumCounters];
-  longint                last_low              [int];
+  int                    snapshot_counter = -1;
+  longint                snapshot_low = 0;
+  longint                snapshot_adjust = 0;
+  longint                snapshot_tick = -1;
   int                    svc_next_group = 0;
   int                    svc_group = 0;
   int                    svc_words_left = 0;
@@ -740,7 +743,9 @@ module mel_tb_top
   // The model never clears a counter and knows nothing of upsets, so a
   // MON_DATA reply gets back what service frames reported and loses the
   // corrections the testbench caused. A double upset of a global field
-  // flips the bits of its register until software rewrites it.
+  // flips the bits of its register until software rewrites it. MON_DATA_HI
+  // comes from the snapshot of the last MON_DATA_LO read, so it is corrected
+  // with that read's counter and adjustment, whatever MON_SEL holds now.
   function automatic word_t model_view_of_reply(word_t word);
     reg_read_t read;
     int counter;
@@ -763,9 +768,26 @@ module mel_tb_top
     end
     if (word[16]) return word;
     word[15:0] ^= 16'(upset_deviation(read.addr, read.tick));
-    if (read.addr != 'h0b && read.addr != 'h0c) return word;
+
+    // Snapshot read, or no snapshot since reset
+    if (read.addr == 'h0c) begin
+      if (snapshot_counter < 0 || snapshot_tick < seg_origin) return word;
+      value = (longint'(word[7:0]) << 16 | snapshot_low) + snapshot_adjust;
+      if (verbose > 0)
+        $display(
+            "reply %h from the snapshot of counter %0d taken at %0d",
+            word,
+            snapshot_counter,
+            snapshot_tick - seg_origin
+        );
+      word[15:0] = {8'd0, value[23:16]};
+      return word;
+    end
+    if (read.addr != 'h0b) return word;
 
     counter = counter_of(read.mon_sel);
+    snapshot_counter = counter;
+    snapshot_tick = read.tick;
     if (counter < 0) return word;
     adjust = svc_sum[counter];
     if (verbose > 0)
@@ -777,17 +799,9 @@ module mel_tb_top
           adjust
       );
     if (counter == TmrCounter) adjust -= upsets_before(read.tick);
-    if (read.addr == 'h0b) begin
-      last_low[counter] = longint'(word[15:0]);
-      word[15:0] = 16'(longint'(word[15:0]) + adjust);
-    end else begin
-      if (!last_low.exists(counter)) begin
-        fail($sformatf("MON_DATA_HI of counter %03h read before its low half", read.mon_sel));
-        return word;
-      end
-      value = (longint'(word[7:0]) << 16 | last_low[counter]) + adjust;
-      word[15:0] = {8'd0, value[23:16]};
-    end
+    snapshot_low = longint'(word[15:0]);
+    snapshot_adjust = adjust;
+    word[15:0] = 16'(longint'(word[15:0]) + adjust);
     return word;
   endfunction
 
