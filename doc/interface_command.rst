@@ -207,10 +207,10 @@ We call the first bit that arrives out of place (the first repeated bit, or
 the bit after the dropped ones) the first slipped bit. The decoder loses lock
 at the latest at the sixth frame check whose window ends at or after it. The
 last bit of that window comes at most 93 ticks after the first slipped bit,
-and ``lock_loss`` is counted once.
-The decoder then hunts and locks again on the SYNC and IDLE frames that
-follow. The window that completes the new lock ends at most 303 ticks after
-the one that lost it. The host takes no part in either step.
+and ``lock_loss`` is counted once. The decoder then hunts and locks again on
+the SYNC and IDLE frames that follow. The window that completes the new lock
+ends at most 303 ticks after the one that lost it. The host takes no part in
+either step.
 
 A frame other than SYNC and IDLE can form a good frame when it is read at a
 wrong offset. Commands sent in the six frames after a slip can therefore be
