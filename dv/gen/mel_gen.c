@@ -197,7 +197,7 @@ static void put_checked(int value, double rate) {
 }
 
 /*
- * The line repeats or drops one bit while the host idles. The host never
+ * The line gains or drops one bit while the host idles. The host never
  * learns of it, so it simply goes on idling until the decoder has lost lock
  * and found the frames again.
  */
