@@ -472,7 +472,10 @@ def scenario_noepoch(stim):
 def scenario_slip(stim):
     tick = stim.sync(0)
     tick = stim.validate(tick + 300)
+
+    # IDLE and SYNC with the wrong payload are bad opcodes
     tick = stim.command(tick, [opcode_frame(OP_IDLE, 0x00), opcode_frame(OP_SYNC, 0xB5)])
+
     for size in range(1, 16):
         for repeat in (False, True):
             tick = slip_while_idle(stim, tick, size, repeat)
