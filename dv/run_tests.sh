@@ -84,16 +84,19 @@ scripted runs_two_kinds runs 1
 scripted ts_reset_pending ts_reset 1
 scripted pairs_full_queue pairs 1
 scripted service_defer defer 1
+scripted cmd_slips slip 1
+scripted cmd_slips_2 slip 2
+scripted mon_snapshot mon_snapshot 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then
   stim=$work/reset_alone.stim
   {
     echo "CFG drain 4000"
-    for i in $(seq 0 23); do echo "F $((i * 16)) 1b51"; done
+    for i in $(seq 0 23); do echo "F $((i * 16)) 173d"; done
     echo "R 1000 3"
-    for i in $(seq 0 23); do echo "F $((1005 + i * 16)) 1b51"; done
-    echo "F 1389 5006"
+    for i in $(seq 0 23); do echo "F $((1005 + i * 16)) 173d"; done
+    echo "F 1389 5009"
     echo "END 1500"
   } > "$stim"
   add reset_alone 5 "$stim"

@@ -5,9 +5,9 @@ import argparse
 import random
 import sys
 
-SYNC = 0x1B51
 FRAME = 16
 OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
+SYNC_PAYLOAD, IDLE_PAYLOAD, CRC_XOR = 0x73, 0xBC, 0xF
 
 # Register addresses
 ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER = range(6)
@@ -31,7 +31,7 @@ def crc4(data):
     for i in range(11, -1, -1):
         feedback = ((crc >> 3) ^ (data >> i)) & 1
         crc = ((crc << 1) & 0xF) ^ (0x3 if feedback else 0)
-    return crc
+    return crc ^ CRC_XOR
 
 
 def with_crc(upper):
@@ -44,6 +44,10 @@ def opcode_frame(opcode, payload=0):
 
 def validate_frame(tag, source=0, phase=0):
     return with_crc(1 << 11 | source << 10 | phase << 6 | tag)
+
+
+SYNC = opcode_frame(OP_SYNC, SYNC_PAYLOAD)
+IDLE = opcode_frame(OP_IDLE, IDLE_PAYLOAD)
 
 
 class Stimulus:
@@ -623,6 +627,112 @@ def scenario_defer(stim):
         tick = stim.read_counter(tick, GLOBAL | counter)
     return 30000
 
+# Slips of 1 to 15 bits, dropped and repeated, while the host idles with
+# SYNC and IDLE frames. The decoder must lose lock and find the frames again
+# by itself. VALIDATEs sent while it hunts are lost and come back as a run
+# in front of the next decoded one.
+def scenario_slip(stim):
+    tick = stim.sync(0)
+    tick = stim.validate(tick + 300)
+
+    # IDLE and SYNC with the wrong payload are bad opcodes
+    tick = stim.command(tick, [opcode_frame(OP_IDLE, 0x00), opcode_frame(OP_SYNC, 0xB5)])
+
+    for size in range(1, 16):
+        for repeat in (False, True):
+            tick = slip_while_idle(stim, tick, size, repeat)
+            for _ in range(stim.rng.randrange(3)):
+                tick = stim.validate(tick)
+            tick = idle_mix(stim, tick, 24)
+            for _ in range(2):
+                tick = stim.validate(tick, phase=stim.rng.randrange(16))
+    stim.traffic(500, tick, 0.005, 0.001)
+    tick += 6000
+    for counter in (0, 2, 6, 7, 9):
+        tick = stim.read_counter(tick, GLOBAL | counter)
+    return 20000
+
+
+def idle_mix(stim, tick, count):
+    for _ in range(count):
+        stim.frame(tick, stim.rng.choice((SYNC, IDLE)))
+        tick += FRAME
+    return tick
+
+
+# Idle frames with size bits dropped or repeated at a random point, written
+# bit by bit, then the frame grid moves by the slip
+def slip_while_idle(stim, tick, size, repeat):
+    frames = [stim.rng.choice((SYNC, IDLE)) for _ in range(10)]
+    sent = [value >> (FRAME - 1 - i) & 1 for value in frames for i in range(FRAME)]
+    cut = FRAME * 2 + stim.rng.randrange(FRAME)
+    if repeat:
+        line = sent[:cut] + sent[cut - size:cut] + sent[cut:]
+    else:
+        line = sent[:cut] + sent[cut + size:]
+    for offset, bit in enumerate(line):
+        stim.records.append((tick + offset, 'B %d %d' % (tick + offset, bit)))
+    tick += len(line)
+    stim.end = max(stim.end, tick)
+    stim.origin = tick
+    return tick
+
+
+# Counter reads while the late-hit sum grows by one for every double column
+# every other cycle, so its low half carries between the two reads of a pair.
+# The flood pauses around every MON_DATA_LO read, so the value read does not
+# depend on how many cycles a late hit takes to reach its counter.
+def scenario_mon_snapshot(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+
+    # No snapshot yet, so the high half reads zero
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+
+    rate = stim.num_dc // 2
+    carry_gap = -(-0x10000 // rate) + 200
+    start = tick + 200
+    end = start + 2 * carry_gap + 3000
+    lows = []
+
+    def read_low(at):
+        after = stim.read(at, MON_DATA_LO)
+        lows.append(after - FRAME)
+        return after
+
+    # Pairs read back to back, pairs with more than 2^16 counts between the
+    # halves and other reads in between, and a MON_SEL write between the
+    # halves
+    tick = start + 600
+    for _ in range(6):
+        tick = read_low(tick)
+        tick = stim.read(tick, MON_DATA_HI)
+        tick += FRAME * stim.rng.randrange(1, 8)
+    for _ in range(2):
+        low = read_low(tick)
+        tick = stim.read(tick + carry_gap, MON_DATA_HI)
+        stim.read(low + 600, ID)
+        stim.read(low + 1200, MON_DATA_HI)
+        tick = read_low(tick)
+    tick = read_low(tick)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 0)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = read_low(tick)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+    tick = stim.read(tick, MON_DATA_HI)
+    tick = read_low(end + 1000)
+    stim.read(tick, MON_DATA_HI)
+
+    # Late hits, offered 400 ticks after their stamp against a D_fe of 320
+    offer = 4 + 2 + 400
+    for dc in range(stim.num_dc):
+        for index, hit in enumerate(range(start + dc % 2, end, 2)):
+            if any(low - 16 <= hit + offer <= low + 48 for low in lows):
+                continue
+            stim.pixel(hit, dc, index % 256, 4, 400)
+    return 10000
 
 SCENARIOS = {
     'tmr': scenario_tmr,
@@ -637,6 +747,8 @@ SCENARIOS = {
     'ts_reset': scenario_ts_reset,
     'pairs': scenario_pairs,
     'defer': scenario_defer,
+    'slip': scenario_slip,
+    'mon_snapshot': scenario_mon_snapshot,
 }
 
 
