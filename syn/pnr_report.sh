@@ -9,11 +9,11 @@ problem() {
   fail=1
 }
 
-# Cells between the launch and the capture of the first path in a report
-# section, the launching flop excluded
+# Worst path of one kind (max or min) in a report: start, end, cells between
+# launch and capture (the launching flop excluded) and slack
 path_line() {
   awk -v kind="$2" '
-    /^Startpoint:/ && !found { start = $2; reading = 1; depth = 0; launch = 0; arrived = 0; next }
+    /^Startpoint:/ { start = $2; reading = 1; depth = 0; launch = 0; arrived = 0; counting = 0; next }
     reading && /^Endpoint:/ { end = $2 }
     reading && /^Path Type:/ && $3 != kind { reading = 0; next }
     reading && !arrived && /clock network delay/ { counting = 1; next }
@@ -22,10 +22,14 @@ path_line() {
     reading && counting && /data arrival time/ { counting = 0; arrived = 1 }
     reading && /slack \(/ {
       if (launch == 0) depth -= 2
-      printf "%s -> %s, depth %d, slack %s\n", start, end, depth, $1
+      if (!found || $1 + 0 < worst + 0) {
+        worst = $1
+        line = sprintf("%s -> %s, depth %d, slack %s", start, end, depth, $1)
+      }
       found = 1
-      exit
+      reading = 0
     }
+    END { if (found) print line; else print "no " kind " path in the report" }
   ' "$1"
 }
 
