@@ -40,6 +40,12 @@ if { [regexp {mel_tmr_reg} [tee -q -s result.string ls]] } {
 synth -top $top -noabc
 opt_clean -purge
 
+# Name every flop after the bits it drives
+# Timing reports then show register names, and the netlist tests find the
+# three copies of configuration bit b as copy_q[N]_reg with N = copy * width
+# + b in the voted register.
+yosys rename -wire -suffix _reg t:*DFF*
+
 # Map to cells
 dfflibmap -liberty $seq_lib {*}$dont_use
 opt -purge

@@ -103,6 +103,8 @@ def tmr_check(netlist):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--small", required=True, help="stat.json of the 8 + 2 top")
+    parser.add_argument("--title", default="8 + 2 build (mel_top, NUM_DC 8, NUM_SG 2)")
+    parser.add_argument("--budget", action="store_true", help="compare with the 8 + 2 budget")
     parser.add_argument("--small-netlist", required=True)
     parser.add_argument("--full-units", nargs="*", default=[],
                         help="UNIT:stat.json of each unit synthesized alone at full size")
@@ -121,10 +123,11 @@ def main():
         for index in range(1, 4):
             glue[index] -= row[index]
     rows["mel_top glue"] = glue
-    print_table("8 + 2 build (mel_top, NUM_DC 8, NUM_SG 2)", rows, (1,) + total)
-    verdict = "within" if BUDGET_MIN <= total[0] <= BUDGET_MAX else "outside"
-    print(f"  budget {BUDGET_MIN} to {BUDGET_MAX} cells: {verdict}")
-    print(f"  budget about {BUDGET_BITS} storage bits: {total[1]} flops")
+    print_table(args.title, rows, (1,) + total)
+    if args.budget:
+        verdict = "within" if BUDGET_MIN <= total[0] <= BUDGET_MAX else "outside"
+        print(f"  budget {BUDGET_MIN} to {BUDGET_MAX} cells: {verdict}")
+        print(f"  budget about {BUDGET_BITS} storage bits: {total[1]} flops")
     print()
 
     # Full size, from the units that grow with the source count and the
