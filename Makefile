@@ -17,6 +17,9 @@ help:
 	@echo "lint  Verilator -Wall and slang on the full and the 8 + 2 build"
 	@echo "elab  Yosys read_slang elaboration checks on both builds"
 	@echo "test  self-checking unit and top-level tests"
+	@echo "synth  synthesis and slow-corner timing of the 8 + 2 build and the full-size units"
+	@echo "gls  reset from X on the 8 + 2 netlist in Icarus"
+	@echo "gls-test  top-level tests and configuration flips on the 2 + 1 netlist"
 
 # Lint
 lint: lint-full lint-small
@@ -52,7 +55,7 @@ PNR_DIR    = $(abspath $(BUILD))/pnr/$(UNIT)
 PNR_UNITS := mel_dc_buffer mel_strip_group mel_cmd_decoder mel_timebase mel_config \
              mel_reconfig mel_monitor mel_validation_table mel_event_builder mel_output_framer
 
-.PHONY: pnr pnr-unit synth
+.PHONY: pnr pnr-unit
 pnr:
 	@for u in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$u || exit 1; done
 

@@ -139,7 +139,7 @@ Second review
        turns the voter into a wire.
      - Loss of protection
      - The synthesis scripts put a keep attribute on the three copies, and ``make synth`` fails unless every configuration bit has three copy flops in the netlist.
-     - ``make synth`` (576 copy flops for 192 bits). The netlist test that flips one copy is not written, and ``tmr_scrub`` covers the upset only in RTL simulation.
+     - ``make synth`` (576 copy flops for 192 bits), and ``tmr_flip`` in ``make gls-test``, which flips one bit in each of the three copy flops of the 2 + 1 netlist in turn and checks the vote, the scrub and the correction counter.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.

@@ -128,3 +128,83 @@ of absent sources is dropped) and reports per file against the 90% target.
 copy of the tree and runs the unit tests or a set of short top-level tests
 at the 8 + 2 size against it. A survivor must be listed with its reason in
 ``dv/mutants/survivors.txt``.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps the 8 + 2 build (``mel_top`` with 8 double columns and
+2 strip groups) and, at full size, the four units that grow with the source
+count (validation table, event builder, monitor and configuration) to the
+ASAP7 RVT cells with Yosys, against the slow-corner (SS) Liberty files. The
+DC buffer and the strip group are the same at both sizes, so their full-size
+figures are those of the 8 + 2 build. The report gives cells and flops per
+unit and fails unless every configuration bit has three copy flops.
+
+OpenSTA then times every netlist under the project SDC at the same corner:
+the whole 8 + 2 top, one instance of each unit inside it, and each
+full-size unit on its own. The two-flop reset synchronizer is timed only as
+part of the top. For every unit the report gives the worst setup slack and
+the five worst paths with start, end, slack and logic depth (the cells after
+the launch point). Flops are named after the register bits they drive
+(``group_count_q[6]_reg``), so the paths can be read against the RTL.
+
+Before placement the clock is ideal, nets carry only pin loads and
+high-fanout nets are not buffered, so these figures rank paths and show
+logic depth but do not sign off timing. Only data pins are timed. Recovery
+and removal checks stay off because the reset tree is not built until
+placement. The report fails when a unit has no section, no constrained path
+or fewer than five paths, or when a line of the timing output cannot be
+parsed. Negative slack is marked as violated but does not fail the report,
+since closure is judged after routing by ``make pnr``.
+
+Gate-level tests
+----------------
+
+``make gls`` starts the 8 + 2 netlist from X in Icarus and checks that
+every control output is known in reset and for 400 cycles after it, and
+that no ready is asserted in reset.
+
+The top-level testbench does not elaborate the 8 + 2 netlist in useful
+time, so ``make gls-test`` synthesizes the smallest build that the top, the
+model and the testbench support, 2 double columns and 1 strip group, with
+the same script. It then builds the top-level testbench on that netlist in
+Verilator with ``MEL_NETLIST`` defined and random initial flop state. The
+cell models are written by Yosys from the functions in the same Liberty
+files, because Verilator cannot run the UDP tables of the PDK's flop models.
+Stimulus of the sources that the build lacks is dropped, and the output is
+checked word for word against the reference model, exactly as at RTL. Each
+run also drains for 20,000 cycles after its last tick.
+
+The netlist runs are shorter than their RTL counterparts, because the
+netlist simulates at a few hundred cycles per second. ``lossfree_1`` covers
+60,000 ticks instead of 200,000, at the stated load rates so that the two
+double columns see useful traffic, and the reconfiguration run has 21
+switches and one timestamp reset instead of 200 switches and five resets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and purpose
+   * - ``lossfree_1``
+     - ``mel_gen`` lossfree profile, seed 1, at 20 MHz of pixel hits,
+       50 kHz per strip and 100 kHz of validations over 60,000 ticks
+   * - ``reconfig_switch_reset``
+     - ``mel_gen`` reconfiguration profile, seed 1, with 21 epoch switches
+       and one timestamp reset, changing latency, window, masks, mode and
+       lane count under traffic
+   * - ``lane_changes``
+     - The ``lanes`` scenario of ``mel_stim.py``, drawn for the 8 + 2 build:
+       ten lane-count changes with stalled serializers
+   * - ``tmr_flip``
+     - One flip of bit 61 of the configuration struct (bit 3 of the active
+       latency) in copy 0, 1 and 2 in turn, 3,000 ticks apart, under traffic
+
+In ``tmr_flip`` the testbench deposits each flip into the state of the copy
+flop, found by its name (``copy_q[N]_reg`` with N = copy x 192 + bit), after
+a falling clock edge. Before the next rising edge it checks that the voted
+output still holds the majority and that the correction output is set. One
+cycle later all three copies must hold the vote again, and a read of the
+correction counter after each flip must show exactly one more correction
+than before. A copy flop missing from the netlist fails the test.

@@ -387,9 +387,20 @@ module mel_tb_top
     if (!finished && upset_next < upsets.size() && upsets[upset_next].tick == cycle) apply_upsets();
   end
 
+  // Configuration copies
+  // The netlist build takes these two functions from mel_netlist_copies.svh,
+  // because a synthesized copy can only be reached through its flop's name.
+`ifdef MEL_NETLIST
+  `include "mel_netlist_copies.svh"
+`else
   function automatic logic copy_bit(int copy, int position);
     return dut.u_config.u_tmr.copy_q[copy][position];
   endfunction
+
+  function automatic void flip_copy_bit(int copy, int position);
+    dut.u_config.u_tmr.copy_q[copy][position] = ~dut.u_config.u_tmr.copy_q[copy][position];
+  endfunction
+`endif
 
   function automatic void apply_upsets();
     upset_positions.delete();
@@ -397,8 +408,7 @@ module mel_tb_top
     while (upset_next < upsets.size() && upsets[upset_next].tick == cycle) begin
       int position;
       position = upsets[upset_next].position;
-      dut.u_config.u_tmr.copy_q[upsets[upset_next].copy][position] =
-          ~dut.u_config.u_tmr.copy_q[upsets[upset_next].copy][position];
+      flip_copy_bit(upsets[upset_next].copy, position);
       if (!(position inside {upset_positions})) upset_positions.push_back(position);
       upset_next++;
     end
