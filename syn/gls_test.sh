@@ -107,16 +107,17 @@ stimulus() {
 generated() {
   "$tb/gen/mel_gen" "$@" | keep_sources
 }
-# The lane scenario draws its traffic for the 8 + 2 build, so the two double
-# columns see the rate they see there.
-lanes_stimulus() {
-  python3 "$root/dv/tb/mel_stim.py" lanes 1 --dc 8 --sg 2 | keep_sources
+# The lane and scrub scenarios draw their traffic for the 8 + 2 build, so the
+# two double columns see the rate they see there.
+scenario() {
+  python3 "$root/dv/tb/mel_stim.py" "$1" 1 --dc 8 --sg 2 | keep_sources
 }
 stimulus lossfree_1 generated --profile lossfree --seed 1 --rate 20 --strip-khz 50 --validate-khz 100 \
   --ticks 60000
 stimulus reconfig_switch_reset generated --profile reconfig --seed 1 --switches 21
-stimulus lane_changes lanes_stimulus
+stimulus lane_changes scenario lanes
 stimulus tmr_flip python3 "$here/gls/flip_stim.py" 1 --dc $num_dc --sg $num_sg
+stimulus tmr_scrub scenario tmr
 
 # Runs
 run() {
