@@ -203,8 +203,8 @@ switches and one timestamp reset instead of 200 switches and five resets.
    * - ``tmr_scrub``
      - The ``tmr`` scenario of ``mel_stim.py``, drawn for the 8 + 2 build:
        single and double upsets, then one flip of every bit of the struct
-       with the copies in rotation, so that each of the 576 copy flops is
-       reached by name or fails the test
+       in copy 0, 1 or 2 in rotation, so every configuration bit is flipped
+       in one of its copy flops
 
 In ``tmr_flip`` the testbench deposits each flip into the state of the copy
 flop, found by its name (``copy_q[N]_reg`` with N = copy x 192 + bit), after
