@@ -460,6 +460,57 @@ def scenario_noepoch(stim):
     stim.validations(16000, 23000, 600)
     return 20000
 
+# Compensation writes up and down while VALIDATEs flow. Around each write a
+# VALIDATE goes in the frame before it and one right after it, with hits on
+# both inclusive window edges and one tick outside them. After a raise the
+# next VALIDATE reaches back past the point that the old compensation let
+# the horizon expire, and before a drop the last VALIDATE with the old value
+# is still on its way to the table.
+def scenario_compensation(stim):
+    latency, window = 4095, 332
+    tick = stim.sync(0)
+    stim.traffic(1000, 62000, 0.01, 0.002)
+    comp = [0, 0]
+    hit = [0]
+
+    def edge_hits(v):
+        start = v - latency - window
+        for offset in (-1, 0, window, window + 1):
+            dc, addr = hit[0] % stim.num_dc, 128 + hit[0] // stim.num_dc % 128
+            stim.pixel(start + offset, dc, addr, 10)
+            hit[0] += 1
+        stim.strip(start, hit[0] % stim.num_sg, 5, 12)
+        stim.strip(start + window, hit[0] % stim.num_sg, 25, 12)
+
+    def validate(at, source):
+        phase = stim.rng.randrange(16)
+        frame = stim.validate(at, source, phase) - FRAME
+        edge_hits(frame + phase - comp[source])
+        return frame + FRAME
+
+    steps = [
+        [(COMP_GAMMA, 800)],
+        [(COMP_FOCAL, 1023)],
+        [(COMP_GAMMA, 100)],
+        [(COMP_FOCAL, 0)],
+        [(COMP_GAMMA, 0), (COMP_FOCAL, 600)],
+        [(COMP_FOCAL, 40), (COMP_GAMMA, 1000)],
+        [(COMP_GAMMA, 0)],
+    ]
+    tick = 7000
+    for writes in steps:
+        for addr, value in writes:
+            source = 1 if addr == COMP_FOCAL else 0
+            tick = validate(tick, source)
+            tick = stim.write(tick, addr, value)
+            comp[source] = value
+            tick = validate(tick, source)
+            tick = validate(tick, 1 - source)
+        stim.validations(tick, tick + 7000, 1500, source=stim.rng.randrange(2))
+        tick += 7000
+    return 20000
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -469,6 +520,7 @@ SCENARIOS = {
     'hang': scenario_hang,
     'order': scenario_order,
     'noepoch': scenario_noepoch,
+    'compensation': scenario_compensation,
 }
 
 
