@@ -179,6 +179,12 @@ Addresses 0x06, 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
 to SLICE_LEN is clamped to the range 256 to 1,024 before it is stored, so
 writing 100 stores 256 and reads back as 256.
 
+COMP_GAMMA and COMP_FOCAL are global and take effect at once. A VALIDATE
+uses the value written by the commands that came before it on the line, so
+a write never changes a VALIDATE already in flight. The expiry horizon does
+not depend on either register (see Validations and events, Expiry horizon),
+so both can be written while validations flow.
+
 The STATUS fields are sampled in cycle ``n`` of the read:
 
 .. list-table::

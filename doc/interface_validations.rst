@@ -293,6 +293,18 @@ A slot that is complete while an older slot is not waits for it. Its hits
 stay in the sources, which cannot expire them, so it loses nothing by the
 wait.
 
+A compensation write and a VALIDATE are both frames, so only their order on
+the command line matters. A VALIDATE takes the compensation of its source
+when its frame has been decoded, which means that every VALIDATE sent before
+the write uses the old value and every later one the new value. A VALIDATE
+in flight when the write lands keeps its window, and the horizon is not
+moved by the write at all, because it always leaves room for the largest
+compensation. For example, when COMP_GAMMA goes from 0 to 800, a gamma
+VALIDATE sent right after the write gets a ``V`` 800 ticks earlier than one
+sent right before it, and every hit of its window is still held. When
+COMP_FOCAL goes from 1,023 to 0, a focal-plane VALIDATE sent right before
+the write keeps ``V = stamp + phase - 1,023`` and claims its hits as usual.
+
 Expiry horizon
 ~~~~~~~~~~~~~~
 
@@ -309,7 +321,10 @@ Future validations are covered with these bounds, in ticks before ``now``:
    * - Mode of the epoch
      - Earliest window start of a future validation
    * - Validated
-     - ``now - 32 - max(comp_gamma, comp_focal) - L - W``
+     - ``now - 32 - 1,023 - L - W``. The bound takes the compensation at
+       its largest value, whatever COMP_GAMMA and COMP_FOCAL hold, because a
+       raised compensation applies to the next VALIDATE and would otherwise
+       reach hits that have already expired
    * - Self-validation
      - ``now - 8 - L - W``. The bound takes ``SELF_DELAY`` as zero, because a
        later epoch that is current when the strip pulse comes may use a

@@ -68,7 +68,9 @@ and once more on entry to every source, the same depth as ``bcast``. A
 source entry of epoch ``e`` whose ``T_x`` lies before ``horizon.time_x[e]``
 is dead. The table keeps a broadcast slot inside the horizon until its
 ``ne`` vector is back, so the horizon never passes a window whose match the
-sources have not yet captured.
+sources have not yet captured. The bound for VALIDATEs that may still arrive
+uses the largest compensation instead of COMP_GAMMA and COMP_FOCAL, so a
+compensation write never moves the horizon.
 
 ``release_t`` from the reconfiguration unit marks every entry and drop
 record of the released epoch index dead. A dead entry still held by a

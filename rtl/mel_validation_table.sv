@@ -37,6 +37,9 @@ module mel_validation_table
   // Covers the frame, decode and our own request pipeline for a VALIDATE
   localparam int unsigned VAL_MARGIN = 32;
 
+  // Largest value of COMP_GAMMA and COMP_FOCAL
+  localparam int unsigned COMP_LIMIT = 2 ** COMP_W - 1;
+
   // Covers the prompt pipeline up to the slot write for a self-validation
   localparam int unsigned SELF_MARGIN = 8;
 
@@ -92,8 +95,11 @@ module mel_validation_table
   logic unused_ts;
   assign unused_ts = ^time_info_i.ts;
 
+  // Global fields serve other units, the horizon leaves out the compensations
+  logic unused_glb;
+  assign unused_glb = ^cfg_i.glb;
+
   for (genvar e = 0; e < 2; e++) begin : g_bank
-    tsx_t comp_max;
     tsx_t self_age;
 
     // A released index must look dead at once, because the configuration
@@ -102,12 +108,9 @@ module mel_validation_table
     assign live_now[e] = tinfo_q.live[e] && time_info_i.live[e];
     assign mode_validated[e] = live_now[e] && (cfg_i.bank[e].mode == MODE_VALIDATED);
     assign mode_self[e] = live_now[e] && (cfg_i.bank[e].mode == MODE_SELF);
-    assign comp_max = (cfg_i.glb.comp_gamma > cfg_i.glb.comp_focal) ?
-                      tsx_t'(cfg_i.glb.comp_gamma) : tsx_t'(cfg_i.glb.comp_focal);
     // A future self-validation takes the delay of whichever bank is current
     // when its strip pulse comes, and a later epoch may use a shorter one.
-    // We therefore bound its window start as if the delay were zero, which
-    // keeps hits as long as validated mode does.
+    // We therefore bound its window start as if the delay were zero.
     assign self_age = lw_q[e] + tsx_t'(SELF_MARGIN);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -119,8 +122,12 @@ module mel_validation_table
       end else begin
         lw_q[e]    <= tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
         dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
+        // A compensation write applies from the next VALIDATE frame on, and
+        // a hit that the old value let expire cannot come back. The bound of
+        // a future VALIDATE therefore takes the largest compensation rather
+        // than the registers, so a write never moves the horizon.
         case (cfg_i.bank[e].mode)
-          MODE_VALIDATED: fixed_age_q[e] <= lw_q[e] + comp_max + tsx_t'(VAL_MARGIN);
+          MODE_VALIDATED: fixed_age_q[e] <= lw_q[e] + tsx_t'(COMP_LIMIT + VAL_MARGIN);
           MODE_SELF:      fixed_age_q[e] <= self_age;
           default:        fixed_age_q[e] <= '0;
         endcase
@@ -810,6 +817,61 @@ module mel_validation_table
 
   a_val_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) val_in_q.valid |-> !val_pend_q);
+
+  // A VALIDATE on its way to a slot still finds every hit of its windows.
+  // Together with a horizon that never moves back in a validated epoch, this
+  // means that no hit it claims has been expired before. An epoch holds no
+  // hit before its first tick, so times before it are taken as that tick.
+  horizon_t       horizon_prev_q;
+  logic     [1:0] validated_prev_q;
+  logic     [1:0] live_prev_q;
+  tsx_t     [1:0] first_tick_q;
+
+  function automatic tsx_t not_before(tsx_t t, tsx_t first);
+    return tsx_before(t, first) ? first : t;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horizon_prev_q   <= '0;
+      validated_prev_q <= '0;
+      live_prev_q      <= '0;
+      first_tick_q     <= '0;
+    end else begin
+      horizon_prev_q   <= horizon_o;
+      validated_prev_q <= mode_validated;
+      live_prev_q      <= live_now;
+      for (int e = 0; e < 2; e++) begin
+        if (live_now[e] && !live_prev_q[e]) begin
+          first_tick_q[e] <= tinfo_q.now;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_val_horizon
+    tsx_t horizon_now;
+    tsx_t horizon_prev;
+    tsx_t val_start;
+
+    assign horizon_now  = not_before(horizon_o.time_x[e], first_tick_q[e]);
+    assign horizon_prev = not_before(horizon_prev_q.time_x[e], first_tick_q[e]);
+    assign val_start    = not_before(val_start_q[e], first_tick_q[e]);
+
+    a_horizon_not_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (horizon_o.valid[e] && horizon_prev_q.valid[e] && mode_validated[e] &&
+       validated_prev_q[e]) |-> !tsx_before(
+        horizon_now, horizon_prev
+    ));
+
+    a_val_inside_horizon :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (val_pend_q && mode_validated[e] && horizon_o.valid[e]) |->
+      !tsx_before(
+        val_start, horizon_now
+    ));
+  end
 `endif
 
 endmodule

@@ -13,6 +13,8 @@
 #define DECODE_DELAY 5
 #define TIMEBASE_DELAY 3
 #define HORIZON_MARGIN 32
+/* The horizon bounds a future VALIDATE with the largest compensation, not the registers */
+#define HORIZON_COMP 1023
 #define STALE_TICKS 70000
 
 mel_expect mel_exp;
@@ -196,8 +198,6 @@ static int live_at(int id, int64_t tick) {
 }
 
 static int cur_epoch(void) { return m.epoch_of_idx[m.cur_idx]; }
-
-static int max_comp(void) { return m.comp_gamma > m.comp_focal ? m.comp_gamma : m.comp_focal; }
 
 static void schedule(int64_t tick, int what, int a, int b, int c, int64_t line_tick) {
   m.actions = grow(m.actions, &m.cap_actions, m.num_actions + 1, sizeof(*m.actions));
@@ -426,7 +426,7 @@ static int64_t release_bound(int id, int64_t first_new) {
   int64_t horizon = first_new;
   int span = e->cfg.latency + e->cfg.window;
   if (e->cfg.mode == MODE_VALIDATED)
-    horizon = first_new + HORIZON_MARGIN + max_comp() + span + 1;
+    horizon = first_new + HORIZON_MARGIN + HORIZON_COMP + span + 1;
   else if (e->cfg.mode == MODE_SELF)
     horizon = first_new + 8 + span + 1;
   else if (e->cfg.mode == MODE_TRIGGERLESS)
@@ -478,7 +478,7 @@ static int64_t hold_until(int id, int64_t tx) {
   mel_epoch *e = epoch_at(id);
   int span = e->cfg.latency + e->cfg.window;
   switch (e->cfg.mode) {
-    case MODE_VALIDATED: return tx + span + max_comp() + HORIZON_MARGIN;
+    case MODE_VALIDATED: return tx + span + HORIZON_COMP + HORIZON_MARGIN;
     case MODE_SELF: return tx + span + 8;
     case MODE_TRIGGERLESS: return tx + e->cfg.slice_len + e->cfg.dfe + MEL_M_IN;
     default: return -1;
