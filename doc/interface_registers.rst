@@ -180,6 +180,12 @@ to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
 before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
 1,024.
 
+COMP_GAMMA and COMP_FOCAL are global and take effect at once. A VALIDATE
+uses the value written by the commands that came before it on the line, so
+a write never changes a VALIDATE already in flight. The expiry horizon does
+not depend on either register (see Validations and events, Expiry horizon),
+so both can be written while validations flow.
+
 The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and 15:8,
 and the choice of bank behind 0x10 to 0x1F, follow the epoch state of tick
 ``n + 1``, so a read in the last tick before a switch already sees the new

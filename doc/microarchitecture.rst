@@ -157,6 +157,9 @@ is freed when its latest time lies before the horizon of its epoch. The
 table keeps a broadcast slot inside the horizon until its ``ne`` vector is
 back, so the horizon never passes a window whose match the sources have not
 yet captured.
+The bound for VALIDATEs that may still arrive uses the largest
+compensation instead of COMP_GAMMA and COMP_FOCAL, so a compensation write
+never moves the horizon.
 
 ``release_t`` from the reconfiguration unit marks every entry and drop
 record of the released epoch index dead. A dead entry still held by a

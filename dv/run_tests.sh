@@ -87,6 +87,7 @@ scripted service_defer defer 1
 scripted cmd_slips slip 1
 scripted cmd_slips_2 slip 2
 scripted mon_snapshot mon_snapshot 1
+scripted compensation_writes compensation 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then
