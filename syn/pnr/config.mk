@@ -42,9 +42,10 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# Hold is repaired to 30 ps before routing, because routed wires moved
-# output-port hold paths of the event builder by up to 12 ps
-export HOLD_SLACK_MARGIN = 30
+# Hold is repaired to 20 ps before routing, because routed wires moved
+# output-port hold paths of the event builder by up to 12 ps. At 30 ps the
+# framer's scrambler flops ran past the resizer's buffer limit.
+export HOLD_SLACK_MARGIN = 20
 export SKIP_LAST_GASP = 1
 
 # Triplicated registers
