@@ -4,6 +4,7 @@ import argparse
 import re
 import subprocess
 import sys
+from collections import Counter
 from pathlib import Path
 
 # Fault operators, tried in this order on a drawn line
@@ -22,13 +23,36 @@ OPERATORS = [
     (" > ", " >= "),
     ("(!", "("),
     ("= !", "= "),
+    (" < ", " <= "),
+    (" - ", " + "),
+    (" + ", " - "),
+    ("'0;", "'1;"),
+    ("if (", "if (!"),
+    (" ^ ", " | "),
+    ("~", ""),
+    (" = ", " = ~"),
 ]
+
+# The last operator inverts the right-hand side, and only of a continuous
+# assignment. On a blocking assignment it would also reach enum and loop
+# variables.
+ASSIGN_ONLY = {(" = ", " = ~")}
+
+# A drawn line must be the only one with its text this close, so that the
+# line can still be found after edits above it
+NEAR = 40
 
 CONTROL = re.compile(
     r"valid|ready|state|ptr|count|credit|full|empty|lock|pop|push|start|done|"
     r"toggle|release|head|tail|busy|live|claim|dead|marker|active|lock|sel|"
     r"overdue|squash|pend|take")
-SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|a_\w+\s*:|import|module|endmodule|localparam|parameter)")
+SKIP = re.compile(r"^\s*(//|`|for\s*\(|assert|assume|cover|a_\w+\s*:|import|module|endmodule|localparam|parameter)")
+
+
+def unique_near(lines, number):
+    text = lines[number - 1].strip()
+    near = lines[max(0, number - 1 - NEAR):number + NEAR]
+    return sum(1 for other in near if other.strip() == text) == 1
 
 
 def candidates(files):
@@ -36,7 +60,8 @@ def candidates(files):
     for path in files:
         in_assert = False
         in_reset = False
-        for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        lines = Path(path).read_text().splitlines()
+        for number, text in enumerate(lines, 1):
             # Reset branches only load constants, skip them and the reset test
             if "rst_n" in text:
                 in_reset = "if (!rst_n)" in text
@@ -51,9 +76,11 @@ def candidates(files):
                 if "`endif" in text:
                     in_assert = False
                 continue
-            if SKIP.match(text):
+            if SKIP.match(text) or not unique_near(lines, number):
                 continue
             for old, new in OPERATORS:
+                if (old, new) in ASSIGN_ONLY and not text.lstrip().startswith("assign "):
+                    continue
                 if old in text:
                     kind = "control" if CONTROL.search(text) else "data"
                     rows.append((path, number, text, old, new, kind))
@@ -69,11 +96,28 @@ def shuffled(rows, seed):
     return [rows[int(k)] for k in out]
 
 
+def by_kind(rows, count):
+    control = [r for r in rows if r[5] == "control"]
+    data = [r for r in rows if r[5] == "data"]
+    # Half on control lines, the other kind fills in where one runs short
+    take_control = min(len(control), count - count // 2)
+    take_data = min(len(data), count - take_control)
+    take_control = min(len(control), count - take_data)
+    return control[:take_control] + data[:take_data]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed-file", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--table", required=True)
+    parser.add_argument("--per-file", type=int, default=0,
+                        help="rows for every file, as far as it has candidate lines")
+    parser.add_argument("--quota", action="append", default=[], metavar="FILE=N",
+                        help="rows for one file, in place of --per-file")
+    parser.add_argument("--since", metavar="ID",
+                        help="first row of this draw; its rows already in the table count "
+                             "toward the quotas")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -88,14 +132,27 @@ def main():
 
     rows = [r for r in candidates(args.files) if (r[0], str(r[1])) not in taken]
     rows = shuffled(rows, args.seed_file)
-    half = args.count // 2
-    picked = [r for r in rows if r[5] == "control"][:half]
-    picked += [r for r in rows if r[5] == "data"][:args.count - half]
+
+    # Per-file quotas first, then the rest of the count over all files
+    picked = []
+    if args.per_file or args.quota:
+        quota = {path: args.per_file for path in args.files}
+        for item in args.quota:
+            path, count = item.rsplit("=", 1)
+            quota[path] = int(count)
+        first = int(args.since.lstrip("M")) if args.since else len(existing) + 1
+        have = Counter(f[1] for f in existing if int(f[0].lstrip("M")) >= first)
+        for path in args.files:
+            own = [r for r in rows if r[0] == path]
+            picked += by_kind(own, max(0, quota[path] - have[path]))
+    rest = [r for r in rows if r not in picked]
+    picked += by_kind(rest, max(0, args.count - len(picked)))
 
     with table.open("a" if existing else "w") as out:
         if not existing:
             out.write("id\tfile\tline\tkind\told\tnew\ttest\n")
-        for index, (path, number, text, old, new, kind) in enumerate(picked, len(existing) + 1):
+        first_new = max((int(f[0].lstrip("M")) for f in existing), default=0) + 1
+        for index, (path, number, text, old, new, kind) in enumerate(picked, first_new):
             mutated = text.replace(old, new, 1)
             out.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t-\n")
     print(f"{len(picked)} rows added to {table}", file=sys.stderr)
