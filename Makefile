@@ -68,6 +68,20 @@ include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage.mk
 
-.PHONY: mutants
+# Mutants, each planted in its own copy of the tree under build/mutants.
+# The copies keep modules apart, one C++ file each, so that ccache reuses
+# every module that a mutant leaves alone.
+MUTANT_SIM := $(TB_BUILD)/mutant/Vmel_tb_top
+
+.PHONY: mutants mutants-all tb-mutant
+tb-mutant: $(MUTANT_SIM)
+
+$(MUTANT_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	verilator $(TB_VFLAGS) -fno-inline --output-groups 0 -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
+	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
+
 mutants:
+	dv/mutants/run.sh --subset
+
+mutants-all:
 	dv/mutants/run.sh

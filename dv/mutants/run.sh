@@ -1,16 +1,47 @@
 #!/usr/bin/env bash
-# Run mutants from mutants.tsv, each planted in its own copy of the tree.
-# Usage: dv/mutants/run.sh [id ...]   (all rows when no id is given)
+# Runs mutants from mutants.tsv, each planted in its own copy of the tree
+# Usage: dv/mutants/run.sh [--subset] [--build-only] [id ...]
 set -u
 
 table=dv/mutants/mutants.tsv
+listed=dv/mutants/survivors.txt
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${JOBS:-2}
+subset=0
+build_only=0
+ids=()
+for arg in "$@"; do
+  case $arg in
+    --subset) subset=1 ;;
+    --build-only) build_only=1 ;;
+    *) ids+=("$arg") ;;
+  esac
+done
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
-ids=("$@")
+# The CI subset takes the first rows of every RTL file in table order,
+# leaving out the listed survivors
+SUBSET_PER_FILE=3
+
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+  if [ $subset -eq 1 ]; then
+    mapfile -t ids < <(awk -F'\t' -v n=$SUBSET_PER_FILE '
+      FNR == NR { listed[$1] = 1; next }
+      FNR > 1 && !($1 in listed) && ++seen[$2] <= n { print $1 }' FS=' ' "$listed" FS='\t' "$table")
+  else
+    mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+  fi
+fi
+
+# Unchanged modules come from ccache, so a mutant recompiles only the
+# modules it touches. Without ccache every mutant compiles the whole
+# testbench, which is slower but gives the same results.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
+  ccache --zero-stats > /dev/null
+else
+  echo "mutants: ccache not found, every mutant compiles in full"
 fi
 
 # Small tests at the 8 + 2 size. Directed cases have few hits, so their
@@ -23,7 +54,9 @@ corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
 corner_release_race corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3"
 TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
-tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch"
+tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:truncation"
+SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
+SUITE=$(echo $SUITE)
 
 fold_stim() {
   awk '$1 == "P" { $3 = $3 % 8 } $1 == "S" { $3 = $3 % 2 } { print }' "$1" > "$2"
@@ -33,90 +66,214 @@ small_stim() {
   awk '($1 == "P" && $3 >= 8) || ($1 == "S" && $3 >= 2) { next } { print }' "$1" > "$2"
 }
 
-# Run the top-level tests on one copy; prints the first test that fails
-run_top() {
-  local dir=$1 name sim
-  sim=$dir/build/tb/small/Vmel_tb_top
-  mkdir -p "$dir/run"
-  for name in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do
-    if [[ $name == *:* ]]; then
-      python3 dv/tb/mel_stim.py "${name#*:}" 1 --dc 8 --sg 2 > "$dir/run/${name%%:*}.full"
-      name=${name%%:*}
-      fold_stim "$dir/run/$name.full" "$dir/run/$name.stim"
+# Stimulus of every top-level test, written once from the unmutated tree
+make_stimulus() {
+  local stim=$out/stim entry name
+  mkdir -p "$stim"
+  for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do
+    name=${entry%%:*}
+    if [[ $entry == *:* ]]; then
+      python3 dv/tb/mel_stim.py "${entry#*:}" 1 --dc 8 --sg 2 > "$stim/$name.full" || return 1
+      fold_stim "$stim/$name.full" "$stim/$name.stim"
     elif [ -f "dv/tests/cases/$name.stim" ]; then
-      fold_stim "dv/tests/cases/$name.stim" "$dir/run/$name.stim"
+      fold_stim "dv/tests/cases/$name.stim" "$stim/$name.stim"
     else
+      local profile seed options
       read -r _ profile seed options < <(awk -v n="$name" '$1 == n' dv/tests/cases/seeds.txt)
+      [ -n "${profile:-}" ] || return 1
       # shellcheck disable=SC2086
-      build/tb/gen/mel_gen --profile "$profile" --seed "$seed" $options > "$dir/run/$name.full"
-      small_stim "$dir/run/$name.full" "$dir/run/$name.stim"
-    fi
-    if ! timeout 600 "$sim" +name="$name" +seed=1 +stim="$dir/run/$name.stim" \
-        +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run/$name.log" 2>&1 ||
-       ! grep -q '^PASS ' "$dir/run/$name.log"; then
-      echo "$name"
-      return 0
+      build/tb/gen/mel_gen --profile "$profile" --seed "$seed" $options > "$stim/$name.full" || return 1
+      small_stim "$stim/$name.full" "$stim/$name.stim"
     fi
   done
-  return 1
+}
+
+# run_test <copy> <test>: prints pass, fail or timeout. A wall-clock
+# time-out is no kill, the testbench's own cycle watchdog is.
+run_test() {
+  local dir=$1 name=$2 status log
+  mkdir -p "$dir/run"
+  log=$dir/run/$name.log
+  if [ "$name" = unit_match_buffer ]; then
+    make -C "$dir" --no-print-directory unit-test BUILD=build JOBS=1 > "$log" 2>&1
+    status=$?
+    if grep -q '^FAIL ' "$log"; then
+      echo fail
+    elif [ $status -eq 0 ] && grep -q ' passed, 0 failed' "$log"; then
+      echo pass
+    else
+      echo error
+    fi
+    return
+  fi
+  timeout 600 "$dir/build/tb/mutant/Vmel_tb_top" +name="$name" +seed=1 +stim="$out/stim/$name.stim" \
+    +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo timeout
+  elif [ $status -eq 0 ] && grep -q '^PASS ' "$log"; then
+    echo pass
+  else
+    echo fail
+  fi
+}
+
+# Hash of everything that goes into the simulations of a copy
+build_stamp() {
+  (cd "$1" && find rtl dv/tb dv/model dv/unit Makefile dv/*.mk syn/*.mk formal/*.mk -type f \
+    ! -name '*.py' -print0 | sort -z | xargs -0 sha256sum && verilator --version) |
+    sha256sum | cut -d' ' -f1
+}
+
+BINARIES="build/tb/mutant/Vmel_tb_top build/unit/mb_d4/Vmel_match_buffer_tb
+build/unit/mb_d32/Vmel_match_buffer_tb build/unit/mb_d64/Vmel_match_buffer_tb"
+
+# copy <dir> [id]: a fresh copy of the tree with the row planted. The
+# simulations of the last run in <dir> are kept only when they were built
+# from exactly the same files.
+copy() {
+  local dir=$1 id=${2:-} fresh=$1.new file line old new binary
+  rm -rf "$fresh"
+  mkdir -p "$fresh"
+  git ls-files -z | xargs -0 cp --parents -t "$fresh"
+  if [ -n "$id" ]; then
+    IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    python3 dv/mutants/apply.py "$fresh/$file" "$line" "$old" "$new" --row "$id" --file "$file" \
+      > "$fresh/apply.out" 2> "$fresh/apply.log"
+    echo $? > "$fresh/apply.status"
+  fi
+  build_stamp "$fresh" > "$fresh/stamp"
+  if [ -f "$dir/stamp" ] && cmp -s "$dir/stamp" "$fresh/stamp"; then
+    for binary in $BINARIES; do
+      if [ -f "$dir/$binary" ]; then
+        mkdir -p "$(dirname "$fresh/$binary")"
+        mv "$dir/$binary" "$fresh/$binary"
+        touch "$fresh/$binary"
+      fi
+    done
+  fi
+  rm -rf "$dir"
+  mv "$fresh" "$dir"
+}
+
+# Keep the simulations of a copy, drop the objects
+tidy() {
+  local dir=$1 binary keep=$1/keep
+  mkdir -p "$keep"
+  for binary in $BINARIES; do
+    [ -f "$dir/$binary" ] && mkdir -p "$(dirname "$keep/$binary")" && mv "$dir/$binary" "$keep/$binary"
+  done
+  rm -rf "$dir/build"
+  [ -d "$keep/build" ] && mv "$keep/build" "$dir/build"
+  rm -rf "$keep"
+}
+
+# build <copy> <target> <jobs>: prints the seconds it took, fails on a
+# build error. A simulation kept from an earlier run is not built again.
+build() {
+  local dir=$1 target=$2 start=$SECONDS config missing=0 attempt
+  case $target in
+    tb-mutant) [ -f "$dir/build/tb/mutant/Vmel_tb_top" ] || missing=1 ;;
+    *) for config in d4 d32 d64; do
+         [ -f "$dir/build/unit/mb_$config/Vmel_match_buffer_tb" ] || missing=1
+       done ;;
+  esac
+  # A build stopped by a signal from outside is no build error, so it gets
+  # one more try
+  if [ $missing -eq 1 ]; then
+    for attempt in 1 2; do
+      make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${3:-1}" >> "$dir/build.log" 2>&1 && break
+      grep -qE '\] (Terminated|Killed)$' "$dir/build.log" && [ $attempt -eq 1 ] && continue
+      return 1
+    done
+  fi
+  echo $((SECONDS - start))
 }
 
 run_one() {
-  local id=$1 file line kind old new test dir caught
-  IFS=$'\t' read -r _ file line kind old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 file line test dir where tests name result seconds
+  local build_time=0 test_start
+  IFS=$'\t' read -r _ file line _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$out/$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  git ls-files -z | xargs -0 cp --parents -t "$dir"
+  copy "$dir" "$id"
+  case $(cat "$dir/apply.status") in
+    0) ;;
+    2) echo "$id AMBIGUOUS $file:$line $(cat "$dir/apply.log")"; return ;;
+    *) echo "$id GONE $file:$line $(cat "$dir/apply.log")"; return ;;
+  esac
+  where=$(cat "$dir/apply.out")
+  where=${where#"$dir.new/"}
 
-  if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new" > /dev/null; then
-    echo "$id GONE $file:$line"
+  # A named test runs alone. A row without one, or listed as a survivor,
+  # runs the whole suite, the unit tests first for the match core.
+  case $test in
+    -|survived*)
+      tests=$SUITE
+      [[ $file == rtl/mel_match_buffer.sv ]] && tests="unit_match_buffer $tests"
+      ;;
+    *) tests=$test ;;
+  esac
+
+  if [[ " $tests " == *" unit_match_buffer "* ]] ||
+     { [ $build_only -eq 1 ] && [[ $file == rtl/mel_match_buffer.sv ]]; }; then
+    seconds=$(build "$dir" unit-build) || { echo "$id NOBUILD $where unit-build"; return; }
+    build_time=$((build_time + seconds))
+  fi
+  if [ $build_only -eq 1 ] || [ "$tests" != unit_match_buffer ]; then
+    seconds=$(build "$dir" tb-mutant) || { echo "$id NOBUILD $where tb-mutant"; return; }
+    build_time=$((build_time + seconds))
+  fi
+  tidy "$dir"
+  if [ $build_only -eq 1 ]; then
+    echo "$id BUILT $where (build ${build_time} s)"
     return
   fi
 
-  if [ "$test" = unit_match_buffer ]; then
-    if ! make -C "$dir" --no-print-directory unit-build BUILD=build JOBS=1 > "$dir/build.log" 2>&1; then
-      echo "$id NOBUILD $file:$line"
-      return
-    fi
-    if make -C "$dir" --no-print-directory unit-test BUILD=build JOBS=1 > "$dir/test.log" 2>&1; then
-      echo "$id SURVIVED $file:$line"
-    else
-      echo "$id KILLED $file:$line by unit_match_buffer"
-    fi
-    return
-  fi
-
-  if ! make -C "$dir" --no-print-directory tb-small BUILD=build JOBS=1 > "$dir/build.log" 2>&1; then
-    echo "$id NOBUILD $file:$line"
-    return
-  fi
-  if caught=$(run_top "$dir"); then
-    echo "$id KILLED $file:$line by $caught"
-  else
-    echo "$id SURVIVED $file:$line"
-  fi
+  test_start=$SECONDS
+  for name in $tests; do
+    result=$(run_test "$dir" "$name")
+    case $result in
+      fail)
+        echo "$id KILLED $where by $name (build ${build_time} s, test $((SECONDS - test_start)) s)"
+        return
+        ;;
+      timeout|error)
+        echo "$id ERROR $where $name ended by $result (build ${build_time} s)"
+        return
+        ;;
+    esac
+  done
+  echo "$id SURVIVED $where (build ${build_time} s, test $((SECONDS - test_start)) s)"
 }
 
-# The generator and model come from the unmutated tree
-make --no-print-directory tb-gen > /dev/null || { echo "generator build failed"; exit 1; }
+start=$SECONDS
 
-# The unmutated tree must pass the same tests, or no kill means anything
+# The generator, model and stimulus come from the unmutated tree
+if ! make --no-print-directory tb-gen > "$out/gen.log" 2>&1 || ! make_stimulus; then
+  echo "mutants: generator or stimulus failed"
+  exit 1
+fi
+
+# The unmutated tree must pass every test, or no kill means anything
 base=$out/base
-rm -rf "$base"
-mkdir -p "$base"
-git ls-files -z | xargs -0 cp --parents -t "$base"
-if ! make -C "$base" --no-print-directory tb-small unit-build BUILD=build JOBS="$jobs" > "$base/build.log" 2>&1; then
+copy "$base"
+if ! build "$base" tb-mutant "$jobs" > /dev/null || ! build "$base" unit-build "$jobs" > /dev/null; then
   echo "mutants: the unmutated tree does not build"
   exit 1
 fi
-if caught=$(run_top "$base"); then
-  echo "mutants: the unmutated tree fails $caught"
-  exit 1
-fi
-if ! make -C "$base" --no-print-directory unit-test BUILD=build JOBS="$jobs" > "$base/test.log" 2>&1; then
-  echo "mutants: the unmutated tree fails the unit tests"
-  exit 1
+tidy "$base"
+echo "unmutated tree built in $((SECONDS - start)) s"
+if [ $build_only -eq 0 ]; then
+  for name in unit_match_buffer $SUITE; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    { [ "$(run_test "$base" "$name")" = pass ] || echo "$name" > "$base/run/$name.failed"; } &
+  done
+  wait
+  if ls "$base"/run/*.failed > /dev/null 2>&1; then
+    echo "mutants: the unmutated tree fails $(cat "$base"/run/*.failed | tr '\n' ' ')"
+    exit 1
+  fi
+  echo "unmutated tree passes, $((SECONDS - start)) s"
 fi
 
 for id in "${ids[@]}"; do
@@ -130,18 +287,34 @@ for id in "${ids[@]}"; do
   results+=("$out/$id.result")
 done
 cat "${results[@]}"
+command -v ccache > /dev/null && ccache --show-stats | grep -E '^ *(Hits|Misses):' | head -2 | sed 's/^ */ccache /'
+
+status=0
+bad=$(cat "${results[@]}" | awk '$2 ~ /^(GONE|AMBIGUOUS|NOBUILD|ERROR)$/ { print $1 }' | tr '\n' ' ')
+missing=$(for id in "${ids[@]}"; do [ -s "$out/$id.result" ] || echo "$id"; done | tr '\n' ' ')
+if [ -n "$bad$missing" ]; then
+  echo "mutants: rows that did not run to a result: $bad$missing"
+  status=1
+fi
+
+if [ $build_only -eq 1 ]; then
+  echo "mutants: $(cat "${results[@]}" | grep -c ' BUILT ') of ${#ids[@]} built in $((SECONDS - start)) s"
+  exit $status
+fi
+
 killed=$(cat "${results[@]}" | grep -c ' KILLED ')
-total=$(cat "${results[@]}" | grep -cvE ' (GONE|NOBUILD) ')
-echo "mutants: $killed of $total killed"
+survived=$(cat "${results[@]}" | grep -c ' SURVIVED ')
 
 # A survivor passes only when survivors.txt lists it with its reason
-status=0
+waived=0
 for id in $(cat "${results[@]}" | awk '$2 == "SURVIVED" { print $1 }'); do
-  if reason=$(awk -v id="$id" '$1 == id { $1 = ""; print; found = 1 } END { exit !found }' dv/mutants/survivors.txt); then
+  if reason=$(awk -v id="$id" '$1 == id { $1 = ""; print; found = 1 } END { exit !found }' "$listed"); then
     echo "$id survived, listed:$reason"
+    [[ $reason == " waived"* ]] && waived=$((waived + 1))
   else
-    echo "$id survived and is not listed in dv/mutants/survivors.txt"
+    echo "$id survived and is not listed in $listed"
     status=1
   fi
 done
+echo "mutants: $killed of ${#ids[@]} killed, $survived survived ($waived waived), $((SECONDS - start)) s"
 exit $status
