@@ -80,6 +80,7 @@ scripted cmd_errors_detail cmd_errors 1
 scripted hang_watchdog hang 1
 scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
+scripted truncation_counters truncation 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

@@ -460,6 +460,31 @@ def scenario_noepoch(stim):
     stim.validations(16000, 23000, 600)
     return 20000
 
+# One event past the 255-hit cap, then the counters of every source. Each
+# source stays below its buffer depth, so the 8 + 2 build truncates too.
+# Strips come 60 ticks apart, to keep fewer than eight clusters open.
+def scenario_truncation(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, LATENCY, 400)
+    tick = stim.write(tick, WINDOW, 1000)
+    stim.switch(tick, 1500)
+
+    for i in range(30):
+        for dc in range(stim.num_dc):
+            stim.pixel(2000 + 30 * i + dc % 16, dc, (7 * i + dc) % 256, 10)
+    for i in range(15):
+        for group in range(stim.num_sg):
+            stim.strip(2005 + 60 * i + group, group, 5 * i % 32, 10)
+    tick = stim.validate(3360)
+
+    tick = 10000
+    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+        for counter in (0, 1, 3):
+            tick = stim.read_counter(tick, source << 2 | counter)
+    return 20000
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -469,6 +494,7 @@ SCENARIOS = {
     'hang': scenario_hang,
     'order': scenario_order,
     'noepoch': scenario_noepoch,
+    'truncation': scenario_truncation,
 }
 
 
