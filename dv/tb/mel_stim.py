@@ -485,6 +485,30 @@ def scenario_truncation(stim):
     return 20000
 
 
+# The same event with strips 30 ticks apart, so that a strip group holds
+# more than eight open clusters, then the counters of every source
+def scenario_open_clusters(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, LATENCY, 400)
+    tick = stim.write(tick, WINDOW, 1000)
+    stim.switch(tick, 1500)
+
+    for i in range(28):
+        for dc in range(stim.num_dc):
+            stim.pixel(2000 + 32 * i + dc % 16, dc, (7 * i + dc) % 256, 10)
+    for i in range(30):
+        for group in range(stim.num_sg):
+            stim.strip(2005 + 30 * i + group, group, 5 * i % 32, 10)
+    tick = stim.validate(3360)
+
+    tick = 10000
+    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+        for counter in (0, 1, 3):
+            tick = stim.read_counter(tick, source << 2 | counter)
+    return 20000
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -495,6 +519,7 @@ SCENARIOS = {
     'order': scenario_order,
     'noepoch': scenario_noepoch,
     'truncation': scenario_truncation,
+    'open_clusters': scenario_open_clusters,
 }
 
 
