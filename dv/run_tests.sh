@@ -82,6 +82,7 @@ scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
 scripted truncation_counters truncation 1
 scripted open_clusters_counters open_clusters 1
+scripted counter_select counter_select 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

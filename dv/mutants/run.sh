@@ -54,7 +54,8 @@ corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
 corner_release_race corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3"
 TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
-tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:truncation"
+tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:truncation
+counter_select:counter_select"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 

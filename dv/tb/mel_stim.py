@@ -509,6 +509,20 @@ def scenario_open_clusters(stim):
     return 20000
 
 
+# Global counter selects past the last counter read back as zero
+def scenario_counter_select(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    stim.traffic(500, 12000, 0.02, 0.004)
+    stim.validations(500, 12000, 700)
+    stim.command(3000, [opcode_frame(OP_RESERVED)])
+    stim.command(5000, [SYNC ^ 0x0010])
+    tick = 16000
+    for counter in range(16):
+        tick = stim.read_counter(tick, GLOBAL | counter)
+    return 20000
+
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -520,6 +534,7 @@ SCENARIOS = {
     'noepoch': scenario_noepoch,
     'truncation': scenario_truncation,
     'open_clusters': scenario_open_clusters,
+    'counter_select': scenario_counter_select,
 }
 
 
