@@ -88,6 +88,9 @@ scripted cmd_slips slip 1
 scripted cmd_slips_2 slip 2
 scripted mon_snapshot mon_snapshot 1
 scripted compensation_writes compensation 1
+scripted truncation_counters truncation 1
+scripted open_clusters_counters open_clusters 1
+scripted counter_select counter_select 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then
