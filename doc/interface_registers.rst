@@ -295,7 +295,11 @@ thirteen global counters.
    * - Counter
      - Counts
    * - 0
-     - Hits accepted into the buffer
+     - A double column counts each hit stored in its 32-entry buffer, and a
+       hit that finds the buffer full is counted only as overflow. A strip
+       group counts each cluster stored in its 64-entry buffer once, however
+       many strips it merged, and a strip or cluster lost to overflow is not
+       counted here.
    * - 1
      - Hits lost to a full buffer (overflow)
    * - 2

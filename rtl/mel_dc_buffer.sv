@@ -161,7 +161,6 @@ module mel_dc_buffer
       .rq_word_o    (rq_word_o),
       .rq_valid_o   (rq_valid_o),
       .rq_pop_i     (rq_pop_i),
-      .accepted_i   (core_wr_valid),
       .late_i       (write_late_q),
       .masked_i     (write_masked_q),
       .no_epoch_i   (write_no_epoch_q || write_squash),

@@ -30,7 +30,6 @@ module mel_source_readout
     output rq_t      rq_word_o,
     output logic     rq_valid_o,
     input  logic     rq_pop_i,
-    input  logic     accepted_i,
     input  logic     late_i,
     input  logic     masked_i,
     input  logic     no_epoch_i,
@@ -112,9 +111,16 @@ module mel_source_readout
   );
 
   // Monitor events
+  // A write counts as accepted only when the core stores it. We repeat the
+  // core's full test on its used count, so a hit or cluster that finds the
+  // buffer full counts as overflow alone.
+  logic stored;
+
+  assign stored = wr_valid_i && !wr_drop_i && (core_used != CORE_CNT_W'(DEPTH));
+
   always_comb begin
     evt_o          = '0;
-    evt_o.accepted = accepted_i;
+    evt_o.accepted = stored;
     evt_o.overflow = core_overflow;
     evt_o.expired  = core_expired;
     evt_o.late     = late_i;
@@ -149,6 +155,12 @@ module mel_source_readout
 
   a_core_used :
   assert property (@(posedge clk) disable iff (!rst_n) core_used <= CORE_CNT_W'(DEPTH));
+
+  // Every write is counted exactly once, as stored or as overflow
+  a_write_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |=> (core_overflow != $past(
+      stored
+  )));
 `endif
 
 endmodule

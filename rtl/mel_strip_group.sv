@@ -304,7 +304,6 @@ module mel_strip_group
       .rq_word_o    (rq_word_o),
       .rq_valid_o   (rq_valid_o),
       .rq_pop_i     (rq_pop_i),
-      .accepted_i   (table_in_valid),
       .late_i       (table_late_q),
       .masked_i     (table_masked_q),
       .no_epoch_i   (table_no_epoch_q || table_squash),
