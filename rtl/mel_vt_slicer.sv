@@ -28,8 +28,9 @@ module mel_vt_slicer
     output tsx_t                next_start_o
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STEP_READY,
+    STEP_LOAD,
     STEP_END,
     STEP_CLAMP,
     STEP_DUE
@@ -66,7 +67,7 @@ module mel_vt_slicer
   // Slice state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q        <= STEP_END;
+      step_q        <= STEP_LOAD;
       start_q       <= '0;
       end_q         <= '0;
       due_q         <= '0;
@@ -81,6 +82,11 @@ module mel_vt_slicer
       ready_q <= 1'b0;
 
       case (step_q)
+        // The bank constants hold their reset value in the first cycle, so
+        // the first slice after reset waits one cycle for its length.
+        STEP_LOAD: begin
+          step_q <= STEP_END;
+        end
         STEP_END: begin
           end_q  <= start_q + len_m1_q;
           step_q <= STEP_CLAMP;
@@ -138,6 +144,22 @@ module mel_vt_slicer
   assign next_start_o = start_q;
 
 `ifndef SYNTHESIS
+  // First slice after reset
+  logic first_slice_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_slice_q <= 1'b1;
+    end else if (req_take_i || switch_i) begin
+      first_slice_q <= 1'b0;
+    end
+  end
+
+  a_first_slice_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ready_q && first_slice_q) |->
+      (start_q == '0) && (end_q == tsx_t'(slice_len_i) - tsx_t'(1)));
+
   a_take_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) req_take_i |-> ready_q);
 
