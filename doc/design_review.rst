@@ -44,7 +44,7 @@ First review
      - A slot stays in the horizon until its nonempty vector is back, and
        the horizon reaches the sources through the same register depth as
        the broadcast.
-     - The formal table proof (``horizon`` task), the match-core proof (``hold``), and the unit tests that put edge hits at the window start while broadcasts are held.
+     - The formal table proof (``horizon`` task), the match-core proof (``prove``, with the pending-window and hold checks), and the unit tests that put edge hits at the window start while broadcasts are held.
    * - R4
      - With ``D_fe`` used exactly, a strip accepted on the last legal tick
        missed its cluster, and a short-latency broadcast compared before the
@@ -76,7 +76,7 @@ First review
      - Wrong-epoch judgement
      - Release also waits ``D_fe + M_IN`` past the last old tick, and a hit
        whose index names no live epoch is discarded and counted.
-     - ``corner_switch_open`` and the bounded handover proof (``core_bmc``).
+     - ``corner_switch_open`` and the handover proof (``prove``, unbounded by k-induction).
    * - R8
      - A VALIDATE lost to a CRC error or lock loss left a gap in the tags.
      - Broken invariant
@@ -170,3 +170,69 @@ Second review
      - Each slot has one run per validation kind with first number, count
        and a set of reason flags.
      - ``corner_table_full`` (refused, lost and refused tags in one run) and ``runs_two_kinds`` (a VALIDATE run and a slice run on one slot, sent in kind order).
+
+Code review
+-----------
+
+A later read of the RTL against the specification found five faults that
+the plan reviews had not reached. The fixes changed the horizon bound of
+validated mode and the command-line codes, so they are listed here in the
+same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - COMP_GAMMA raised from 0 to 800 while VALIDATEs flow. The horizon
+       had already expired hits up to the old bound, so the next gamma
+       VALIDATE found its window edge hits gone and its event came out
+       empty with no loss count.
+     - Silent loss
+     - The bound for VALIDATEs that may still arrive takes the largest
+       compensation (1,023) instead of the registers, so a write never
+       moves the horizon. Hits are kept up to 1,023 ticks longer.
+     - ``compensation_writes`` (both registers written up and down, hits on
+       and one tick outside the edges), and the assertions that the
+       horizon of a validated epoch never moves back and never passes a
+       VALIDATE on its way to a slot.
+   * - C2
+     - The line slips by one to three bits while the host sends only SYNC
+       and IDLE frames. Those frames read late still passed the CRC, so
+       the decoder kept a wrong boundary until the next command.
+     - Lost commands
+     - The CRC is sent inverted and SYNC and IDLE have new codes, so no
+       rotation and no read across two idle frames passes the check, and
+       hunting locks on either code. Lock is lost by the sixth check after
+       a slip.
+     - ``make slip-check`` (every slip of 1 to 15 bits over every SYNC and
+       IDLE mix), ``cmd_slips`` and ``cmd_slips_2``.
+   * - C3
+     - MON_DATA_LO and MON_DATA_HI read a counter that kept counting, so a
+       carry between the two reads gave a value off by 65,536.
+     - Wrong counter value
+     - A MON_DATA_LO read takes a snapshot of the whole counter, and
+       MON_DATA_HI returns the high byte of the snapshot.
+     - ``mon_snapshot`` (pairs of reads of a fast counter with carries
+       between them, and a MON_SEL write between the two reads).
+   * - C4
+     - A double-column hit that found the buffer full was counted as
+       accepted and as overflow, and a strip group counted strips rather
+       than the clusters it stored.
+     - Wrong counter value
+     - Counter 0 counts only hits and clusters written into the buffer.
+     - The counter comparison at the end of every top-level test,
+       ``monitor_fullload_1`` and ``corner_full_buffer``.
+   * - C5
+     - A bank that is triggerless from reset got a first slice of one tick,
+       which shifted the tiling of the whole epoch.
+     - Wrong windows
+     - The slicer loads the slice length before it places the first slice.
+     - The assertion on the first slice length in ``mel_vt_slicer``, run in
+       ``mel_vt_sim``. No top-level test starts triggerless from reset,
+       because the reset mode is validated.
