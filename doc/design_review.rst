@@ -233,6 +233,6 @@ same form.
        which shifted the tiling of the whole epoch.
      - Wrong windows
      - The slicer loads the slice length before it places the first slice.
-     - The assertion on the first slice length in ``mel_vt_slicer``, run in
-       ``mel_vt_sim``. No top-level test starts triggerless from reset,
-       because the reset mode is validated.
+     - An assertion on the first slice length in ``mel_vt_slicer``. No
+       committed test starts a bank triggerless from reset (the reset mode
+       is validated), so no run exercises it yet.
