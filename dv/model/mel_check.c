@@ -9,6 +9,10 @@
 
 #define MAX_EVENT_WORDS 1024
 #define MAX_SAMPLES 200000
+#define NUM_GLOBAL 13
+#define GLOBAL_BASE (4 * MEL_NUM_SRC)
+#define NUM_COUNTERS (GLOBAL_BASE + NUM_GLOBAL)
+#define TMR_COUNTER (GLOBAL_BASE + 12)
 
 /* One event number of one kind, as an event or as part of a run */
 typedef struct {
@@ -21,7 +25,7 @@ typedef struct {
 static struct {
   int exact;
   int errors;
-  char message[256];
+  char message[640];
   long long stat[MEL_STAT_COUNT];
 
   int item_cursor;
@@ -44,8 +48,16 @@ static struct {
 
   long long *samples;
   int num_samples;
-  long long svc_sum_global[13];
-} c = {.exact = 1};
+
+  /* Monitor counters since reset */
+  long long counter_sum[NUM_COUNTERS];
+  long long counter_low[NUM_COUNTERS];
+  int snapshot_taken;
+  long long refused_events;
+  long long truncation_slack[MEL_NUM_SRC];
+  int last_event_item;
+  long long size_bins[16];
+} c = {.exact = 1, .last_event_item = -1};
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -70,7 +82,15 @@ void mel_check_on_reset(void) {
   c.svc_left = 0;
   memset(c.seen_kind, 0, sizeof(c.seen_kind));
   c.svc_seq = 0;
+  memset(c.counter_sum, 0, sizeof(c.counter_sum));
+  memset(c.counter_low, 0, sizeof(c.counter_low));
+  c.snapshot_taken = 0;
+  c.refused_events = 0;
+  memset(c.truncation_slack, 0, sizeof(c.truncation_slack));
+  c.last_event_item = -1;
 }
+
+int mel_check_last_event_item(void) { return c.last_event_item; }
 
 static int field(uint64_t w, int hi, int lo) { return (int)((w >> lo) & ((1ULL << (hi - lo + 1)) - 1)); }
 
@@ -242,6 +262,7 @@ static int check_event(void) {
     last_src = src;
   }
   c.stat[MEL_STAT_HITS] += sent;
+  c.size_bins[sent / 16 < 16 ? sent / 16 : 15]++;
   if (field(trailer, 31, 16) != number) return fail("event %d: trailer number %d", number, field(trailer, 31, 16));
   if (field(trailer, 39, 32) != sent) return fail("event %d: trailer counts %d hits, %d sent", number, field(trailer, 39, 32), sent);
   if (sent > MEL_HIT_CAP) return fail("event %d: %d hits past the cap", number, sent);
@@ -260,6 +281,7 @@ static int check_event(void) {
   if (u.run_flags) return fail("event %d received, expected in a run with reasons %x", number, u.run_flags);
   mel_item *it = &mel_exp.items[u.item];
   consume_unit();
+  c.last_event_item = u.item;
   latency_sample(it);
   uint64_t words[MAX_EVENT_WORDS];
   mel_model_item_words(it, words, MAX_EVENT_WORDS);
@@ -307,6 +329,16 @@ static int check_event(void) {
       bad = fail("event %d: source %d overflow %d, expected %d to %d", number, s, overflow[s], it->overflow_lo[s], it->overflow_hi[s]);
   }
   if (bad) return 1;
+
+  /* A hit missing in a truncated event lets a later source send one more */
+  if (!c.exact) {
+    int n = mel_model_item_words(it, words, MAX_EVENT_WORDS);
+    int total_missing = 0;
+    for (int s = 0; s < MEL_NUM_SRC; s++) total_missing += missing[s];
+    for (int i = 1; i < n - 1 && total_missing; i++)
+      if (field(words[i], 47, 44) == 4 && field(words[i], 15, 0))
+        c.truncation_slack[field(words[i], 43, 37)] += total_missing;
+  }
   if (c.exact) {
     int n = mel_model_item_words(it, words, MAX_EVENT_WORDS);
     int hits_only = 0;
@@ -345,6 +377,8 @@ static int check_run(uint64_t w) {
         return fail("run number %d reasons %x, expected %x", number, flags, u.run_flags);
     } else if (!(flags & RUN_FULL) || (c.exact && !mel_exp.items[u.item].may_refuse)) {
       return fail("number %d arrived in a run with reasons %x, an event was expected", number, flags);
+    } else {
+      c.refused_events++;
     }
     consume_unit();
   }
@@ -372,12 +406,6 @@ static int svc_close(void) {
   int counters = c.svc_group == 15 ? 13 : 4 * c.svc_sources;
   for (int bit = counters * 24; bit < c.svc_total * 44; bit++)
     if ((c.svc_bits[bit / 44] >> (bit % 44)) & 1) return fail("service frame %d: stream bit %d past the counters", c.svc_seq - 1, bit);
-  if (c.svc_group == 15)
-    for (int k = 0; k < 13; k++) {
-      long long v = 0;
-      for (int b = 0; b < 24; b++) v |= (long long)((c.svc_bits[(24 * k + b) / 44] >> ((24 * k + b) % 44)) & 1) << b;
-      c.svc_sum_global[k] += v;
-    }
   return 0;
 }
 
@@ -452,9 +480,6 @@ int mel_check_end(void) {
     }
     c.reg_cursor++;
   }
-  for (int k = 0; k < 13; k++)
-    if (k != 3 && k != 4 && k != 5 && k != 12 && c.svc_sum_global[k] > mel_exp.global_count[k] && c.exact)
-      fail("global counter %d reported %lld, model counts %lld", k, c.svc_sum_global[k], mel_exp.global_count[k]);
   if (c.num_samples) {
     qsort(c.samples, (size_t)c.num_samples, sizeof(long long), compare_ll);
     c.stat[MEL_STAT_LATENCY_P50] = c.samples[c.num_samples / 2];
@@ -469,4 +494,106 @@ int mel_check_stat(int which) {
   if (which < 0 || which >= MEL_STAT_COUNT) return 0;
   long long v = c.stat[which];
   return v > 0x7FFFFFFF ? 0x7FFFFFFF : (int)v;
+}
+
+/* Monitor counters */
+void mel_check_counter_sum(int index, long long sum) {
+  if (index >= 0 && index < NUM_COUNTERS) c.counter_sum[index] = sum;
+}
+
+/* Event numbers that the model gave a slot and the chip refused as full */
+static long long model_counter(int index) {
+  long long value = mel_model_counter(index);
+  if (index == GLOBAL_BASE) value -= c.refused_events;
+  if (index == GLOBAL_BASE + 1) value += c.refused_events;
+  return value;
+}
+
+void mel_check_counter_snapshot(void) {
+  for (int i = 0; i < NUM_COUNTERS; i++) c.counter_low[i] = model_counter(i);
+  c.snapshot_taken = 1;
+}
+
+static const char *counter_name(int index, char *buf, size_t size) {
+  static const char *per_source[4] = {"accepted", "overflow", "expired", "truncated"};
+  if (index >= GLOBAL_BASE)
+    snprintf(buf, size, "global counter %d", index - GLOBAL_BASE);
+  else
+    snprintf(buf, size, "source %d %s counter", index / 4, per_source[index % 4]);
+  return buf;
+}
+
+static int counter_range(int index, long long reported, long long low, long long high) {
+  char name[48];
+  if (reported >= low && reported <= high) return 0;
+  if (low == high)
+    return fail("%s reported %lld in service frames, model counts %lld", counter_name(index, name, sizeof(name)),
+                reported, high);
+  return fail("%s reported %lld in service frames, model counts %lld to %lld", counter_name(index, name, sizeof(name)),
+              reported, low, high);
+}
+
+/*
+ * Below overflow every counter is checked alone. At full load the chip's
+ * buffers can drop a few hits that the model stored or store a few that it
+ * dropped, so a source's other counters may move by as much as its overflow
+ * count differs, and a double column still accepts or drops every hit
+ * exactly once.
+ */
+static int check_source(int src, int final_check) {
+  const long long *r = &c.counter_sum[4 * src];
+  long long high[4];
+  long long low[4];
+  for (int k = 0; k < 4; k++) {
+    high[k] = model_counter(4 * src + k);
+    low[k] = final_check ? c.counter_low[4 * src + k] : 0;
+  }
+  if (c.exact) {
+    int bad = 0;
+    for (int k = 0; k < 4; k++)
+      bad |= counter_range(4 * src + k, r[k], low[k], high[k] + mel_model_counter_ahead(4 * src + k));
+    return bad;
+  }
+  if (!final_check) return 0;
+  long long slack = r[1] > high[1] ? r[1] - high[1] : high[1] - r[1];
+  int bad = 0;
+  if (src < MEL_NUM_DC_MAX && (r[0] + r[1] < low[0] + low[1] || r[0] + r[1] > high[0] + high[1]))
+    bad = fail("source %d accepted %lld and overflow %lld in service frames, model counts %lld hits in all", src, r[0],
+               r[1], high[0] + high[1]);
+  bad |= counter_range(4 * src, r[0], low[0] - slack, high[0] + slack);
+  bad |= counter_range(4 * src + 2, r[2], low[2] - slack, high[2] + slack);
+  bad |= counter_range(4 * src + 3, r[3], low[3] - c.truncation_slack[src], high[3]);
+  return bad;
+}
+
+/* The run's figures, appended to a counter failure at the end so that a failing run still reports them */
+static void append_figures(void) {
+  size_t used = strlen(c.message);
+  int n = c.num_samples;
+  long long *samples = n ? malloc(sizeof(long long) * (size_t)n) : NULL;
+  if (!samples) n = 0;
+  if (n) memcpy(samples, c.samples, sizeof(long long) * (size_t)n);
+  if (n) qsort(samples, (size_t)n, sizeof(long long), compare_ll);
+  used += (size_t)snprintf(c.message + used, sizeof(c.message) - used,
+                           "; figures: loss=%lld/%lld validations=%d latency_p99=%lld latency_max=%lld event_hits",
+                           c.stat[MEL_STAT_MISSING_HITS], c.stat[MEL_STAT_EXPECTED_HITS], n,
+                           n ? samples[(n * 99 + 99) / 100 - 1] : -1, n ? samples[n - 1] : -1);
+  for (int i = 0; i < 16 && used < sizeof(c.message); i++)
+    if (c.size_bins[i])
+      used += (size_t)snprintf(c.message + used, sizeof(c.message) - used, " %d-%d:%lld", 16 * i, 16 * i + 15,
+                               c.size_bins[i]);
+  free(samples);
+}
+
+int mel_check_counters(int final_check) {
+  int bad = 0;
+  if (final_check && !c.snapshot_taken) return fail("counter check at the end without a snapshot");
+  for (int src = 0; src < MEL_NUM_SRC; src++) bad |= check_source(src, final_check);
+  for (int k = 0; k < NUM_GLOBAL; k++) {
+    int index = GLOBAL_BASE + k;
+    if (index == TMR_COUNTER) continue;
+    bad |= counter_range(index, c.counter_sum[index], final_check ? c.counter_low[index] : 0, model_counter(index));
+  }
+  if (bad && final_check) append_figures();
+  return bad;
 }

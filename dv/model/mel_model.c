@@ -25,6 +25,7 @@ typedef struct {
   int tot;
   int epoch;
   int claimed;
+  int expired;
   int64_t hold;
 } mel_entry;
 
@@ -130,6 +131,8 @@ static struct {
   mel_cluster closing[MEL_NUM_SG_MAX][256];
   int num_closing[MEL_NUM_SG_MAX];
   long long src_count[MEL_NUM_SRC][4];
+  int expiry_cursor[MEL_NUM_SRC];
+  int first_open_item;
 
   /* validations */
   int self_counter;
@@ -466,8 +469,12 @@ static void release_epoch(int id, int64_t tick) {
   memcpy(m.mask[e->idx], m.mask[m.cur_idx], sizeof(m.mask[0]));
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     mel_entries *list = &m.entries[s];
-    for (int i = 0; i < list->num; i++)
-      if (list->list[i].epoch == id && !list->list[i].claimed) m.src_count[s][2]++;
+    for (int i = 0; i < list->num; i++) {
+      mel_entry *en = &list->list[i];
+      if (en->epoch != id || en->claimed || en->expired) continue;
+      en->expired = 1;
+      m.src_count[s][2]++;
+    }
     for (int r = 0; r < RECORDS_PER_SOURCE; r++)
       if (m.records[s][r].used && m.records[s][r].epoch == id) m.records[s][r].used = 0;
   }
@@ -675,12 +682,48 @@ static void prune(int64_t tick) {
       for (int i = 0; i < list->num; i++) {
         mel_entry *en = &list->list[i];
         if (en->tx + STALE_TICKS < tick) {
-          if (l == 0 && !en->claimed && live_at(en->epoch, tick)) m.src_count[s][2]++;
+          if (l == 0 && !en->claimed && !en->expired && live_at(en->epoch, tick)) m.src_count[s][2]++;
           continue;
         }
         list->list[k++] = *en;
       }
       list->num = k;
+    }
+    m.expiry_cursor[s] = 0;
+  }
+}
+
+/*
+ * Expiry. An unclaimed hit is counted on the first tick at which the
+ * horizon of its epoch has passed it: its hold time (the bound for future
+ * validations) is over and no slot that is not yet final claims a window of
+ * that epoch starting at or before it. The chip counts the same hit on that
+ * tick or later, after its scan and the monitor pipeline.
+ */
+static int horizon_held(int id, int64_t tx) {
+  for (int i = m.first_open_item; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_EVENT || it->final) continue;
+    for (int c = 0; c < it->num_claims; c++)
+      if (it->claim[c].epoch == id && it->claim[c].start <= tx) return 1;
+  }
+  return 0;
+}
+
+static void expire_entries(int64_t tick) {
+  while (m.first_open_item < mel_exp.num_items &&
+         (mel_exp.items[m.first_open_item].type != ITEM_EVENT || mel_exp.items[m.first_open_item].final))
+    m.first_open_item++;
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    mel_entries *list = &m.entries[s];
+    int *cursor = &m.expiry_cursor[s];
+    while (*cursor < list->num && (list->list[*cursor].claimed || list->list[*cursor].expired)) (*cursor)++;
+    for (int i = *cursor; i < list->num; i++) {
+      mel_entry *en = &list->list[i];
+      if (en->claimed || en->expired || en->hold >= tick || !live_at(en->epoch, tick)) continue;
+      if (horizon_held(en->epoch, en->tx)) continue;
+      en->expired = 1;
+      m.src_count[s][2]++;
     }
   }
 }
@@ -1214,6 +1257,7 @@ static void step(int64_t tick) {
     mel_item *it = &mel_exp.items[i];
     if (it->type == ITEM_EVENT && !it->final && it->ready_tick <= tick) finalize_event(it);
   }
+  expire_entries(tick);
 
   int64_t bit_index = tick - m.bits_from;
   if (bit_index >= 0 && bit_index < m.num_bits) line_bit(tick, m.bits[bit_index]);
@@ -1280,6 +1324,26 @@ void mel_model_prompt(long long tick, int group, int bits) {
 }
 
 void mel_model_advance(long long tick) { advance_to(local_tick(tick)); }
+
+long long mel_model_counter(int index) {
+  if (index >= 4 * MEL_NUM_SRC) {
+    int global = index - 4 * MEL_NUM_SRC;
+    return global < 13 ? mel_exp.global_count[global] : 0;
+  }
+  if (index < 0 || !src_present(index / 4)) return 0;
+  return m.src_count[index / 4][index % 4];
+}
+
+/*
+ * Counts that the chip may already show ahead of mel_model_counter. The
+ * specification does not fix whether a strip cluster counts as accepted when
+ * it opens or when it closes into the buffer, so the open clusters are added.
+ */
+long long mel_model_counter_ahead(int index) {
+  int src = index / 4;
+  if (index < 0 || index >= 4 * MEL_NUM_SRC || index % 4 != 0 || src < 64 || !src_present(src)) return 0;
+  return m.num_clusters[src - 64];
+}
 
 int mel_model_time_bus(long long tick) {
   int64_t k = local_tick(tick);

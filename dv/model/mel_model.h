@@ -21,6 +21,14 @@ void mel_model_advance(long long tick);
 int mel_model_next_word(long long *word);
 void mel_model_finish(void);
 
+/*
+ * Monitor counter as the model counts it now: index 4 * source + counter for
+ * the per-source counters (source numbers as in hit words), 288 + index for
+ * the global counters
+ */
+long long mel_model_counter(int index);
+long long mel_model_counter_ahead(int index);
+
 /* Expected time_bus of a tick, and the export cursor is separate from the checker's */
 int mel_model_time_bus(long long tick);
 
@@ -30,6 +38,17 @@ int mel_check_word(long long word);
 int mel_check_end(void);
 const char *mel_check_message(void);
 int mel_check_stat(int which);
+
+/*
+ * Monitor counters reported by service frames, summed since reset and
+ * numbered as for mel_model_counter. The testbench hands over every sum and
+ * then checks them all: during the run no sum may pass the model's count,
+ * and at the end each one must lie between the model's count at the
+ * snapshot and its count now.
+ */
+void mel_check_counter_sum(int index, long long sum);
+void mel_check_counter_snapshot(void);
+int mel_check_counters(int final_check);
 
 /*
  * Counters for mel_check_stat. A latency sample runs from the tick of the

@@ -112,5 +112,6 @@ extern mel_expect mel_exp;
 int mel_model_item_words(const mel_item *item, uint64_t *words, int max_words);
 void mel_check_on_reset(void);
 const mel_epoch *mel_model_epoch_by_num(int num);
+int mel_check_last_event_item(void);
 
 #endif

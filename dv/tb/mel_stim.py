@@ -236,12 +236,10 @@ def scenario_monitor(stim):
     stim.command(28000, [opcode_frame(OP_SYNC, 0x00)])
 
     # Stop the frames, wait for the last one, then read every counter
-    # Expired hits (counter 2) are left out, because the model does not
-    # predict when a hit expires.
     tick = stim.write(86000, SVC_INTERVAL, 0)
     tick += 6000
     for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
-        for counter in (0, 1, 3):
+        for counter in range(4):
             tick = stim.read_counter(tick, source << 2 | counter)
     for counter in range(13):
         tick = stim.read_counter(tick, GLOBAL | counter)

@@ -5,3 +5,48 @@ int mel_tb_epoch_lanes(int epoch_num) {
   const mel_epoch *epoch = mel_model_epoch_by_num(epoch_num);
   return epoch ? epoch->cfg.lanes_m1 + 1 : -1;
 }
+
+static const mel_item *last_event(void) {
+  int index = mel_check_last_event_item();
+  if (index < 0 || index >= mel_exp.num_items || mel_exp.items[index].type != ITEM_EVENT) return 0;
+  return &mel_exp.items[index];
+}
+
+/*
+ * Windows of the event that the checker matched last, as the model placed
+ * them. Bit 0: a window straddles the timestamp wrap of its epoch. Bit 1: an
+ * expected hit lies on the first tick of a window, bit 2: on its last tick.
+ * Bit 3: the validation has the same V as the event before it. Bits 5:4
+ * give the number of epochs claimed.
+ */
+int mel_tb_event_windows(void) {
+  static int64_t previous_v = -1;
+  static int previous_item = -1;
+  const mel_item *it = last_event();
+  int flags = 0;
+  if (!it) return 0;
+  for (int c = 0; c < it->num_claims; c++) {
+    const mel_claim *claim = &it->claim[c];
+    const mel_epoch *e = &mel_exp.epochs[claim->epoch];
+    int first = (int)((claim->start - e->base) & 0xFFFF);
+    int last = (int)((claim->start + claim->width - e->base) & 0xFFFF);
+    if (first + claim->width > 0xFFFF) flags |= 1;
+    for (int i = 0; i < it->num_hits; i++) {
+      uint64_t w = it->hits[i].word;
+      int strip = ((w >> 44) & 0xF) == 3;
+      int idx = (int)((w >> (strip ? 26 : 28)) & 1);
+      int t = (int)(w & 0xFFFF);
+      if (idx != e->idx) continue;
+      if (t == first) flags |= 2;
+      if (t == last) flags |= 4;
+    }
+  }
+  int index = (int)(it - mel_exp.items);
+  if (it->kind == KIND_VALIDATE && previous_item >= 0 && index > previous_item && it->v_abs == previous_v) flags |= 8;
+  if (it->kind == KIND_VALIDATE) {
+    previous_v = it->v_abs;
+    previous_item = index;
+  }
+  flags |= (it->num_claims & 3) << 4;
+  return flags;
+}

@@ -35,8 +35,19 @@ package mel_tb_pkg;
   import "DPI-C" function string mel_check_message();
   import "DPI-C" function int mel_check_stat(input int which);
 
+  // Monitor counters against the model
+  import "DPI-C" function void mel_check_counter_sum(
+    input int index,
+    input longint sum
+  );
+  import "DPI-C" function void mel_check_counter_snapshot();
+  import "DPI-C" function int mel_check_counters(input int final_check);
+
   // Lane count of an epoch as the model configured it, or -1
   import "DPI-C" function int mel_tb_epoch_lanes(input int epoch_num);
+
+  // Windows of the event the checker matched last, flag bits as in mel_tb_dpi.c
+  import "DPI-C" function int mel_tb_event_windows();
 
   // Checker counters, as numbered in the model header
   localparam int STAT_WORDS = 0;

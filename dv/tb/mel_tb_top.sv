@@ -63,6 +63,9 @@ module mel_tb_top
   longint                                      hang_limit = 200000;
   longint                                      strobe_stop = -1;
   bit                                          expect_hang = 0;
+  int                                          min_validations = 0;
+  int                                          loss_limit_ppm = -1;
+  int                                          latency_limit = -1;
 
   // Stimulus
   particle_t                                   pixels                  [        $];
@@ -128,11 +131,72 @@ module mel_tb_top
   logic      [44*18-1:0] svc_bits;
   longint                svc_frames = 0;
 
+  // Counter readout at the end of the test
+  localparam int DumpInterval = 256;
+  localparam int DumpSyncs = 32;
+  localparam longint DumpLimit = 60000;
+  bit                    dump_started = 0;
+  longint                dump_snapshot = -1;
+  int                    dump_frames = 0;
+  bit                    dump_seen             [          16];
+  string                 counter_result = "";
+
   // Configuration upsets
   longint                tmr_expected = 0;
   longint                upset_check_tick = -1;
   int                    upset_positions       [          $];
   logic                  upset_voted           [          $];
+
+  // Functional coverage, sampled from the received stream and the model
+  int                    cov_kind = 0;
+  int                    cov_lanes = 0;
+  int                    cov_windows = 0;
+  int                    cov_hit_epochs = 0;
+  int                    cov_overflow = 0;
+  int                    cov_truncated = 0;
+  int                    cov_run_reasons = 0;
+  int                    cov_switch_refused = 0;
+  int                    cov_access_refused = 0;
+
+  covergroup cg_event;
+    cp_mode: coverpoint cov_kind {
+      bins validated = {KIND_VALIDATE};
+      bins self_validation = {KIND_SELF};
+      bins triggerless = {KIND_SLICE};
+    }
+    cp_lanes: coverpoint cov_lanes {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+    cp_wrap: coverpoint cov_windows[0] {bins window_across_wrap = {1};}
+    cp_first_edge: coverpoint cov_windows[1] {bins hit_on_first_tick = {1};}
+    cp_last_edge: coverpoint cov_windows[2] {bins hit_on_last_tick = {1};}
+    cp_same_tick: coverpoint cov_windows[3] {bins same_v_as_previous = {1};}
+    cp_open_switch: coverpoint cov_windows[5:4] {bins claims_two_epochs = {2};}
+    cp_hit_epochs: coverpoint cov_hit_epochs {bins hits_of_both_epochs = {3};}
+    cp_full_buffer: coverpoint cov_overflow {
+      bins double_column = {1, 3};
+      bins strip_group = {2, 3};
+    }
+    cp_truncated: coverpoint cov_truncated {bins truncated = {1};}
+  endgroup
+
+  covergroup cg_refusal;
+    cp_run_full: coverpoint cov_run_reasons[0] {bins table_full = {1};}
+    cp_run_lost: coverpoint cov_run_reasons[1] {bins lost_on_line = {1};}
+    cp_run_no_epoch: coverpoint cov_run_reasons[2] {bins no_epoch = {1};}
+  endgroup
+
+  covergroup cg_counters;
+    cp_switch_refused: coverpoint cov_switch_refused {bins refused_switch = {1};}
+    cp_access_refused: coverpoint cov_access_refused {bins refused_access = {1};}
+  endgroup
+
+  cg_event               event_cov = new;
+  cg_refusal             refusal_cov = new;
+  cg_counters            counter_cov = new;
 
   // Hang watchdog
   longint                units_expected = 0;
@@ -232,6 +296,9 @@ module mel_tb_top
               "hang_limit": hang_limit = number(tokens[2]);
               "strobe_stop": strobe_stop = number(tokens[2]);
               "expect_hang": expect_hang = number(tokens[2]) != 0;
+              "min_validations": min_validations = int'(number(tokens[2]));
+              "loss_limit_ppm": loss_limit_ppm = int'(number(tokens[2]));
+              "latency_limit": latency_limit = int'(number(tokens[2]));
               default: ;
             endcase
         end
@@ -548,6 +615,7 @@ module mel_tb_top
       foreach (svc_sum[i]) svc_sum[i] = 0;
       svc_next_group  = 0;
       svc_words_left  = 0;
+      dump_frames     = 0;
       units_expected  = 0;
       units_received  = 0;
       last_word_cycle = k;
@@ -624,7 +692,7 @@ module mel_tb_top
 
     // End of the test
     if (finished) return;
-    if (k >= end_tick + drain) finish_run();
+    if (k >= end_tick + drain) counter_dump(k);
     else if (k >= max_cycles) fail("watchdog: cycle limit reached");
   endfunction
 
@@ -734,6 +802,85 @@ module mel_tb_top
         svc_sum[source*4+c] += longint'(svc_bits[24*(4*position+c)+:24]);
       end
     end
+    if (dump_snapshot >= 0 && cycle > dump_snapshot) begin
+      dump_frames++;
+      if (dump_frames > 2) dump_seen[svc_group] = 1;
+    end
+    check_counters(0);
+  endfunction
+
+  // Reported sums against the model, and the configuration corrections the
+  // testbench caused, which the model does not know of
+  function automatic void check_counters(bit final_check);
+    for (int index = 0; index < NumCounters; index++) mel_check_counter_sum(index, svc_sum[index]);
+    if (mel_check_counters(int'(final_check)) != 0) begin
+      fail(mel_check_message());
+      return;
+    end
+    if (svc_sum[TmrCounter] > tmr_expected || (final_check && svc_sum[TmrCounter] != tmr_expected))
+      fail($sformatf(
+           "global counter 12 reported %0d in service frames, %0d corrections expected",
+           svc_sum[TmrCounter],
+           tmr_expected
+           ));
+  endfunction
+
+  // Counter readout
+  // After the drain every counter is read out by service frames: SYNC frames
+  // on the grid of the stimulus line, a write of SVC_INTERVAL, and one full
+  // rotation. The first two frames after the write can hold counts captured
+  // before it, so the rotation is taken after them.
+  function automatic logic [FRAME_W-1:0] command_frame(logic [2:0] opcode, logic [7:0] payload);
+    logic [FRAME_W-CRC_W-1:0] upper;
+    upper = {1'b0, opcode, payload};
+    return {upper, crc4(upper)};
+  endfunction
+
+  function automatic void start_counter_dump(longint k);
+    longint last_frame;
+    longint tick;
+    dump_started = 1;
+    if (strobe_stop >= 0) begin
+      counter_result = " counters=not_compared(strobes_stopped)";
+      finish_run();
+      return;
+    end
+    if (frames.last(last_frame) == 0) begin
+      fail("counter readout: no command frame to align to");
+      return;
+    end
+    tick = last_frame + longint'(FRAME_W) * ((k + 2 - last_frame + longint'(FRAME_W) - 1) / longint'(FRAME_W));
+    for (int i = 0; i < DumpSyncs; i++) begin
+      insert_frame(tick, command_frame(OP_SYNC, SYNC_PAYLOAD));
+      tick += longint'(FRAME_W);
+    end
+    insert_frame(tick, command_frame(OP_REG_WRITE, 8'h04));
+    insert_frame(tick + longint'(FRAME_W), command_frame(OP_DATA, 8'(DumpInterval >> 8)));
+    insert_frame(tick + 2 * longint'(FRAME_W), command_frame(OP_DATA, 8'(DumpInterval)));
+    dump_snapshot = tick + 3 * longint'(FRAME_W) + 8;
+    foreach (dump_seen[g]) dump_seen[g] = 0;
+  endfunction
+
+  function automatic void counter_dump(longint k);
+    int groups;
+    bit complete;
+    if (!dump_started) start_counter_dump(k);
+    if (finished) return;
+    if (k == dump_snapshot) mel_check_counter_snapshot();
+    groups = (int'(NUM_DC + NUM_SG) + int'(SVC_GROUP_SOURCES) - 1) / int'(SVC_GROUP_SOURCES);
+    complete = dump_seen[15] && svc_words_left == 0;
+    for (int g = 0; g < groups; g++) complete &= dump_seen[g];
+    if (complete) begin
+      check_counters(1);
+      if (finished) return;
+      cov_switch_refused = int'(svc_sum[GlobalCounterBase+10] > 0);
+      cov_access_refused = int'(svc_sum[GlobalCounterBase+11] > 0);
+      counter_cov.sample();
+      counter_result = " counters=compared";
+      finish_run();
+    end else if (k > dump_snapshot + DumpLimit) begin
+      fail($sformatf("counter readout: no full rotation of service frames within %0d cycles", DumpLimit));
+    end
   endfunction
 
   // A register reply as the model sees it
@@ -835,10 +982,18 @@ module mel_tb_top
         in_event = 1;
         event_hits = 0;
         event_start = -1;
+        cov_kind = int'(item.word[43:42]);
+        cov_lanes = item.lanes;
+        cov_hit_epochs = 0;
+        cov_overflow = 0;
         if (item.word[43:42] == KIND_VALIDATE) event_start = match_validate(int'(item.word[21:16]));
       end
-      WT_PIXEL, WT_STRIP: event_hits++;
+      WT_PIXEL, WT_STRIP: begin
+        event_hits++;
+        cov_hit_epochs |= 1 << (word_type == WT_PIXEL ? item.word[28] : item.word[26]);
+      end
       WT_LOSS: begin
+        if (item.word[31:16] != 0) cov_overflow |= item.word[43:37] < 7'(NUM_DC_MAX) ? 1 : 2;
         loss_words++;
         loss_overflow += longint'(item.word[31:16]);
         loss_truncated += longint'(item.word[15:0]);
@@ -849,6 +1004,13 @@ module mel_tb_top
         if (event_start >= 0) latency.push_back(item.strobe_tick - event_start);
         in_event = 0;
         event_start = -1;
+        cov_truncated = int'(item.word[43]);
+        cov_windows = mel_tb_event_windows();
+        event_cov.sample();
+      end
+      WT_RUN: begin
+        cov_run_reasons = int'(item.word[41:39]);
+        refusal_cov.sample();
       end
       default: ;
     endcase
@@ -923,6 +1085,19 @@ module mel_tb_top
     index = (values.size() * percent + 99) / 100 - 1;
     if (index < 0) index = 0;
     return values[index];
+  endfunction
+
+  // Event sizes in bins of 16 hits, up to the cap
+  function automatic string size_histogram(longint sorted_sizes[$]);
+    int counts[17];
+    string text;
+    foreach (counts[i]) counts[i] = 0;
+    foreach (sorted_sizes[i]) counts[sorted_sizes[i] >= 256 ? 16 : int'(sorted_sizes[i] / 16)]++;
+    text = "";
+    foreach (counts[i])
+    if (counts[i] > 0)
+      text = {text, text == "" ? "" : ",", $sformatf("%0d-%0d:%0d", i * 16, i * 16 + 15, counts[i])};
+    return text;
   endfunction
 
   function automatic void finish_run();
@@ -1003,6 +1178,25 @@ module mel_tb_top
             hits_matched
         )
       };
+    if (sizes.size() > 0) stats = {stats, " event_hits_histogram=", size_histogram(sizes)};
+    stats = {stats, counter_result};
+
+    // Measurement limits
+    if (latency.size() < min_validations) begin
+      fail($sformatf("%0d validations measured, at least %0d needed: %s", latency.size(),
+                     min_validations, stats));
+      return;
+    end
+    if (loss_limit_ppm >= 0 && (expected == 0 || missing * 1000000 >= expected * longint'(loss_limit_ppm)))
+    begin
+      fail($sformatf("loss not below %0d ppm: %s", loss_limit_ppm, stats));
+      return;
+    end
+    if (latency_limit >= 0 && (latency.size() == 0 || percentile(latency, 99) >= longint'(latency_limit)))
+    begin
+      fail($sformatf("99th-percentile latency not below %0d cycles: %s", latency_limit, stats));
+      return;
+    end
     finish_test(1, stats);
   endfunction
 
