@@ -22,6 +22,25 @@ the specification on the received stream alone. A test passes only when
 every expected word has arrived, and it fails when no word arrives for
 200,000 cycles while words are still expected.
 
+Every top-level test also compares every monitor counter with the model,
+the four counters of each source (accepted, overflow, expired, truncated)
+and the thirteen global counters. The testbench sums the counters that
+service frames report. After each frame no sum may be above the model's
+count, because the model counts an event on the earliest tick the chip can.
+After the drain the testbench sends SYNC frames on the stimulus line's frame
+grid, writes 256 to SVC_INTERVAL and waits for one full rotation of frames
+behind the first two, so every counter is reported after the traffic has
+ended. Each sum must then lie between the model's count at the write and
+its count when the frame arrived. The model counts an unclaimed hit as
+expired on the first tick at which the Expiry horizon rule lets the chip
+drop it. In the full-load tests a source's buffer can drop a few hits that
+the model stored, or keep a few that it dropped, so there a double column's
+accepted and overflow counts must add up to the model's, and its accepted,
+expired and truncated counts may differ from the model's only by that
+difference in overflow. Global counter 12 is compared with the upsets that
+the testbench deposited. Only ``hang_watchdog``, which stops the strobes,
+cannot read its counters out, and it says so in its result line.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -81,7 +100,14 @@ every expected word has arrived, and it fails when no word arrives for
    * - ``fullload_1``, ``fullload_2``
      - The stated load (20 MHz pixel hits, 50 kHz per strip, 100 kHz
        validations, ``L`` = 4,095, a 1 us window) on two lanes, reporting
-       the loss fraction, the 99th-percentile latency and the event sizes
+       the loss fraction, the 99th-percentile and maximum latency and the
+       event sizes. ``fullload_2`` runs 3.5 million cycles and fails below
+       1,000 measured validations, at 0.2% loss or more, or at a
+       99th-percentile latency of 667 cycles (2 us) or more
+   * - ``measure_lanes_1``, ``measure_lanes_4``
+     - The same load and seed as ``fullload_2`` on one and on four lanes,
+       run by ``make measure`` outside CI, with the same loss limit and
+       validation count
    * - ``reconfig_1``
      - 200 epoch switches and five timestamp resets under the stated load,
        changing latency, window, masks, ``D_fe``, mode and lane count,
@@ -91,7 +117,8 @@ every expected word has arrived, and it fails when no word arrives for
        the correction counter
    * - ``monitor_service``
      - Several rotations of service frames under traffic, their format and
-       counter sums against the model
+       counter sums against the model, and a MON_DATA read of every counter
+       of every source, expired hits included
    * - ``registers_map``
      - Every register, refusals while locked, and mask words in both banks
    * - ``lane_changes``, ``lane_changes_2``
@@ -122,8 +149,43 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` builds the top-level testbench at the 8 + 2 size with line
-and branch coverage, runs the directed and seeded tests on it (the traffic
-of absent sources is dropped) and reports per file against the 90% target.
+and branch coverage, runs the directed and seeded tests and ``registers_map``
+on it and reports per file against the 90% target. A directed case whose
+sources land on distinct sources of the small build (double column ``d`` on
+``d mod 8``, strip group ``g`` on ``g mod 2``) is folded onto it, and in
+every other case the traffic of absent sources is dropped. The measurement
+run ``fullload_2`` is cut to a million cycles there.
+It also reports the hit count of every bin of the testbench's cover points
+and fails when one of them has none. The bins are sampled from the received
+stream and from the model's placement of the event that the checker matched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Bins
+   * - ``cg_event.cp_wrap``
+     - A window that straddles the timestamp wrap of its epoch
+   * - ``cg_event.cp_first_edge``, ``cp_last_edge``
+     - An expected hit on the first tick and on the last tick of a window
+   * - ``cg_event.cp_same_tick``
+     - A VALIDATE with the same ``V`` as the event before it
+   * - ``cg_event.cp_open_switch``, ``cp_hit_epochs``
+     - A validation that claims windows of both live epochs, and an event
+       that holds hits of both epoch indices
+   * - ``cg_event.cp_full_buffer``
+     - A loss word with an overflow count from a double column and from a
+       strip group
+   * - ``cg_event.cp_mode``, ``cp_lanes``, ``cp_truncated``
+     - Events of each validation kind (validated, self-validation,
+       triggerless), events sent over one to four lanes, and a truncated
+       event
+   * - ``cg_refusal``
+     - Run words with the full, lost and no-epoch reasons
+   * - ``cg_counters``
+     - A refused epoch switch and a refused register access, from the
+       counters read out at the end
 ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in its own
 copy of the tree and runs the unit tests or a set of short top-level tests
 at the 8 + 2 size against it. A survivor must be listed with its reason in

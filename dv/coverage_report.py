@@ -1,14 +1,53 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL files from an lcov file, per file and in total."""
+"""RTL line and branch coverage from an lcov file, and the testbench's cover
+points from the Verilator coverage data files of the runs."""
 import sys
 
 TARGET = 90.0
 
 
+def covergroup_bins(paths):
+    """Hit count of every covergroup bin, summed over the runs."""
+    bins = {}
+    for path in paths:
+        for raw in open(path, encoding="utf-8", errors="replace"):
+            if not raw.startswith("C '"):
+                continue
+            key, _, count = raw.rstrip("\n").rpartition(" ")
+            fields = dict(item.split("\x02", 1) for item in key[3:-1].split("\x01") if "\x02" in item)
+            if fields.get("t") != "covergroup" or "cross" in fields:
+                continue
+            name = fields.get("h", "")
+            bins[name] = bins.get(name, 0) + int(count)
+    return bins
+
+
+def report_cover_points(paths):
+    bins = covergroup_bins(paths)
+    if not bins:
+        print("cover points: no covergroup bin in the coverage data")
+        return False
+    width = max(len(name) for name in bins)
+    print()
+    print(f"{'cover point bin':{width}} {'hits':>10}")
+    for name in sorted(bins):
+        print(f"{name:{width}} {bins[name]:>10}")
+    missed = [name for name in sorted(bins) if bins[name] == 0]
+    print(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit"
+          + (f", not hit: {' '.join(missed)}" if missed else ""))
+    return not missed
+
+
 def main():
+    line_ok = report_lines(sys.argv[1])
+    points_ok = report_cover_points(sys.argv[2:])
+    return 0 if line_ok and points_ok else 1
+
+
+def report_lines(info):
     files = {}
     current = None
-    for raw in open(sys.argv[1]):
+    for raw in open(info):
         line = raw.strip()
         if line.startswith("SF:"):
             current = line[3:]
@@ -25,7 +64,7 @@ def main():
     rtl = {name: data for name, data in files.items() if "/rtl/" in name or name.startswith("rtl/")}
     if not rtl:
         print("coverage: no RTL file in the coverage data")
-        return 1
+        return False
 
     total_lines = total_hit = total_branches = total_branch_hit = 0
     print(f"{'file':40} {'lines':>12} {'branches':>12}")
@@ -48,7 +87,7 @@ def main():
     met = line_pct >= TARGET and (total_branches == 0 or branch_pct >= TARGET)
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%: "
           f"{'met' if met else 'not met'}")
-    return 0 if met else 1
+    return met
 
 
 if __name__ == "__main__":

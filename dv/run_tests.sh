@@ -8,6 +8,7 @@ jobs=${TEST_JOBS:-${JOBS:-2}}
 sim=$build/full/Vmel_tb_top
 gen=$build/gen/mel_gen
 cases=dv/tests/cases
+seed_list=${SEED_LIST:-$cases/seeds.txt}
 known=dv/tests/known_failures.txt
 work=$build/run
 mkdir -p "$work"
@@ -49,7 +50,7 @@ while read -r name profile seed options; do
   [ -z "$name" ] || [[ $name == \#* ]] && continue
   # shellcheck disable=SC2086
   generated "$name" "$profile" "$seed" "" $options
-done < "$cases/seeds.txt"
+done < "$seed_list"
 
 # Loss-free traffic at a higher validation rate
 generated lossfree_dense_21 lossfree 21 "" --validate-khz 100 --ticks 100000

@@ -17,7 +17,7 @@ TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
               -CFLAGS -I$(CURDIR)/dv/model $(VLT) dv/tb/mel_tb.vlt
 
-.PHONY: test tb-full tb-small tb-gen
+.PHONY: test measure tb-full tb-small tb-gen
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
@@ -54,3 +54,7 @@ $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 
 test: tb-full tb-gen
 	dv/run_tests.sh $(TB_BUILD)
+
+# The stated load on one and on four lanes, outside CI
+measure: tb-full tb-gen
+	SEED_LIST=dv/tests/cases/measure.txt dv/run_tests.sh $(TB_BUILD) '^measure_'

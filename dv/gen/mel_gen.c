@@ -73,6 +73,7 @@ typedef struct {
   int broken;
   int reads;
   int switches;
+  int min_validations;
 } knobs_t;
 
 /*
@@ -345,7 +346,7 @@ static void corner_wrap(void) {
  * cycle after release, and an older hit waits through the reset and is late.
  */
 static void corner_reset(void) {
-  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
+  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
   long start = line_tick;
   long reset_at = start + 12000;
   particles(&k, start, reset_at + 200);
@@ -745,7 +746,8 @@ static void profile_slices(const knobs_t *k) {
 }
 
 int main(int argc, char **argv) {
-  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200};
+  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 0};
+  int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
     const char *value = argv[i + 1];
@@ -757,7 +759,11 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--validate-khz")) k.validate_khz = atof(value);
     else if (!strcmp(key, "--latency")) k.latency = atoi(value);
     else if (!strcmp(key, "--window")) k.window = atoi(value);
-    else if (!strcmp(key, "--lanes")) k.lanes = atoi(value);
+    else if (!strcmp(key, "--lanes")) {
+      k.lanes = atoi(value);
+      lanes_given = 1;
+    } else if (!strcmp(key, "--min-validations"))
+      k.min_validations = atoi(value);
     else if (!strcmp(key, "--switches")) k.switches = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
@@ -777,8 +783,12 @@ int main(int argc, char **argv) {
     k.pixel_mhz = 20.0;
     k.strip_khz = 50.0;
     k.validate_khz = 100.0;
-    k.lanes = 2;
+    if (!lanes_given) k.lanes = 2;
     printf("CFG exact 0\n");
+
+    /* Loss below 0.2% at this load, and the latency target on two lanes (2 us is 666.7 cycles) */
+    printf("CFG loss_limit_ppm 2000\n");
+    if (k.lanes == 2) printf("CFG latency_limit 667\n");
   } else if (!strcmp(k.profile, "cmderr")) {
     k.error_rate = 0.02;
     k.slips = 2;
@@ -795,6 +805,7 @@ int main(int argc, char **argv) {
     k.reads = 0;
   }
   printf("CFG drain 20000\n");
+  if (k.min_validations) printf("CFG min_validations %d\n", k.min_validations);
 
   preamble();
   static const struct {
