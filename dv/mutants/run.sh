@@ -39,8 +39,6 @@ run_top() {
   sim=$dir/build/tb/small/Vmel_tb_top
   mkdir -p "$dir/run"
   for name in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do
-    # A test that fails on the unmutated design cannot catch a mutant
-    grep -qE "^${name%%:*}([[:space:]]|\$)" dv/tests/known_failures.txt && continue
     if [[ $name == *:* ]]; then
       python3 dv/tb/mel_stim.py "${name#*:}" 1 --dc 8 --sg 2 > "$dir/run/${name%%:*}.full"
       name=${name%%:*}

@@ -38,3 +38,9 @@
 29. Hang watchdog. A test fails when no word other than a filler has arrived for 200,000 cycles (`CFG hang_limit`) while the model has released more events, runs and register replies than were received. Runs that the chip merges differently from the model count as outstanding, so a long idle stretch after such a run would also trip it.
 30. Clamp of SLICE_LEN, model. The model now clamps the whole 16-bit write data, as reading 24 reads it, so writing 0x5A5A stores 1,024 in the model too.
 31. Checker counters. `mel_check_stat` has two more counters, `MEL_STAT_WRONG_EPOCH` (15) and `MEL_STAT_LOST_VALIDATIONS` (16), and the DPI functions are unchanged. Every hit or tag they count is also a checker error, so a passing test has zero of each.
+
+## Monitor counter readings
+
+32. Expired hits. The model used to count an unclaimed hit as expired only when it dropped its own record of the hit, 70,000 ticks after `T`, or at a release. It now counts the hit on the first tick at which the Expiry horizon rule lets the chip drop it: the bound of the hit's epoch mode has passed `T` and no slot that is not yet final claims a window of that epoch starting at or before `T`. The chip counts the same hit on that tick or later, so service-frame sums never pass the model's count.
+33. Accepted hits. The Monitor counters table counts "hits accepted into the buffer", the Front-end interface section says that a hit finding a full buffer "is accepted and counted as lost to overflow", and a strip group's buffer holds clusters, not strips. The chip counts every pixel or strip that passes the checks at acceptance, overflow included, so a strip group counts strips. The model counts the hits stored, so clusters for a strip group. The tests accept either reading: counter 0 must lie between the model's stored count and the hits that passed the checks, and a double column's counter 0, alone or with its overflow count, must equal the hits that passed. The proposed rule is the chip's, because the counter is the source's rate counter.
+34. Counter readout. Every top-level test ends with SYNC frames on the stimulus line's frame grid and a write of 256 to SVC_INTERVAL, so the model and the chip see the same extra commands. The sums are taken from the third frame after the write on, because up to two frames may have been captured before it.
