@@ -101,7 +101,10 @@ run() {
   local name=${names[$1]} seed=${seeds[$1]} stim=${stims[$1]}
   local log=$work/$name.log
   local start=$SECONDS
-  timeout 900 "$sim" +name="$name" +seed="$seed" +stim="$stim" \
+  # Fifteen minutes, and one more second for every thousand stimulus ticks
+  local limit
+  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 1000))
+  timeout "$limit" "$sim" +name="$name" +seed="$seed" +stim="$stim" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
   local status=$?
   local result
