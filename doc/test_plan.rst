@@ -41,8 +41,8 @@ hits that passed. In the full-load tests a source's buffer can drop a few
 hits that the model stored, or keep a few that it dropped, so there the
 expired and truncated counts may differ from the model's only by that
 difference in overflow. Global counter 12 is compared with the upsets that
-the testbench deposited. Only ``hang_watchdog``, which stops the strobes,
-cannot read its counters out, and it says so in its result line.
+the testbench deposited. Only ``hang_watchdog`` compares no counter,
+because it stops the strobes and ends when its watchdog fires.
 
 .. list-table::
    :header-rows: 1
