@@ -8,6 +8,7 @@ jobs=${TEST_JOBS:-${JOBS:-2}}
 sim=$build/full/Vmel_tb_top
 gen=$build/gen/mel_gen
 cases=dv/tests/cases
+seed_list=${SEED_LIST:-$cases/seeds.txt}
 known=dv/tests/known_failures.txt
 work=$build/run
 mkdir -p "$work"
@@ -49,7 +50,7 @@ while read -r name profile seed options; do
   [ -z "$name" ] || [[ $name == \#* ]] && continue
   # shellcheck disable=SC2086
   generated "$name" "$profile" "$seed" "" $options
-done < "$cases/seeds.txt"
+done < "$seed_list"
 
 # Loss-free traffic at a higher validation rate
 generated lossfree_dense_21 lossfree 21 "" --validate-khz 100 --ticks 100000
@@ -111,7 +112,10 @@ run() {
   local name=${names[$1]} seed=${seeds[$1]} stim=${stims[$1]}
   local log=$work/$name.log
   local start=$SECONDS
-  timeout 900 "$sim" +name="$name" +seed="$seed" +stim="$stim" \
+  # Fifteen minutes, and one more second for every thousand stimulus ticks
+  local limit
+  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 1000))
+  timeout "$limit" "$sim" +name="$name" +seed="$seed" +stim="$stim" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
   local status=$?
   local result

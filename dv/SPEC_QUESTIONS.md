@@ -38,5 +38,10 @@
 29. Hang watchdog. A test fails when no word other than a filler has arrived for 200,000 cycles (`CFG hang_limit`) while the model has released more events, runs and register replies than were received. Runs that the chip merges differently from the model count as outstanding, so a long idle stretch after such a run would also trip it.
 30. Clamp of SLICE_LEN, model. The model now clamps the whole 16-bit write data, as reading 24 reads it, so writing 0x5A5A stores 1,024 in the model too.
 31. Checker counters. `mel_check_stat` has two more counters, `MEL_STAT_WRONG_EPOCH` (15) and `MEL_STAT_LOST_VALIDATIONS` (16), and the DPI functions are unchanged. Every hit or tag they count is also a checker error, so a passing test has zero of each.
-32. Accepted count of a strip group. Per-source counter 0 counts "hits accepted into the buffer", which for a strip group can mean strips taken from the bus or clusters written into the 64-entry buffer. The model counts clusters. In `monitor_fullload_1` the chip's total for strip group 67 is one higher, and that group has the only strip of the run that joined an open cluster, so the chip seems to count strips. The test stays a known failure until the specification settles it.
-33. Release under an output backlog. The model releases an old epoch once no slot that claims it is within eight ticks of its completeness. A slot that is complete but not yet broadcast, because the output is backed up, still holds the old epoch's horizon in the chip, so the chip releases later. With validations arriving about five times faster than one lane could send their events, the chip kept the old epoch live about 8,000 ticks longer than the model, and the model then expected a second reset to be accepted that the chip refused. `ts_reset_pending` keeps its output below the lane rate for this reason.
+32. Release under an output backlog. The model releases an old epoch once no slot that claims it is within eight ticks of its completeness. A slot that is complete but not yet broadcast, because the output is backed up, still holds the old epoch's horizon in the chip, so the chip releases later. With validations arriving about five times faster than one lane could send their events, the chip kept the old epoch live about 8,000 ticks longer than the model, and the model then expected a second reset to be accepted that the chip refused. `ts_reset_pending` keeps its output below the lane rate for this reason.
+
+## Monitor counter readings
+
+33. Expired hits. The model used to count an unclaimed hit as expired only when it dropped its own record of the hit, 70,000 ticks after `T`, or at a release. It now counts the hit on the first tick at which the Expiry horizon rule lets the chip drop it: the bound of the hit's epoch mode has passed `T` and no slot that is not yet final claims a window of that epoch starting at or before `T`. The chip counts the same hit on that tick or later, so service-frame sums never pass the model's count.
+34. Accepted hits. The Monitor counters table now says that counter 0 counts the hits written into a double column's buffer and the clusters written into a strip group's buffer, so a hit lost to overflow or a strip merged into a cluster is not counted. The model counts the same, and the tests compare counter 0 against it like every other counter.
+35. Counter readout. Every top-level test ends with SYNC frames on the stimulus line's frame grid and a write of 256 to SVC_INTERVAL, so the model and the chip see the same extra commands. The sums are taken from the third frame after the write on, because up to two frames may have been captured before it.
