@@ -33,11 +33,8 @@ behind the first two, so every counter is reported after the traffic has
 ended. Each sum must then lie between the model's count at the write and
 its count when the frame arrived. The model counts an unclaimed hit as
 expired on the first tick at which the Expiry horizon rule lets the chip
-drop it. The accepted count may follow either reading of the Monitor
-counters table (hits stored, which for a strip group are clusters, or every
-hit that passed the acceptance checks, overflow included), but a double
-column's accepted count, alone or with its overflow count, must equal the
-hits that passed. In the full-load tests a source's buffer can drop a few
+drop it. The accepted count is the hits stored in a double column and the
+clusters stored in a strip group, as in the model. In the full-load tests a source's buffer can drop a few
 hits that the model stored, or keep a few that it dropped, so there the
 expired and truncated counts may differ from the model's only by that
 difference in overflow. Global counter 12 is compared with the upsets that

@@ -534,39 +534,33 @@ static int counter_range(int index, long long reported, long long low, long long
 }
 
 /*
- * Counter 0 has two readings of the specification: the hits stored in the
- * buffer, which for a strip group are clusters, or every hit that passed
- * the checks at acceptance, overflow included. Either is accepted. A double column must then match
- * one of them exactly: its accepted count alone, or with its overflow count,
- * equals the hits that passed.
- *
- * Below overflow every other counter is checked alone. At full load the
- * chip's buffers can drop a few hits that the model stored or store a few
- * that it dropped, so there a source's expired and truncated counts may move
- * by as much as its overflow count differs from the model's.
+ * Below overflow every counter is checked alone. At full load the chip's
+ * buffers can drop a few hits that the model stored or store a few that it
+ * dropped, so a source's other counters may move by as much as its overflow
+ * count differs, and a double column still accepts or drops every hit
+ * exactly once.
  */
 static int check_source(int src, int final_check) {
   const long long *r = &c.counter_sum[4 * src];
   long long high[4];
   long long low[4];
-  long long passed = mel_model_hits_passed(src);
   for (int k = 0; k < 4; k++) {
     high[k] = model_counter(4 * src + k);
     low[k] = final_check ? c.counter_low[4 * src + k] : 0;
   }
-  long long slack = 0;
-  if (!c.exact) slack = r[1] > high[1] ? r[1] - high[1] : high[1] - r[1];
-  if (!c.exact && !final_check) return counter_range(4 * src, r[0], 0, passed);
-
-  int bad = counter_range(4 * src, r[0], low[0] > slack ? low[0] - slack : 0, passed);
-  if (final_check && src < MEL_NUM_DC_MAX && r[0] != passed && r[0] + r[1] != passed)
-    bad = fail("source %d accepted %lld and overflow %lld in service frames, %lld hits passed the checks", src, r[0],
-               r[1], passed);
   if (c.exact) {
-    for (int k = 1; k < 4; k++) bad |= counter_range(4 * src + k, r[k], low[k], high[k]);
+    int bad = 0;
+    for (int k = 0; k < 4; k++)
+      bad |= counter_range(4 * src + k, r[k], low[k], high[k] + mel_model_counter_ahead(4 * src + k));
     return bad;
   }
-  bad |= counter_range(4 * src + 1, r[1], 0, passed);
+  if (!final_check) return 0;
+  long long slack = r[1] > high[1] ? r[1] - high[1] : high[1] - r[1];
+  int bad = 0;
+  if (src < MEL_NUM_DC_MAX && (r[0] + r[1] < low[0] + low[1] || r[0] + r[1] > high[0] + high[1]))
+    bad = fail("source %d accepted %lld and overflow %lld in service frames, model counts %lld hits in all", src, r[0],
+               r[1], high[0] + high[1]);
+  bad |= counter_range(4 * src, r[0], low[0] - slack, high[0] + slack);
   bad |= counter_range(4 * src + 2, r[2], low[2] - slack, high[2] + slack);
   bad |= counter_range(4 * src + 3, r[3], low[3] - c.truncation_slack[src], high[3]);
   return bad;

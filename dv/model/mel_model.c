@@ -138,7 +138,6 @@ static struct {
   mel_cluster closing[MEL_NUM_SG_MAX][256];
   int num_closing[MEL_NUM_SG_MAX];
   long long src_count[MEL_NUM_SRC][4];
-  long long hits_passed[MEL_NUM_SRC];
   int expiry_cursor[MEL_NUM_SRC];
   int first_open_item;
 
@@ -667,7 +666,6 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
     return;
   }
   int64_t tx = tick - age;
-  m.hits_passed[src]++;
   if (src < 64) {
     mel_entry en;
     memset(&en, 0, sizeof(en));
@@ -1366,13 +1364,15 @@ long long mel_model_counter(int index) {
 }
 
 /*
- * Hits of a source that passed the checks at acceptance (no-epoch, mask,
- * late), whether they were then stored, merged into a cluster or lost to
- * overflow. This is the other reading of per-source counter 0.
+ * Counts that the chip may already show ahead of mel_model_counter. A strip
+ * cluster counts as accepted once it is written into the buffer, and the
+ * model only stores it when it closes, so a service frame taken while
+ * clusters are closing may already hold them.
  */
-long long mel_model_hits_passed(int src) {
-  if (src < 0 || src >= MEL_NUM_SRC || !src_present(src)) return 0;
-  return m.hits_passed[src];
+long long mel_model_counter_ahead(int index) {
+  int src = index / 4;
+  if (index < 0 || index >= 4 * MEL_NUM_SRC || index % 4 != 0 || src < 64 || !src_present(src)) return 0;
+  return m.num_clusters[src - 64];
 }
 
 int mel_model_time_bus(long long tick) {

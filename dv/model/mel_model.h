@@ -27,7 +27,7 @@ void mel_model_finish(void);
  * the global counters
  */
 long long mel_model_counter(int index);
-long long mel_model_hits_passed(int src);
+long long mel_model_counter_ahead(int index);
 
 /* Expected time_bus of a tick, and the export cursor is separate from the checker's */
 int mel_model_time_bus(long long tick);
