@@ -151,8 +151,27 @@ because it stops the strobes and ends when its watchdog fires.
    * - ``monitor_fullload_1``
      - Service frames every 1,500 cycles at the stated validated-mode load on
        two lanes, then every counter except the expiry counters read back
-       against the model. It is a known failure on the accepted count of one
-       strip group
+       against the model
+   * - ``compensation_writes``
+     - COMP_GAMMA and COMP_FOCAL written up and down while VALIDATEs flow,
+       with a VALIDATE in the frame before and after each write and hits on
+       and one tick outside the window edges of each
+   * - ``cmd_slips``, ``cmd_slips_2``
+     - Slips of 1 to 15 bits, dropped and repeated, while the host sends
+       only SYNC and IDLE frames. Lock must be lost and found again without
+       host action, and every VALIDATE is decoded or reported as lost
+   * - ``mon_snapshot``
+     - MON_DATA_LO and MON_DATA_HI read pairs of a counter that counts about
+       32 a cycle, with carries between the two reads, a HI read before any
+       LO read and a MON_SEL write between the two reads
+   * - ``truncation_counters``
+     - One event past the 255-hit cap, then the truncated-hit counter of
+       every source
+   * - ``open_clusters_counters``
+     - More than eight strip clusters open at once in one group, then the
+       accepted and overflow counters of every source
+   * - ``counter_select``
+     - MON_SEL values past the last global counter, which read zero
    * - ``triggerless_256``, ``triggerless_1024``
      - Triggerless mode at the stated hit load on two lanes at both
        slice-length limits, reporting loss and the slice latency (from the
@@ -160,6 +179,12 @@ because it stops the strobes and ends when its watchdog fires.
        trailer)
    * - ``hang_watchdog``
      - The testbench's own hang check
+
+The command-line codes are checked apart from simulation by ``make
+slip-check``, which runs before the top-level tests. It reads the SYNC and
+IDLE codes from ``mel_pkg``, shows that no rotation of either frame and no
+read across two idle frames passes the CRC, and walks the lock rules
+through every slip of 1 to 15 bits over every SYNC and IDLE mix.
 
 Unit tests of the match core
 ----------------------------
