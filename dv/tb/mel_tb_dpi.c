@@ -15,6 +15,8 @@ long long mel_tb_slice_placed(int epoch_num, int v_ts) {
       return item->line_tick;
   }
   return -1;
+}
+
 static const mel_item *last_event(void) {
   int index = mel_check_last_event_item();
   if (index < 0 || index >= mel_exp.num_items || mel_exp.items[index].type != ITEM_EVENT) return 0;

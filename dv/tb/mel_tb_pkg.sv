@@ -51,6 +51,7 @@ package mel_tb_pkg;
     input int epoch_num,
     input int v_ts
   );
+
   // Windows of the event the checker matched last, flag bits as in mel_tb_dpi.c
   import "DPI-C" function int mel_tb_event_windows();
 
