@@ -42,10 +42,15 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# Hold is repaired to 20 ps before routing, because routed wires moved
-# output-port hold paths of the event builder by up to 12 ps. At 30 ps the
-# framer's scrambler flops ran past the resizer's buffer limit.
+# Hold is repaired to 10 ps before routing. The event builder takes 20 ps,
+# because routed wires moved its output-port hold paths by up to 12 ps. A
+# larger margin everywhere ran the small units and the framer past the
+# resizer's buffer limit, since nearly every port-to-flop path of theirs
+# then needs a buffer.
+export HOLD_SLACK_MARGIN = 10
+ifeq ($(UNIT),mel_event_builder)
 export HOLD_SLACK_MARGIN = 20
+endif
 export SKIP_LAST_GASP = 1
 
 # Triplicated registers
