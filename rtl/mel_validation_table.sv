@@ -829,13 +829,16 @@ module mel_validation_table
   // Together with a horizon that never moves back in a validated epoch, this
   // means that no hit it claims has been expired before. An epoch holds no
   // hit before its first tick, so times before it are taken as that tick.
+  // The first tick is only compared while the epoch is younger than 2^16
+  // ticks, because an older stored time reads as being in the future.
   horizon_t       horizon_prev_q;
   logic     [1:0] validated_prev_q;
   logic     [1:0] live_prev_q;
   tsx_t     [1:0] first_tick_q;
+  logic     [1:0] young_q;
 
-  function automatic tsx_t not_before(tsx_t t, tsx_t first);
-    return tsx_before(t, first) ? first : t;
+  function automatic tsx_t not_before(tsx_t t, tsx_t first, logic young);
+    return (young && tsx_before(t, first)) ? first : t;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -844,6 +847,7 @@ module mel_validation_table
       validated_prev_q <= '0;
       live_prev_q      <= '0;
       first_tick_q     <= '0;
+      young_q          <= '0;
     end else begin
       horizon_prev_q   <= horizon_o;
       validated_prev_q <= mode_validated;
@@ -851,6 +855,9 @@ module mel_validation_table
       for (int e = 0; e < 2; e++) begin
         if (live_now[e] && !live_prev_q[e]) begin
           first_tick_q[e] <= tinfo_q.now;
+          young_q[e]      <= 1'b1;
+        end else if (tsx_t'(tinfo_q.now - first_tick_q[e]) >= tsx_t'(2 ** 16)) begin
+          young_q[e] <= 1'b0;
         end
       end
     end
@@ -861,9 +868,9 @@ module mel_validation_table
     tsx_t horizon_prev;
     tsx_t val_start;
 
-    assign horizon_now  = not_before(horizon_o.time_x[e], first_tick_q[e]);
-    assign horizon_prev = not_before(horizon_prev_q.time_x[e], first_tick_q[e]);
-    assign val_start    = not_before(val_start_q[e], first_tick_q[e]);
+    assign horizon_now  = not_before(horizon_o.time_x[e], first_tick_q[e], young_q[e]);
+    assign horizon_prev = not_before(horizon_prev_q.time_x[e], first_tick_q[e], young_q[e]);
+    assign val_start    = not_before(val_start_q[e], first_tick_q[e], young_q[e]);
 
     a_horizon_not_back :
     assert property (@(posedge clk) disable iff (!rst_n)
