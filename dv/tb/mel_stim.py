@@ -785,51 +785,36 @@ def scenario_compensation(stim):
 
 # One event past the 255-hit cap, then the counters of every source. Each
 # source stays below its buffer depth, so the 8 + 2 build truncates too.
-# Strips come 60 ticks apart, to keep fewer than eight clusters open.
+def capped_event(stim, pixel_rows, pixel_step, strip_rows, strip_step):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, LATENCY, 400)
+    tick = stim.write(tick, WINDOW, 1000)
+    stim.switch(tick, 1500)
+
+    for i in range(pixel_rows):
+        for dc in range(stim.num_dc):
+            stim.pixel(2000 + pixel_step * i + dc % 16, dc, (7 * i + dc) % 256, 10)
+    for i in range(strip_rows):
+        for group in range(stim.num_sg):
+            stim.strip(2005 + strip_step * i + group, group, 5 * i % 32, 10)
+    tick = stim.validate(3360)
+
+    tick = 10000
+    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+        for counter in (0, 1, 3):
+            tick = stim.read_counter(tick, source << 2 | counter)
+    return 20000
+
+
+# Strips 60 ticks apart keep fewer than eight clusters open
 def scenario_truncation(stim):
-    stim.settings.append('reg_track 1')
-    tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 400)
-    tick = stim.write(tick, WINDOW, 1000)
-    stim.switch(tick, 1500)
-
-    for i in range(30):
-        for dc in range(stim.num_dc):
-            stim.pixel(2000 + 30 * i + dc % 16, dc, (7 * i + dc) % 256, 10)
-    for i in range(15):
-        for group in range(stim.num_sg):
-            stim.strip(2005 + 60 * i + group, group, 5 * i % 32, 10)
-    tick = stim.validate(3360)
-
-    tick = 10000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
-        for counter in (0, 1, 3):
-            tick = stim.read_counter(tick, source << 2 | counter)
-    return 20000
+    return capped_event(stim, 30, 30, 15, 60)
 
 
-# The same event with strips 30 ticks apart, so that a strip group holds
-# more than eight open clusters, then the counters of every source
+# Strips 30 ticks apart, so a strip group holds more than eight open clusters
 def scenario_open_clusters(stim):
-    stim.settings.append('reg_track 1')
-    tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 400)
-    tick = stim.write(tick, WINDOW, 1000)
-    stim.switch(tick, 1500)
-
-    for i in range(28):
-        for dc in range(stim.num_dc):
-            stim.pixel(2000 + 32 * i + dc % 16, dc, (7 * i + dc) % 256, 10)
-    for i in range(30):
-        for group in range(stim.num_sg):
-            stim.strip(2005 + 30 * i + group, group, 5 * i % 32, 10)
-    tick = stim.validate(3360)
-
-    tick = 10000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
-        for counter in (0, 1, 3):
-            tick = stim.read_counter(tick, source << 2 | counter)
-    return 20000
+    return capped_event(stim, 28, 32, 30, 30)
 
 
 # Global counter selects past the last counter read back as zero
