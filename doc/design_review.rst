@@ -88,7 +88,7 @@ First review
      - Budget
      - ``make pnr`` runs unit by unit at the 8 + 2 size from one
        configuration and SDC.
-     - ``make pnr``. Only ``mel_reconfig`` has been taken through layout so far (see the known issues in the README).
+     - ``make pnr``. The event builder and the reconfiguration unit meet every check at 8 + 2. The other units have not finished the flow (see the known issues in the README).
    * - R10
      - The event size rested on an unstated reading of the load.
      - Latency target
