@@ -45,26 +45,28 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
 - Epoch switches at a commanded timestamp, timestamp resets, shadow and
   active banks held three times with voting and scrub, and per-pixel and
   per-strip masks.
+- A command line with an inverted CRC and SYNC and IDLE codes that no slip
+  of 1 to 15 bits can pass, so the decoder finds a slipped line by itself.
 - 64b/66b blocks with a self-synchronizing scrambler per lane, striping over
   one to four lanes, alignment blocks and lane-count changes at the first
   event of an epoch.
-- A monitor with 24-bit per-source and global counters and periodic service
-  frames.
+- A monitor with 24-bit per-source and global counters, periodic service
+  frames, and a snapshot of the whole counter on every low-half read.
 
 The interface, register map and every record are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` describes how the units talk
 to each other, and `doc/design_review.rst` lists the faults found in the plan
-and what covers each one. The register header for software is
+and in the RTL and what covers each one. The register header for software is
 `include/mel_regs.h`.
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, with `mel.f` as the file list of both builds |
+| `rtl/` | RTL, one module per file, with `mel.f` as the file list of every build |
 | `dv/` | Testbench, C reference model and checker, stimulus generators, directed cases, unit testbench, mutants |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration check, synthesis and place-and-route configuration |
+| `syn/` | Elaboration check, synthesis, static timing, netlist tests, place-and-route configuration |
 | `doc/` | Specification and design documents |
 | `include/` | Register header |
 
@@ -79,14 +81,24 @@ make ci
 It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
-driven net), `unit-test` (the match-core testbench), `test` (the top-level
-tests at full size), `coverage`, `formal` and `mutants`, and ends with a
-line that counts passed and failed tests. `JOBS` sets how many builds and
-simulations run at once (CI uses every core). The test plan is in
-`doc/test_plan.rst`.
+driven net), `unit-test` (the match-core testbench), `test` (the command-line
+slip check and the top-level tests at full size), `coverage`, `formal` and
+`mutants` (a fixed subset of the mutant table), and ends with a line that
+counts passed and failed tests. `JOBS` sets how many builds and simulations
+run at once (CI uses every core). The test plan is in `doc/test_plan.rst`.
 
-The EDA tools (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
-the OpenROAD flow) are expected on the PATH, as on the rtl-flow machine.
+Outside CI, `make measure` runs the stated load on one and four lanes,
+`make mutants-all` runs every mutant, `make synth` synthesizes the full and
+the 8 + 2 builds and times every unit before placement, `make gls` checks
+the reset of the 8 + 2 netlist from X in Icarus, `make gls-test` runs
+top-level tests on a 2 + 1 netlist, and `make pnr-unit UNIT=name` (or
+`make pnr` for every unit) takes one unit through the OpenROAD flow at the
+8 + 2 size.
+
+The EDA tools (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
+OpenSTA and the OpenROAD flow) are expected on the PATH, as on the rtl-flow
+machine. `.ci/run` installs the Debian packages that the checks use,
+ccache among them for the mutant builds.
 
 ## Measured results
 
@@ -97,75 +109,144 @@ Cycle counts are 3 ns clock cycles.
 | --- | --- | --- | --- |
 | Lint, Verilator -Wall and slang, full and 8 + 2 builds | clean | clean | `make lint` |
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
+| Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model | all pass | 40 of 40 | `make test` |
-| Loss at the stated load in validated mode | below 0.2% | 0 of 9,829 in-window hits (0%) | `make test` (`fullload_2`, 1,000,000 cycles) |
-| Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 534 cycles (1.60 us), maximum 598 | `make test` (`fullload_2`) |
+| Top-level tests against the reference model, full size | all pass | 54 of 54 | `make test` |
+| Loss at the stated load in validated mode | below 0.2% | 0 of 33,970 in-window hits (0%) over 1,092 validations | `make test` (`fullload_2`, 3.5 million cycles) |
+| Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
+| Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
+| Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 hits lost | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
-| RTL line and branch coverage at 8 + 2 | 90% | 96.5% of lines, 95.4% of branches | `make coverage` |
-| SymbiYosys proofs (match core, validation table, epoch handover) | all pass | all pass, depths in `formal/README.rst` | `make formal` |
-| Mutants | every one killed or listed | 22 of 30 killed; 2 waived as equivalent and 6 listed without a test | `make mutants` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 339,938 cells, 49,895 flops | `make synth` |
+| Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record, slice latency 99th percentile 353 and 908 cycles | `make test` (`triggerless_256`, `triggerless_1024`) |
+| Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.0% of branches | `make coverage` |
+| Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
+| SymbiYosys proofs | all pass | every task passes: table credit and order rules by k-induction, table numbering and horizon bounded at 18 and 21 cycles, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
+| Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed in one run, on the RTL before the accepted-counter and first-slice fixes | `make mutants` |
+| Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 90 rows killed, 13 listed in `survivors.txt`, 51 never run | `make mutants-all` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,378 cells, 50,239 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +630.6 ps (`mel_validation_table`, 8 + 2), +653.5 ps at full size | `make synth` |
+| Top-level tests on the 2 + 1 netlist (147,882 cells) | all pass | 5 of 5 (`lossfree_1`, a reconfiguration case with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| Layout of `mel_reconfig` at 3.0 ns, WC and BC | routed, no DRC, no negative slack | 1,188 cells, setup +1,226 ps, hold +3.5 ps, 0 DRC | `make pnr-unit UNIT=mel_reconfig` |
 
-`make ci` runs lint, elab, unit-test, test, coverage, formal and mutants in
-that order and closes with the summed test count. `make synth`, `make gls`
-and `make pnr` run outside CI.
+### Layout
+
+`make pnr-unit` takes one unit at the 8 + 2 size through the stock OpenROAD
+flow from one configuration and SDC (`syn/pnr/`), with setup checked at the
+slow corner (WC) and hold at the fast corner (BC). Cells are logic cells
+without fill and tap cells.
+
+| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| `mel_event_builder` | 4,154 | +1,520.3 ps | +7.4 ps | 0 | Met (second attempt, hold margin 20 ps) | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_reconfig` | 1,188 | +1,225.9 ps | +3.5 ps | 0 | Met | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_strip_group` | 47,667 after synthesis | +894 ps after the clock tree | repaired in the clock-tree step | not reached | Not finished: detailed routing still running when the session ended | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_output_framer` | | | | | Not finished: in detailed routing when the session ended | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_timebase` | 1,177 after synthesis | | -21.5 ps before repair, -6.9 ps after 343 buffers | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit in both attempts (hold margins 20 and 10 ps) | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | | | -36.1 ps before repair | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit (one attempt, hold margin 10 ps) | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_monitor` | | | | | Not finished: started late in the session | `make pnr-unit UNIT=mel_monitor` |
+| `mel_dc_buffer`, `mel_validation_table`, `mel_config` | | | | | Not run | `make pnr-unit UNIT=...` |
+
+## Releases
+
+Each release below is met by the make targets and tests named in its
+proof.
+
+| Release | Contents | Proof | Status |
+| --- | --- | --- | --- |
+| 0.1 | Validated mode end to end through the top level, one lane, no epochs | Exact agreement with the model on loss-free traffic: `make test` (`lossfree_1`, `lossfree_2`, `lossfree_dense_21`) | Made |
+| 0.2 | Overlapping windows, overflow accounting, truncation, strip clustering, four lanes | `make test` (`corner_same_tick`, `corner_full_buffer`, `corner_hit_cap`, `corner_strip_order`, `knobs_four_lanes`) and the loss and latency targets of `fullload_2` | Made |
+| 0.3 | Epochs, triplication, live lane changes | The reconfiguration target of `reconfig_1`, `tmr_scrub` and `lane_changes` in `make test`, and `make formal` | Made |
 
 ## Known issues
 
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 339,938 cells and 49,895 flops (`make
-  synth`), about 3.4 times the budget of 75,000 to 100,000 cells. The match
-  core is most of it (18,700 cells at 32 entries), because every stored bit
-  needs a hold multiplexer on ASAP7 and the parallel compare, queued match
-  vectors and copier pipeline add about 1.8 times the planned storage. The
-  strip group (45,901 cells after the flow's synthesis) is over the 40,000
-  cells that one unit layout may have.
-- `make pnr` has finished only `mel_reconfig`, which meets every check. The
-  layout of `mel_validation_table` was stopped in detailed routing after
-  1 h 20 min (setup +829 ps and hold +9.9 ps estimated after the clock
-  tree), and the other units have not been run. Timing closure at 333 MHz is
-  therefore shown for one unit only. Two attempts were made (the first
-  stopped at the clock tree on an SDC fault that is fixed).
-- The top-level testbench has not been run on the synthesized netlist,
-  because Verilator did not finish elaborating the 340,000-cell netlist in
-  ten minutes. Only the reset check from X runs on it (`make gls`), and the
-  netlist test that flips one configuration copy is not written.
-- Mutants that survive the mutant suite are listed with their reasons in
-  `dv/mutants/survivors.txt` (22 of 30 killed by `make mutants`). Two are
-  waived as equivalent, and six need tests that are not written yet: runs of
-  two kinds on one slot, a service frame held past SVC_MAX_DEFER, and the
-  truncated-hit counters.
-- No test puts runs of two validation kinds on one slot, and the reference
-  model would order such runs by arrival, where the specification orders
-  them by kind.
-- No directed case puts a timestamp reset right where validations wait in
-  the table and one in the decoder (design review R6). Timestamp resets under
-  load are exercised only by random traffic (`reconfig_1`).
-- The command line keeps lock through a slip of one to three bits if only
-  SYNC or IDLE frames follow, because those frames read late still have a
-  good CRC. The specification tells the host to send five 0xFFFF frames to
-  force a new hunt.
+- The 8 + 2 build synthesizes to 353,378 cells and 50,239 flops (`make
+  synth`), about 3.5 times the budget of 75,000 to 100,000 cells. The match
+  core is most of it, because every stored bit needs a hold multiplexer on
+  ASAP7 and the parallel compare, queued match vectors and copier pipeline
+  add about 1.8 times the planned storage.
+- `make pnr` at 8 + 2 is met by the event builder and the reconfiguration
+  unit only, so timing closure at 333 MHz is shown for two units. The
+  strip group (47,667 cells) had not finished detailed routing when the
+  session ended, after placement and the clock tree with +894 ps of setup
+  slack, and the output framer and the monitor were still in the flow. The
+  timebase (two attempts) and the command decoder stop in the clock-tree
+  step at the resizer's buffer limit, because most of their port-to-flop
+  paths fail hold by up to 36 ps. The likely cause is the SDC, which gives
+  the ports of every unit a fixed 150 ps clock latency for the
+  neighbouring units, while a small unit's own tree is shorter. The DC
+  buffer, the validation table and the configuration unit were not run in
+  this session.
+- The setup slacks of `make synth` are measured before placement (ideal
+  clock, pin loads only), so they rank paths and do not show timing closure.
+- The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
+  ticks of loss-free traffic, 21 switches and one timestamp reset), because
+  the testbench does not elaborate the 8 + 2 netlist in useful time. They use
+  zero-delay cell models written from the Liberty functions, because
+  Verilator cannot run the PDK's flop models.
+- `make mutants-all` has not run to the end. Of the 154 rows, 90 are killed
+  by their named test, 13 are listed in `dv/mutants/survivors.txt` (two
+  waived, three proved equivalent with eqy, M40 equivalent by reading but
+  not proved, and seven waiting for a rerun against the new directed tests
+  `runs_two_kinds`, `service_defer` and `truncation_counters`), and 51 have
+  never been run.
+- The figures of `make synth`, `make gls` and `make gls-test` were measured
+  before the last code-review fixes (design review C1 to C5) and were not
+  run again after them.
+- The validation-table proofs of tag numbering and of the horizon are
+  bounded (18 and 21 cycles from reset at four slots). An induction of the
+  horizon needs invariants that tie every stored window start to the tick
+  count, which are not written, and the numbering induction did not finish
+  in seven minutes. The invariants that only that induction uses are
+  therefore not proved.
+- The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
+  of 0. At the shipped values switches are proved by induction, but only
+  `mel_ho_sim` walks complete switches from reset.
+- No run exercises the assertion on the first slice after reset, because
+  no test starts a bank triggerless from reset.
+- The horizon of a validated epoch takes the compensation as 1,023 whatever
+  COMP_GAMMA and COMP_FOCAL hold, so hits stay up to 1,023 ticks longer in
+  the buffers and an old bank is released up to 1,023 ticks later than the
+  registers would need. A raised compensation applies to the next VALIDATE
+  at once, and a hit that has expired cannot come back.
+- Commands in the six frames after a slip can be misread, because a 4-bit
+  CRC passes about one in sixteen wrong-offset reads of ordinary frames.
+  Only SYNC and IDLE are certain to fail.
+- A busy or lost-tag run saturates at 65,535 numbers, so further refusals
+  into that run would go unrecorded. It needs the builder to leave one slot
+  unstarted for about a million cycles, and no test or proof reaches it.
 - A run of exactly 64 lost VALIDATE tags cannot be seen, because tags are
   six bits.
-- Writing COMP_GAMMA or COMP_FOCAL while validations are pending can let the
-  horizon pass windows that a VALIDATE in flight still opens. No test or
-  proof covers such a write.
-- MON_DATA_LO and MON_DATA_HI are separate reads of a counter that keeps
-  counting. The specification gives a read order that detects a carry.
 - The builder pops a source at most every other cycle, so hit words leave at
   one every two cycles. That is above the four-lane rate of one word every
   three cycles.
 - The horizon of a self-validation epoch takes the delay as zero, so hits are
   kept as long as in validated mode.
 - Expiries caused by a release reach the monitor over up to 32 or 64 cycles.
-- The reference model counts fewer expired hits per source than the block
-  reports (32 against 124 in one `monitor_service` run at 8 + 2), so the
-  tests do not compare the expired counters.
+- The reference model releases an old epoch at completeness rather than at
+  broadcast, so under an output backlog it would expect a later switch or
+  timestamp reset to be accepted that the block refuses. Tests keep their
+  output below the lane rate around switches for this reason.
+- The reference model counts late, masked and no-epoch hits in the cycle of
+  acceptance, about six cycles ahead of the block, so `mon_snapshot` pauses
+  its hits around every low-half read.
+- No test has a service frame clear a counter between, or in the cycle of, a
+  MON_DATA read, and no test drops a low-half reply on a full response
+  queue, which the model does not model.
+- In the full-load tests the expired and truncated counters are compared
+  within the difference between the block's and the model's overflow
+  counts, because the model's drop records are an approximation there.
+  `hang_watchdog` compares no counter, because it stops the strobes.
+- The full readout queue in `pairs_full_queue` follows from the load and is
+  not observed, because the queue depth is not visible at the ports.
+- The specification takes the strip OR through the mask bank of the epoch
+  current at the pin tick, while the reference model uses the bank current
+  three ticks later. The two differ only for a prompt within three ticks of
+  a switch, which no test places.
 - `make test` may not relink the simulation when only the model library has
   changed. A clean build (as in CI) is not affected.
