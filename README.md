@@ -142,11 +142,11 @@ without fill and tap cells.
 | --- | --- | --- | --- | --- | --- | --- |
 | `mel_event_builder` | 4,154 | +1,520.3 ps | +7.4 ps | 0 | Met (second attempt, hold margin 20 ps) | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_reconfig` | 1,188 | +1,225.9 ps | +3.5 ps | 0 | Met | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_strip_group` | 47,667 after synthesis | +894 ps after the clock tree | repaired in the clock-tree step | not reached | Not finished: detailed routing still running when the session ended | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_strip_group` | 47,667 after synthesis | +894 ps after the clock tree | repaired in the clock-tree step | not reached | Not finished: the last run was stopped in detailed routing | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_output_framer` | 7,667 | +1,238.6 ps | -10.8 ps (237 endpoints, output ports) | 0 | Not met: hold at the lane outputs (second attempt, hold margin 10 ps; the first stopped at the resizer's buffer limit with 30 ps) | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_timebase` | 1,177 after synthesis | | -21.5 ps before repair, -6.9 ps after 343 buffers | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit in both attempts (hold margins 20 and 10 ps) | `make pnr-unit UNIT=mel_timebase` |
 | `mel_cmd_decoder` | | | -36.1 ps before repair | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit (one attempt, hold margin 10 ps) | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_monitor` | | | | | Not finished: started late in the session | `make pnr-unit UNIT=mel_monitor` |
+| `mel_monitor` | | | | | Not finished: the last run was stopped before the clock tree | `make pnr-unit UNIT=mel_monitor` |
 | `mel_dc_buffer`, `mel_validation_table`, `mel_config` | | | | | Not run | `make pnr-unit UNIT=...` |
 
 ## Releases
@@ -171,18 +171,18 @@ weakness found by a test, a proof or by reading the design.
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
 - `make pnr` at 8 + 2 is met by the event builder and the reconfiguration
-  unit only, so timing closure at 333 MHz is shown for two units. The
-  strip group (47,667 cells) had not finished detailed routing when the
-  session ended, after placement and the clock tree with +894 ps of setup
-  slack, and the monitor was still in the flow. The output framer routed
-  with 0 DRC and +1,238.6 ps of setup slack but misses hold by 10.8 ps at
-  237 lane outputs after two attempts. The timebase (two attempts) and the
+  unit only, so timing closure at 333 MHz is shown for two units. The last
+  run of the strip group (47,667 cells) was stopped in detailed routing,
+  after placement and the clock tree with +894 ps of setup slack, and the
+  last run of the monitor was stopped early. The output framer routed with
+  0 DRC and +1,238.6 ps of setup slack but misses hold by 10.8 ps at 237
+  lane outputs after two attempts. The timebase (two attempts) and the
   command decoder stop in the clock-tree step at the resizer's buffer
   limit, because most of their port-to-flop paths fail hold by up to 36
   ps. The likely cause of all three is the SDC, which gives the ports of
   every unit a fixed 150 ps clock latency for the neighbouring units,
   while a small unit's own tree is shorter. The DC buffer, the validation
-  table and the configuration unit were not run in this session.
+  table and the configuration unit have not been run.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
