@@ -3,8 +3,8 @@ Melodica-ROC interface specification
 
 Melodica-ROC is the digital periphery of a hybrid pixel-strip readout chip.
 It serves 64 double columns of 256 pixels and 8 strip groups of 32 strips.
-Every hit is held in its source's buffer until an external validation claims
-it, and only claimed hits leave the chip. The output is a stream of events,
+Every hit is held in its source's buffer until a validation claims it, and
+only claimed hits leave the chip. The output is a stream of events,
 each a header, the claimed hits, loss words, a trailer and run records,
 packed into scrambled 64b/66b blocks on one to four lanes.
 
@@ -212,8 +212,13 @@ A validation claims the hits of both live epochs, each under its own
 epoch's rule, but only of epochs whose mode uses its kind: VALIDATE commands
 claim hits of epochs in validated mode, self-validations claim hits of
 epochs in self-validation mode, and a slice claims hits of its own
-triggerless epoch only. The lane count of an epoch takes effect at the first
-event of that epoch (see Output lanes).
+triggerless epoch only.
+
+Every event carries the lane count of its header's epoch, and the lanes
+change at the first event whose count differs from the one in use (see
+Output lanes). Slices of the old epoch that are placed after the switch
+still carry the old count, so the lane count can change back and forth
+while both epochs are live and the old one is triggerless.
 
 Modes
 -----
@@ -461,8 +466,8 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
    * - 15:0
      - Number of consecutive event numbers in the run (tags count modulo 64)
 
-Service frames and register-read words are specified under Registers and
-monitor.
+Service frames and register-read words are specified under Registers, masks
+and monitor.
 
 Invariants
 ----------
