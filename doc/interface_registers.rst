@@ -3,18 +3,19 @@ Registers, masks and monitor
 
 Software reaches the block through 256 registers of 16 bits. A REG_WRITE
 command writes one register and a REG_READ command reads one. Every read
-answers with one register-read word in the output stream, and reads answer
-in the order the commands arrived. The configuration itself sits in two
-banks, one per epoch index, and each bank is held three times with a
-bitwise vote every cycle. Writes to epoch fields always land in the shadow
-bank (the bank of the epoch index that is not current), so the active bank
-never changes under running data. An epoch switch makes the shadow active at
-a commanded timestamp.
+that finds room in the response queue answers with one register-read word in
+the output stream, and reads answer in the order the commands arrived. The
+configuration itself sits in two banks, one per epoch index, and each bank
+is held three times with a bitwise vote every cycle. Writes to epoch fields
+always land in the shadow bank (the bank of the epoch index that is not
+current), so the active bank never changes under running data. An epoch
+switch makes the shadow active at a commanded timestamp.
 
 Commands reach the configuration unit at most once per command frame (16
 cycles), so every access sees the result of all earlier commands. The cycle
 numbers below count from the cycle ``n`` in which the decoded request reaches
-the configuration unit.
+the configuration unit, which is ``k + 5`` when bit 0 of the command's last
+frame has tick ``k`` (see Command line and timebase).
 
 Register map
 ~~~~~~~~~~~~
@@ -44,7 +45,7 @@ ignore writes. Reset values are the same for both banks.
    * - 0x01
      - STATUS
      - 15:0
-     - see below
+     - 0x0000
      - RO
      - global
      - Command line and epoch state
@@ -180,6 +181,11 @@ to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
 before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
 1,024.
 
+Between the tick ``X`` of a switch and the release of the old epoch, the
+bank behind 0x10 to 0x17 is the one that the old epoch still uses, so a read
+there returns the old epoch's settings. After the release it holds a copy of
+the active bank.
+
 COMP_GAMMA and COMP_FOCAL are global and take effect at once. A VALIDATE
 uses the value written by the commands that came before it on the line, so
 a write never changes a VALIDATE already in flight. The expiry horizon does
@@ -307,9 +313,11 @@ thirteen global counters.
        many strips it merged, and a strip or cluster lost to overflow is not
        counted here.
    * - 1
-     - Hits lost to a full buffer (overflow)
+     - Hits lost to overflow. A strip group counts each cluster that finds
+       its buffer full and each strip that finds its cluster table full.
    * - 2
-     - Hits that expired without being claimed
+     - Hits or clusters that expired without being claimed, including those
+       that a release drops
    * - 3
      - Hits matched but not sent because an event passed 255 hits (truncated)
 
@@ -320,9 +328,9 @@ thirteen global counters.
    * - Index
      - Counts
    * - 0
-     - Validations entered in the validation table
+     - Validations of every kind that took a slot
    * - 1
-     - Validations refused because the table was full (busy)
+     - Validations of every kind refused because the table was full (busy)
    * - 2
      - Validations lost on the command line (tags missing from the sequence)
    * - 3
@@ -345,6 +353,9 @@ thirteen global counters.
      - Refused register accesses
    * - 12
      - Configuration bits corrected by the vote
+
+A VALIDATE refused with the no-epoch reason is counted by no counter. It
+appears only in its run word.
 
 MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
 9 set, bits 3:0 give the global index. With bit 9 clear, bits 8:2 give the
@@ -374,13 +385,18 @@ Service frames
 ~~~~~~~~~~~~~~
 
 When SVC_INTERVAL is not zero, a service frame falls due every SVC_INTERVAL
-cycles, the first one SVC_INTERVAL cycles after the write. The monitor builds
-the next frame in rotation one cycle after it falls due, or in the cycle after
-the last word of the previous frame has been accepted if that is later. In that cycle it captures the reported counters and clears
-them, and events arriving at the counters in that same cycle count toward
-the next report. A due time that comes while a frame is still waiting is
-merged with it, so at most one frame is pending. Writing zero stops further
-frames, and a frame that is already due is still sent.
+cycles. After a write that turns the frames on, the first one falls due in
+cycle ``n + SVC_INTERVAL``. A write that changes one nonzero interval to
+another does not restart the count, and the next frame falls due once the
+cycles since the last due time reach the new interval, at once if they
+already have. The monitor builds the next frame in rotation one cycle after
+it falls due, or in the cycle after the last word of the previous frame has
+been accepted if that is later. In that cycle it captures the reported
+counters and clears them, and events arriving at the counters in that same
+cycle count toward the next report. A due time that comes while a frame is
+still waiting is merged with it, so at most one frame is pending. A due time
+in the very cycle that a frame is built counts for the next frame. Writing
+zero stops further frames, and a frame that is already due is still sent.
 
 The rotation runs through the source groups and then the global frame. Group
 ``g`` holds the sources at internal positions ``8 g`` to ``8 g + 7``, where the
@@ -434,7 +450,7 @@ are bits 19:0 of data word 5.
 
 The framer sends a frame only between events. It holds a frame back while an
 event is waiting, for at most SVC_MAX_DEFER cycles, and then sends it ahead
-of the next event.
+of the next event (see Output lanes, Word sources and priority).
 
 Epoch switches and the shadow lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,7 +497,8 @@ A refused request has no effect and is counted:
      - always
      - global 11
    * - Read
-     - response queue full
+     - response queue full in cycle ``n + 3`` and no word taken from it in
+       that cycle
      - global 11
 
 A refused read gives no response word, so software sees a gap in its replies
@@ -505,11 +522,26 @@ the bank of a live epoch when a write reaches it, and no hit is judged by a
 mask that is being written. A readback after a write returns the written
 word.
 
+**Write and read of one register.** Every command is its own frame, so a
+write and a read never reach the configuration unit in the same cycle. A
+read that follows a write on the line returns the value stored by the write
+(for SLICE_LEN the clamped value), and a read that comes before it returns
+the old value.
+
 **Register write and shadow lock.** The lock is tested in cycle ``n`` of the
-write. A write in the cycle that a switch is accepted still lands, because the
-lock is set one cycle later, and it is carried into the new epoch. A write in
-the release cycle is refused, because the lock is still set and the release
-copy would overwrite it.
+write. A write to an epoch field or MASK_DATA that lands just before an
+EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that comes after an accepted switch or reset is
+refused up to and including the release cycle, because the lock is set from
+the cycle after the acceptance and the release copy would overwrite it.
+
+**Switch and timestamp reset.** EPOCH_SWITCH and TS_RESET are separate
+frames, so they never reach the reconfiguration unit in the same cycle.
+When the first one is accepted, the other is refused while the lock is set
+and counted in global counter 10.
+
+**Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
+source number that is not present in this build is carried out on the mask
+bus and has no effect. It is not counted as refused.
 
 **Write and vote.** A write replaces all three copies of the configuration
 in the same cycle. An upset in a copy in that cycle is overwritten with the
