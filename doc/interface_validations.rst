@@ -76,7 +76,9 @@ mode and no hold-off is running. ``SELF_DELAY`` and ``SELF_HOLDOFF`` are
 taken from that epoch's bank. A pulse that is taken starts a hold-off, and
 pulses at pin ticks ``t + 1`` up to ``t + max(SELF_HOLDOFF, 1)`` are ignored.
 An ignored pulse gets no event number. Note that a hold-off of zero acts as
-one, so at most one self-validation is taken every two ticks.
+one, so at most one self-validation is taken every two ticks. The hold-off
+counts down in every mode and runs on across a switch, so a pulse just after
+a switch into another self-validation epoch can still be ignored.
 
 A pulse taken at pin tick ``t`` is placed at tick ``t + 5``. The header
 gives the epoch number and lane count of the epoch current at ``t + 3``,
@@ -283,9 +285,11 @@ slot in arrival order, both claim the same hits, and each hit appears in
 both events.
 
 A self-validation, a VALIDATE and a slice that are ready on the same tick
-are placed one per tick in the order given under Slots. Only the epochs'
-mode settings decide which kinds can be ready at once, so this happens only
-while an old epoch in one mode and a new epoch in another are both live.
+are placed one per tick in the order given under Slots. A VALIDATE is
+decided in every mode, because it must at least be refused with the
+no-epoch reason, so it can meet a self-validation or a slice while only one
+epoch is live. A self-validation and a slice, or slices of both epochs, meet
+only while an old and a new epoch are both live.
 
 A refusal that arrives on the tick at which the builder starts the youngest
 slot goes to a new run-only slot, and the started slot keeps the runs it had
