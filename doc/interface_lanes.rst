@@ -226,9 +226,12 @@ and outside a service frame. At a boundary it picks, in this order:
 4. a service frame, if one is offered.
 
 A service frame whose head word is first offered in cycle ``n`` is overdue
-from cycle ``n + SVC_MAX_DEFER + 1`` on. Once picked, an event or service
-frame is sent to its end before anything else, and a register-read word is
-a source of its own, one word long.
+from cycle ``n + SVC_MAX_DEFER + 1`` on. The wait is counted in 16 bits that
+stop at 0xFFFF, so with SVC_MAX_DEFER at 0xFFFF a frame is never overdue and
+always waits for a boundary at which no event or register-read word is
+offered. Once picked, an event or service frame is sent to its end before
+anything else, and a register-read word is a source of its own, one word
+long.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
