@@ -374,8 +374,7 @@ Only a MON_DATA_LO read changes the snapshot. It holds zero after reset, so
 a HI read before the first LO read returns zero. A HI read returns the same
 snapshot as often as it is repeated. A MON_SEL write between LO and HI does
 not touch the snapshot, and HI still returns the counter that was selected
-when LO was read. A LO read whose response is dropped because the response
-queue is full still takes its snapshot.
+when LO was read (see also Requests that meet).
 
 An event reaches its counter two cycles after the unit that saw it reports
 it at the monitor. The late, masked and no-epoch sums pass an adder tree
@@ -538,6 +537,13 @@ the cycle after the acceptance and the release copy would overwrite it.
 frames, so they never reach the reconfiguration unit in the same cycle.
 When the first one is accepted, the other is refused while the lock is set
 and counted in global counter 10.
+
+**Read and a full response queue.** A read is dropped only in cycle
+``n + 3``, when its word finds the queue full and the framer takes no word
+from it in that cycle. Until then it does all that a read does, so a dropped
+MON_DATA_LO read still takes its snapshot and a dropped MASK_DATA read still
+goes out on the mask bus. Reads that follow are answered normally once the
+queue has room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
