@@ -529,9 +529,10 @@ the old value.
 
 **Register write and shadow lock.** The lock is tested in cycle ``n`` of the
 write. A write to an epoch field or MASK_DATA that lands just before an
-EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that comes after an accepted switch or reset is
-refused up to and including the release cycle, because the lock is set from
-the cycle after the acceptance and the release copy would overwrite it.
+EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that
+comes after an accepted switch or reset is refused up to and including the
+release cycle, because the lock is set from the cycle after the acceptance
+and the release copy would overwrite it.
 
 **Switch and timestamp reset.** EPOCH_SWITCH and TS_RESET are separate
 frames, so they never reach the reconfiguration unit in the same cycle.
