@@ -502,7 +502,9 @@ A refused request has no effect and is counted:
 
 A refused read gives no response word, so software sees a gap in its replies
 and the counter tells it why. The refused-access count reaches the monitor
-in cycle ``n + 4`` of the refused request.
+in cycle ``n + 4`` of the refused request, and a refused switch or timestamp
+reset reaches it in the cycle after the one in which the command reaches the
+reconfiguration unit.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
