@@ -171,9 +171,9 @@ A hit that passes is stored. The specification's input depth ``M_IN`` is
 16 ticks: a hit accepted at tick ``a`` can be matched from tick ``a + M_IN``
 on. A validation is broadcast to the sources only when its window is
 complete for every epoch that it claims, that is when the current tick in
-that epoch's timeline has reached ``V - L + D_fe + M_IN``. A validation with
-a short latency therefore waits, and at the maximum latency it is complete
-on arrival.
+that epoch's timeline has reached ``V - L + D_fe + M_IN`` (a slice has its
+last tick in place of ``V - L``). A validation with a short latency
+therefore waits, and at the maximum latency it is complete on arrival.
 
 Epochs
 ------
