@@ -12,8 +12,8 @@ Units
 -----
 
 Each unit is one module in its own file. The double column and the strip
-group wrap the same three source modules, so the match rule, the drop
-records and the readout queue are one design.
+group wrap the same three source modules, so the input checks, the match
+rule, the drop records and the readout queue are one design.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,8 @@ records and the readout queue are one design.
      - Reset synchronizer, unit wiring, OR of the mask readback
    * - ``mel_cmd_decoder``
      - 1
-     - Line synchronizer, frame lock and slip, CRC, command decode, error pulses
+     - Line synchronizer, frame lock and slip, CRC, command decode, tag
+       tracking, error pulses
    * - ``mel_timebase``
      - 1
      - Tick counter, epoch records, time bus, validation time ``V_x``
@@ -36,8 +37,8 @@ records and the readout queue are one design.
      - Acceptance of switches and timestamp resets, toggle, release, shadow lock
    * - ``mel_config``
      - 1
-     - Register file, voted configuration banks, mask bus, read pipeline and
-       response queue
+     - Register file, triplicated configuration, mask bus, read pipeline with
+       the monitor snapshot, response queue
    * - ``mel_monitor``
      - 1
      - Counters, counter select for register reads, service frames
@@ -92,6 +93,67 @@ records and the readout queue are one design.
 The primitives ``mel_fifo``, ``mel_prio_enc``, ``mel_sync``,
 ``mel_reset_sync`` and ``mel_tmr_reg`` sit in ``rtl/prim``.
 
+The storage and fixed pipelines that verification most often needs are
+listed below. Every depth is a constant of ``mel_pkg`` or a local parameter
+of the module named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Item
+     - Depth
+     - Where
+   * - Double-column buffer
+     - 32 entries
+     - ``DC_DEPTH``, one hit accepted every other cycle
+   * - Strip-group buffer
+     - 64 entries
+     - ``SG_DEPTH``, clusters, while the bus takes one strip per cycle
+   * - Open clusters
+     - 8
+     - ``CLUSTER_TABLE_SIZE``, with a batch queue of 8 closing sets
+   * - Dropped strips waiting for the core
+     - 4
+     - ``mel_strip_group``, ready is held low unless the queue can take every
+       strip still in the input stages
+   * - Drop records
+     - 2 per epoch index
+     - ``DROP_RECS_PER_EPOCH``, four per source
+   * - Match queue
+     - 2 vectors
+     - ``MATCH_Q_DEPTH``, also the credit count per source
+   * - Readout queue
+     - 4 words
+     - ``RQ_DEPTH``
+   * - Validation slots
+     - 16
+     - ``NUM_SLOTS``
+   * - Builder output FIFO
+     - 4 words
+     - ``mel_event_builder``
+   * - Register-read responses
+     - 4 words
+     - ``mel_config``
+   * - Lane holding register
+     - 2 blocks
+     - ``mel_framer_lane``
+   * - Input checks
+     - 3 cycles
+     - ``mel_source_check``, from the handshake to the core write
+   * - Broadcast to ``ne``
+     - 4 cycles
+     - ``NE_LATENCY``, from ``bcast`` at the source port
+   * - Decoder
+     - 5 cycles
+     - From the tick of the last bit of a frame to the decoder outputs
+   * - Validation time
+     - 3 cycles
+     - ``mel_timebase``, phase added, compensation taken off, registered
+   * - Register reads
+     - 3 stages
+     - ``mel_config``, then the response FIFO
+
 Clock, reset and time
 ---------------------
 
@@ -122,6 +184,28 @@ Comparisons use ``tsx_before`` and ``tsx_in_window`` from ``mel_pkg``. A hit
 with latency ``L`` and window ``W``, ``start = V_x - L - W`` and
 ``width = W``.
 
+Command line
+------------
+
+The decoder syncs ``cmd_serial`` through two flops, shifts it into a 16-bit
+window and checks the window at one boundary every 16 cycles. While
+unlocked it compares the window with the SYNC and the IDLE frame, counts
+consecutive matches up to ``LOCK_SYNCS`` and slips the boundary by one bit
+on any other value. Once locked it registers each frame with its CRC result
+and the stamp of its first bit, and ``UNLOCK_ERRORS`` consecutive CRC errors
+drop the lock and slip the boundary. The CRC of ``mel_pkg`` (``crc4``) is
+sent inverted (``CRC_XOR``), and the SYNC and IDLE payloads are chosen so
+that no read of two alignment frames at a wrong offset passes it. A slip
+while the host idles therefore always loses lock. The line rules are given
+in the interface specification (Command line and timebase, Alignment and
+lock).
+
+The command stage keeps the next expected VALIDATE tag and sends every
+VALIDATE with ``lost_cnt``, the number of tags skipped since the last good
+one. The timebase adds the phase, takes off the compensation of the named
+source and passes ``val_req_t`` to the table three cycles later, with
+``V_x`` on the internal timeline and the 16-bit ``V`` for the header.
+
 Validation table to sources
 ---------------------------
 
@@ -134,9 +218,9 @@ released since.
 
 Each source compares all of its entries and its drop records in parallel
 and drives ``ne_o`` exactly ``NE_LATENCY`` (four) cycles after the cycle in
-which ``bcast.valid`` was high at its port. ``ne_o`` is high when at least one
-entry matched or a drop record overlapping a claimed window holds a loss
-count, and it is don't-care in other cycles. The table samples the whole
+which ``bcast.valid`` was high at its port. ``ne_o`` is high when at least
+one entry matched or a drop record overlapping a claimed window holds a loss
+count, and it is low in every other cycle. The table samples the whole
 ``ne`` vector in that cycle and stores it in the slot.
 
 Every broadcast pushes one match vector into the source's two-deep match
@@ -144,26 +228,61 @@ queue. A vector with no match and no loss leaves the queue without producing
 any word. Credit flow: the table keeps a credit count per source, starting at
 ``MATCH_Q_DEPTH``, takes one from every source for each broadcast, and gives
 one back for each cycle in which that source's ``credit_o`` is high. A source
-raises ``credit_o`` for one cycle whenever a vector leaves its queue. The
-table only broadcasts when every credit count is at least one, so a match
-queue can never overflow, and each source asserts that.
+raises ``credit_o`` for one cycle, registered, whenever a vector leaves its
+queue. The table broadcasts only when every credit count was at least one in
+the cycle before. The four-cycle spacing makes that registered check safe, so
+a match queue can never overflow, and each source asserts that.
+
+Slots are broadcast strictly in slot order. The oldest slot not yet
+broadcast passes a four-stage pipeline that decides completeness, which for
+every claimed epoch ``e`` is ``now >= start_e + W_e + D_fe,e + M_IN``. It
+fires when it is complete, the spacing has run out and every source has a
+credit. Run-only slots are skipped.
+
+Expiry horizon
+--------------
 
 ``horizon_t`` gives, per epoch index, the earliest window start that a
-pending or future validation can still use. It is registered in the table
-and once more on entry to every source, the same depth as ``bcast``. A
-rotating scan visits one entry per cycle and marks it dead when it is of
-epoch ``e`` and its ``T_x`` lies before ``horizon.time_x[e]``. A drop record
-is freed when its latest time lies before the horizon of its epoch. The
-table keeps a broadcast slot inside the horizon until its ``ne`` vector is
-back, so the horizon never passes a window whose match the sources have not
-yet captured.
-The bound for VALIDATEs that may still arrive uses the largest
-compensation instead of COMP_GAMMA and COMP_FOCAL, so a compensation write
-never moves the horizon.
+pending or future validation can still use. For a live index ``e`` the table
+takes the oldest of these candidates:
 
-``release_t`` from the reconfiguration unit marks every entry and drop
-record of the released epoch index dead. A dead entry still held by a
-queued match vector is copied as usual before it is freed.
+- the window start of every slot that claims ``e`` and whose ``ne`` vector
+  is not back yet, so a broadcast slot stays inside the horizon until every
+  source has captured its match;
+- the start of the next slice of a triggerless index;
+- a fixed age behind ``now``, which bounds validations that may still
+  arrive. In validated mode it is ``L + W + 1,023 + 32``. The 1,023 is the
+  largest value of COMP_GAMMA and COMP_FOCAL, taken whatever the registers
+  hold, so a compensation write never moves the horizon and a VALIDATE sent
+  after a raise still finds its hits. The 32 covers the frame, decode and
+  request pipeline. In self-validation mode it is ``L + W + 8``, with the
+  delay taken as zero because a later epoch may use a shorter one. In
+  triggerless mode it is zero.
+
+``mel_vt_horizon`` turns every candidate into an age, keeps the largest age
+in a registered tree and subtracts it from the ``now`` of its first stage,
+so the horizon only lags. The horizon stays invalid after reset until the
+bank constants behind it have settled. It is registered once more on entry
+to every source. A rotating scan visits one entry per cycle and marks it
+dead when it is of epoch ``e`` and its ``T_x`` lies before
+``horizon.time_x[e]``. A drop record is freed when its latest time lies
+before the horizon of its epoch. The table asserts that the horizon of a
+validated epoch never moves back and never passes the window start of a
+VALIDATE on its way to a slot.
+
+Release
+-------
+
+``release_t`` from the reconfiguration unit names the old epoch index.
+Every source registers it and, in the next cycle, marks every entry of that
+index dead and frees its drop records. A dead entry still held by a queued
+match vector is copied as usual before it is freed, and an unclaimed entry
+killed by the release is reported as expired, one report per cycle from a
+backlog. A pixel hit that reaches the core write, or a strip that reaches
+the cluster table, in the release cycle is discarded and counted as having
+no epoch. The cluster table drops any open cluster of that index, and the
+mask banks and the configuration copy the active bank into the released
+one.
 
 Sources to the event builder
 ----------------------------
@@ -177,9 +296,10 @@ records (zero when there is none). Every word carries the slot index of the
 broadcast that produced it.
 
 The head of the queue is presented straight from the queue's flops
-(``rq_valid_o``, ``rq_word_o``), with no logic from ``rq_pop_i`` in front. ``rq_pop_i`` high in a cycle in which ``rq_valid_o`` is high
-removes the head, and the next word is presented in the following cycle.
-Popping an empty queue is an assertion failure.
+(``rq_valid_o``, ``rq_word_o``), with no logic from ``rq_pop_i`` in front.
+``rq_pop_i`` high in a cycle in which ``rq_valid_o`` is high removes the
+head, and the next word is presented in the following cycle. Popping an
+empty queue is an assertion failure.
 
 Slots to the event builder
 --------------------------
@@ -198,10 +318,32 @@ The builder emits, per slot: header, then for each source with its
 ``nonempty`` bit set, in source order, its hit words and a loss word when
 that source's overflow or truncation count is not zero, then the trailer,
 then one run word for each valid run in kind order (VALIDATE, self, slice).
-A run-only slot produces its run words only. ``sop`` marks the first word of
-a slot's output and ``eop`` the last one. ``lanes_valid`` and ``lanes_m1``
-go with ``sop`` of a slot that has an event and give the lane count of the
+A run-only slot produces its run words only. Hits past the 255th of an event
+are popped and counted but not sent. ``sop`` marks the first word of a
+slot's output and ``eop`` the last one. ``lanes_valid`` and ``lanes_m1`` go
+with ``sop`` of a slot that has an event and give the lane count of the
 event's epoch.
+
+The queue heads reach the builder through a 72-way mux that is registered on
+both sides, and the next nonempty source comes from a registered priority
+encoder. A source is therefore popped at most every other cycle. Words go
+into a four-word output FIFO toward the framer.
+
+Validation sources
+------------------
+
+The table decides one request per tick, in this order: a self-validation, a
+run of lost VALIDATE tags, a VALIDATE, a slice of the old epoch index, a
+slice of the current one. A request either takes a slot or joins the run of
+its kind on the youngest unstarted slot.
+
+Each epoch index has its own slicer. After every change it walks a short
+settle sequence (end, clamp to the last tick of a retiring epoch, due time)
+before it offers the slice. After reset the slicer first waits one cycle,
+because its registered slice length still holds its reset value, so a bank
+that is triggerless from reset starts with a full slice at tick zero. When
+its index becomes current the slicer starts at the switch tick, and when it
+is retired its last slice ends at ``X - 1``.
 
 Framer inputs
 -------------
@@ -210,36 +352,104 @@ The framer takes three valid/ready word streams: builder words
 (``evt_word_t``), service frames from the monitor (``svc_word_t``, ``sof`` on
 the service header, ``eof`` on the last word) and register-read responses
 (one ``word_t`` each). It switches between streams only between a builder
-``eop`` and the next ``sop``, or between service frames. Ready may depend
-on valid. Valid and data are held until accepted.
+``eop`` and the next ``sop``, or between service frames. At such a boundary a
+register-read response goes first, then a service frame that has waited
+longer than SVC_MAX_DEFER, then an event, then any other service frame.
+Ready may depend on valid. Valid and data are held until accepted.
+
+Output framer and lanes
+-----------------------
+
+Words are written into a group of four, and the group leaves as three
+blocks, each to the next active lane in the round once that lane has room.
+When a block waits on a word that is not coming, filler words complete it.
+Alignment rounds, one alignment block on each lane of the round, are placed
+only between groups: after reset, every ``ALIGN_PERIOD_BLOCKS`` rounds (due
+eight rounds early, to cover a group already started) and on a lane-count
+change. A change is taken at the ``sop`` of the first event whose
+``lanes_m1`` differs. The framer holds that event, closes the block stream,
+sends the round over the larger of the two lane sets and then uses the new
+count.
+
+Each ``mel_framer_lane`` holds two blocks and scrambles the one it shows
+with its own x^58 + x^39 + 1 state. With nothing held it shows a scrambled
+idle block, which is not part of the striped stream. The output register is
+recomputed every cycle from the state after that cycle's strobe, so a strobe
+in any cycle takes a complete block.
 
 Configuration
 -------------
 
-``mel_config`` drives ``cfg_t`` from its voted registers. ``cfg.bank[i]`` is
+``mel_config`` drives ``cfg_t`` from its voted register. ``cfg.bank[i]`` is
 the bank of epoch index ``i``. The bank of ``time_info.cur_idx`` is active
-and the other is the shadow while only one epoch is live.
+and the other is the shadow while only one epoch is live. Writes to epoch
+fields land in the shadow bank and are refused while the shadow is locked.
+At release the active bank is copied into the released one.
+
+The whole ``cfg_t`` (192 bits, two banks of 70 bits and 52 global bits) sits in
+one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
+every copy is reloaded with the vote, or with the write, so a single upset
+lasts one cycle. A bit whose copies disagree is a correction. The
+corrections of a cycle are counted in 16-bit chunks, summed, saturated at
+255 and passed to the monitor as global counter 12. The copies carry
+``keep``, and the synthesis script also sets it on their flop cells, since
+synthesis would otherwise merge them.
 
 Mask bus: ``mask_req_t`` is broadcast to every source. A source whose
 ``SRC_ID`` equals ``src`` performs the write, or answers a read on
 ``mask_rsp_o`` two cycles after the request at its port. All other sources
 drive ``mask_rsp_o`` to zero. The top ORs the responses. A mask write in
-cycle ``n`` is seen by hits looked up from cycle ``n + 2``.
+cycle ``n`` is seen by hits looked up from cycle ``n + 2``. Mask writes go to
+the shadow bank, and reads to the bank that MASK_ADDR names.
+
+Register reads pass three stages into a four-entry response FIFO. A read
+that finds the FIFO full is dropped and counted as a refused access, because
+the stages behind it cannot stall.
+
+Monitor
+-------
+
+Every source reports one-cycle events (``src_evt_t``). Counter 0 counts a
+hit or cluster only when the match core stores it, and a write that finds
+the buffer full counts as overflow alone. A strip group therefore counts
+clusters, and a strip that finds the cluster table full is an overflow. The
+counters are 24 bits and saturate. At each service interval the monitor
+captures one group of eight sources, or the global counters, clears them in
+the same cycle and sends the frame. The frame layout and the counter
+numbers are specified in the interface specification (Registers, masks and
+monitor).
 
 Monitor selection: ``mon_sel`` bit 9 selects the global counters, with the
 counter index in bits 3:0. Otherwise bits 8:2 hold the source index and bits
 1:0 the counter (0 accepted, 1 overflow, 2 expired unclaimed, 3 truncated).
-``mon_value`` follows ``mon_sel`` after two cycles.
+``mon_value`` follows ``mon_sel`` after two cycles. A MON_DATA_LO read takes
+bits 15:0 of ``mon_value`` in its second read stage and keeps all 24 bits as
+the snapshot. A MON_DATA_HI read returns bits 23:16 of the snapshot, so the
+two halves of a pair always belong together. The snapshot is zero after
+reset and changes only on a MON_DATA_LO read.
 
 Epoch control
 -------------
 
-``epoch_ctl_t`` comes from the reconfiguration unit. ``toggle`` is high for
+``epoch_ctl_t`` comes from the reconfiguration unit. A switch for tick ``X``
+is accepted when no handover is in progress and ``X`` lies 64 to 32,767
+ticks ahead, and a timestamp reset when no handover is in progress. The
+shadow lock is set from the cycle after acceptance. ``toggle`` is high for
 one cycle. A toggle in cycle ``c`` is registered into the timebase's leading
 state, so ``time_info`` shows the new epoch index from cycle ``c + 1`` (for
 tick ``c + 2``) and ``time_bus`` from cycle ``c + 2``. For a switch at ``X``
 the toggle is therefore raised in the cycle in which ``time_info`` shows
 ``X - 1``. ``ts_reset`` is high with ``toggle`` when the new epoch also
-starts a new timeline at timestamp zero. ``release_valid`` with
-``release_idx`` frees the old epoch, and ``shadow_lock`` is high from switch
-acceptance until release.
+starts a new timeline at timestamp zero, and an accepted timestamp reset
+toggles in the next cycle.
+
+The old index is released once ``D_fe + M_IN`` ticks (with the old bank's
+``D_fe``) have passed since ``X - 1`` and the old horizon has passed
+``X - 1`` or is invalid. ``release_valid`` with ``release_idx`` then frees
+the old epoch, and ``shadow_lock`` stays high through the release cycle.
+Note that in validated mode the fixed age of the horizon alone keeps the old
+bank for ``L + W + 1,055`` ticks past ``X - 1``, which is longer than any
+``D_fe + M_IN``, and in triggerless mode the last slice holds the horizon
+until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as well. The
+``D_fe`` wait therefore decides the release only for a self-validation epoch
+whose ``L + W + 8`` is below ``D_fe + M_IN``.
