@@ -6,7 +6,8 @@ hit-path bugs would hide, has a unit testbench with its own reference model.
 The whole block is checked through its top-level ports against the C
 reference model, which is written from the interface specification alone.
 The ordering and ownership rules that simulation reaches least easily are
-proved with SymbiYosys at small sizes (see ``formal/README.rst``).
+proved with SymbiYosys at small sizes, as the Formal proofs document
+describes.
 
 Top-level tests
 ---------------
@@ -14,10 +15,14 @@ Top-level tests
 Every top-level test plays a stimulus file through the front-end, command
 and serializer models of the testbench. The testbench reports every
 accepted hit and every command bit to the model and feeds every received
-word to the checker. Below overflow the checker compares word for word. In
-loss-covered mode (the full-load tests) every received hit must be expected,
-and every expected hit that is missing must be covered by a loss count of
-its source in that event. The checker also checks the three invariants of
+word to the checker. Below overflow the checker compares word for word. The
+tests at the stated load (``fullload_1``, ``fullload_2``, the ``measure_``
+runs, ``reconfig_1``, ``monitor_fullload_1`` and the two triggerless tests)
+run in loss-covered mode instead. There every received hit must be
+expected, and every expected hit that is missing must be covered by a loss
+count of its source in that event. A refused validation that the model
+expected as an event is also accepted there, if its run word gives the full
+table as the reason. The checker also checks the three invariants of
 the specification on the received stream alone. A test passes only when
 every expected word has arrived, and it fails when no word arrives for
 200,000 cycles while words are still expected.
@@ -27,6 +32,8 @@ the four counters of each source (accepted, overflow, expired, truncated)
 and the thirteen global counters. The testbench sums the counters that
 service frames report. After each frame no sum may be above the model's
 count, because the model counts an event on the earliest tick the chip can.
+In loss-covered mode only the global counters are checked after each frame,
+and the source counters only at the end.
 After the drain the testbench sends SYNC frames on the stimulus line's frame
 grid, writes 256 to SVC_INTERVAL and waits for one full rotation of frames
 behind the first two, so every counter is reported after the traffic has
@@ -34,12 +41,13 @@ ended. Each sum must then lie between the model's count at the write and
 its count when the frame arrived. The model counts an unclaimed hit as
 expired on the first tick at which the Expiry horizon rule lets the chip
 drop it. The accepted count is the hits stored in a double column and the
-clusters stored in a strip group, as in the model. In the full-load tests a source's buffer can drop a few
-hits that the model stored, or keep a few that it dropped, so there the
-expired and truncated counts may differ from the model's only by that
-difference in overflow. Global counter 12 is compared with the upsets that
-the testbench deposited. Only ``hang_watchdog`` compares no counter,
-because it stops the strobes and ends when its watchdog fires.
+clusters stored in a strip group, as in the model. In loss-covered mode a
+source's buffer can drop a few hits that the model stored, or keep a few
+that it dropped, so there the accepted, expired and truncated counts may
+differ from the model's only by that difference in overflow. Global counter
+12 is compared with the upsets that the testbench deposited. Only
+``hang_watchdog`` compares no counter, because it stops the strobes and ends
+when its watchdog fires.
 
 .. list-table::
    :header-rows: 1
@@ -49,13 +57,17 @@ because it stops the strobes and ends when its watchdog fires.
      - What it covers
    * - ``lossfree_1``, ``lossfree_2``, ``lossfree_dense_21``
      - Validated mode on one lane with loss-free traffic, exact agreement
+       (``lossfree_dense_21`` at 100 kHz of validations)
    * - ``lossfree_stall_11``, ``four_lanes_stall_12``
-     - Stalled serializer strobes and lane skew, backpressure into the
-       builder and the match queues
+     - Serializer strobes delayed at random (one lane, and four lanes with
+       skew at 5 MHz of pixel hits), so the lanes hold back the framer and
+       the builder. At their rates a readout queue is not expected to fill,
+       so the credit limit is left to ``pairs_full_queue``
    * - ``cmderr_1``, ``cmderr_2``, ``cmd_errors_detail``
-     - CRC errors, lock loss by slipping and by CRC errors, lock from every
-       bit offset, broken multi-frame commands, stray DATA frames and the
-       reserved opcode, with tag accounting and the error counters
+     - CRC errors (bit flips in 2% of IDLE and 8% of VALIDATE frames), two
+       one-bit slips, register writes cut short by a VALIDATE, lock from
+       every bit offset, lock loss by four CRC errors, stray DATA frames and
+       the reserved opcode, with tag accounting and the error counters
    * - ``corner_wrap``
      - A window straddling the timestamp wrap
    * - ``corner_edges``
@@ -64,7 +76,9 @@ because it stops the strobes and ends when its watchdog fires.
    * - ``corner_same_tick``
      - Two validations on one tick from the gamma array and the focal plane
    * - ``corner_full_buffer``
-     - A full double-column buffer during a match, with loss words
+     - Forty hits into one double column inside one window, so the buffer
+       is full when two validations match it and loss words follow. The
+       eight hits that are dropped arrive in ``T`` order
    * - ``corner_late``
      - Hits and a three-strip cluster accepted exactly ``D_fe`` after ``T``
        on the window edge at short latency, and one tick later
@@ -74,7 +88,9 @@ because it stops the strobes and ends when its watchdog fires.
      - Strip clusters of two epochs with different ``D_fe`` in closing order
    * - ``corner_switch_open``
      - An epoch switch while old-epoch windows are open, with the last
-       old-epoch hit accepted ``D_fe`` after its tick
+       old-epoch hit accepted ``D_fe`` after its tick. Both epochs are
+       validated, so the horizon, not the ``D_fe`` wait, keeps the old bank
+       live until well after that hit
    * - ``corner_loss_switch``
      - A drop right after a switch while the old epoch's drop records are
        in use
@@ -84,13 +100,18 @@ because it stops the strobes and ends when its watchdog fires.
    * - ``corner_table_full``
      - A full table: refused, lost and refused VALIDATEs in a row in one run
    * - ``corner_long_queue``
-     - Sixteen events of 256 hits on one lane, so the last slot waits more
-       than 27,700 ticks before it is built
+     - Sixteen events of 256 hits on one lane. At about 3,100 cycles per
+       event on one lane the last slot waits about 46,000 cycles before it
+       is built, which is past half the 16-bit range. Twelve more VALIDATEs
+       and fresh hits follow while the backlog drains
    * - ``corner_hit_cap``
      - An event of more than 255 hits, with truncation counts and flags
    * - ``corner_reset``, ``reset_alone``
-     - A reset in mid-traffic and a reset alone, each with an access in the
-       first cycle after it ends
+     - A reset in mid-traffic, with a pixel and a strip offered in the first
+       cycle after it ends and an older hit captured before the reset and
+       offered after it, which is late, and a reset of a quiet block. In
+       both the first SYNC frame starts in the first cycle after the reset,
+       and a command follows as soon as the line is locked
    * - ``self_validation``, ``self_validation_3``
      - Self-validation mode with the strip OR, masks and hold-off
    * - ``slices``, ``slices_3``
@@ -101,24 +122,29 @@ because it stops the strobes and ends when its watchdog fires.
      - The stated load (20 MHz pixel hits, 50 kHz per strip, 100 kHz
        validations, ``L`` = 4,095, a 1 us window) on two lanes, reporting
        the loss fraction, the 99th-percentile and maximum latency and the
-       event sizes. ``fullload_2`` runs 3.5 million cycles and fails below
-       1,000 measured validations, at 0.2% loss or more, or at a
-       99th-percentile latency of 667 cycles (2 us) or more
+       event sizes. Both fail at 0.2% loss or more and at a 99th-percentile
+       latency of 667 cycles (2 us) or more. ``fullload_1`` runs 300,000
+       ticks of traffic, and ``fullload_2`` runs 3.5 million and also fails
+       below 1,000 measured validations
    * - ``measure_lanes_1``, ``measure_lanes_4``
      - The same load and seed as ``fullload_2`` on one and on four lanes,
        run by ``make measure`` outside CI, with the same loss limit and
        validation count
    * - ``reconfig_1``
      - 200 epoch switches and five timestamp resets under the stated load,
-       changing latency, window, masks, ``D_fe``, mode and lane count,
-       reporting hits judged by the wrong epoch and lost validations
+       changing latency, window, masks, ``D_fe``, mode and lane count. Any
+       hit judged by the wrong epoch and any lost validation fails the test,
+       and the loss is reported
    * - ``tmr_scrub``
-     - Upsets of single configuration copies under traffic, the scrub and
-       the correction counter
+     - Upsets of single configuration copies under traffic, an upset of two
+       copies of one bit (which moves the vote until the register is
+       written again), then one upset of every bit of the struct, with the
+       vote, the scrub and the correction counter
    * - ``monitor_service``
-     - Several rotations of service frames under traffic, their format and
-       counter sums against the model, and a MON_DATA read of every counter
-       of every source, expired hits included
+     - Several rotations of service frames under traffic with masked, late
+       and no-epoch hits and command errors, their format and counter sums
+       against the model, and a MON_DATA read of every counter of every
+       source, expired hits included
    * - ``registers_map``
      - Every register, refusals while locked, and mask words in both banks
    * - ``lane_changes``, ``lane_changes_2``
@@ -140,8 +166,8 @@ because it stops the strobes and ends when its watchdog fires.
        their windows, a VALIDATE in the decoder across the restart and
        old-epoch windows still open
    * - ``pairs_full_queue``
-     - Bursts of twelve VALIDATE pairs with the same ``V`` (gamma array, then
-       focal plane) on two lanes with stalled strobes. Every validation
+     - Four bursts of eight VALIDATE pairs with the same ``V`` (gamma array,
+       then focal plane) on two lanes with stalled strobes. Every validation
        claims the same 30 hits of one double column, so its readout queue
        fills and the pairs meet a stalled copier
    * - ``service_defer``
@@ -165,32 +191,39 @@ because it stops the strobes and ends when its watchdog fires.
        32 a cycle, with carries between the two reads, a HI read before any
        LO read and a MON_SEL write between the two reads
    * - ``truncation_counters``
-     - One event past the 255-hit cap, then the truncated-hit counter of
-       every source
+     - One event past the 255-hit cap, then the accepted, overflow and
+       truncated counters of every source
    * - ``open_clusters_counters``
-     - More than eight strip clusters open at once in one group, then the
-       accepted and overflow counters of every source
+     - The same with more than eight strip clusters open at once in every
+       group, so strips are dropped on the full cluster table
    * - ``counter_select``
      - MON_SEL values past the last global counter, which read zero
    * - ``triggerless_256``, ``triggerless_1024``
      - Triggerless mode at the stated hit load on two lanes at both
        slice-length limits, reporting loss and the slice latency (from the
        tick the slice is placed in the table to the strobe that takes its
-       trailer)
+       trailer). A refused slice or a lost hit covered by a loss word does
+       not fail these tests, so the figures must be read from the result
+       line
    * - ``hang_watchdog``
      - The testbench's own hang check
 
 The command-line codes are checked apart from simulation by ``make
 slip-check``, which runs before the top-level tests. It reads the SYNC and
-IDLE codes from ``mel_pkg``, shows that no rotation of either frame and no
-read across two idle frames passes the CRC, and walks the lock rules
-through every slip of 1 to 15 bits over every SYNC and IDLE mix.
+IDLE codes and the CRC inversion from ``mel_pkg``, checks that the model, the
+generator and the stimulus script use the same codes, shows that no read of
+two idle frames at a wrong offset and no stuck line passes the CRC, and walks
+the lock rules of the specification through every slip of 1 to 15 bits over
+every SYNC and IDLE mix. The walk is a model of those rules, not of the RTL.
+The decoder itself meets slips in ``cmd_slips`` and ``cmd_slips_2``.
 
 Unit tests of the match core
 ----------------------------
 
 The unit testbench runs six tests (edges, full, credit, release, reset and
-random) at 4, 32 and 64 entries. Each test names the cover points it must
+random) at 4 and 32 entries with the pixel payload and at 64 entries with the
+strip payload. The random test runs on two seeds, so ``make unit-test``
+makes 21 runs. Each test names the cover points it must
 reach, and it fails when one is not reached: hits on both window edges and
 one tick outside each, windows across the 2^18 and 2^16 wraps, broadcasts
 four cycles apart and at the credit limit, a full buffer during a match,
@@ -198,12 +231,57 @@ out-of-order and merged drops, an edge hit written in the cycle before its
 broadcast, release with entries and drop records left, and a reset in
 mid-traffic with a write in the first cycle after it.
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below and three Verilator simulations
+(``mel_vt_sim``, ``mel_ho_sim`` and ``mel_mb_sim``) that drive the same
+properties with random legal stimulus. Depths, run times and the
+environment of every task are given in the Formal proofs document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Task
+     - Kind
+     - What it shows
+   * - ``validation_table`` ``credit``
+     - Induction
+     - No source has more than ``MATCH_Q_DEPTH`` broadcasts without a credit
+       back
+   * - ``validation_table`` ``order``
+     - Induction
+     - Broadcasts and slots to the builder in allocation order, each once,
+       with the window and ``ne`` vector they were given
+   * - ``validation_table`` ``numbers``
+     - Bounded from reset
+     - Every number of each kind enters and leaves once and in order, as an
+       event or in a run
+   * - ``validation_table`` ``horizon``
+     - Bounded from reset
+     - The horizon never passes the window start of a slot whose ``ne``
+       vector is not back, and never moves back
+   * - ``handover`` ``prove`` and ``cover``
+     - Induction, cover
+     - Shadow lock, refusals, toggle on time, release only after
+       ``D_fe + M_IN`` and the old horizon, no old-index hit judged after
+       the release
+   * - ``match_buffer`` ``prove`` and ``reach``
+     - Induction, cover
+     - Match queue under the credit rule, ``ne`` latency, no held or pending
+       entry freed, copies in buffer order with their marker, every expiry
+       reported once
+
 Coverage and mutants
 --------------------
 
 ``make coverage`` builds the top-level testbench at the 8 + 2 size with line
-and branch coverage, runs the directed and seeded tests and ``registers_map``
-on it and reports per file against the 90% target. A directed case whose
+and branch coverage and runs the sixteen stimulus files of the directed
+cases, the tests of the seed list and ``registers_map`` on it. The other
+scripted tests and the three extra generated tests of the runner are not part
+of it. It reports lines and branches per file and fails when the total of
+either is below the 90% target. No line or branch is excluded. A directed case whose
 sources land on distinct sources of the small build (double column ``d`` on
 ``d mod 8``, strip group ``g`` on ``g mod 2``) is folded onto it, and in
 every other case the traffic of absent sources is dropped. The measurement
@@ -239,10 +317,15 @@ stream and from the model's placement of the event that the checker matched.
    * - ``cg_counters``
      - A refused epoch switch and a refused register access, from the
        counters read out at the end
-``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in its own
-copy of the tree and runs the unit tests or a set of short top-level tests
-at the 8 + 2 size against it. A survivor must be listed with its reason in
-``dv/mutants/survivors.txt``.
+
+Each row of ``dv/mutants/mutants.tsv`` is planted in its own copy of the
+tree. A row runs its named test alone, and a row without one, or a listed
+survivor, runs the whole mutant suite, the unit tests first for the match
+core. The suite holds 12 directed cases, 6 seeded tests and 15 scripted
+tests at the 8 + 2 size. ``make mutants`` runs the CI subset, which is the
+first three rows of every RTL file in table order without the listed
+survivors, and ``make mutants-all`` runs the whole table. A survivor must be
+listed with its reason in ``dv/mutants/survivors.txt``.
 
 Synthesis and timing
 --------------------
