@@ -28,7 +28,16 @@ First review
      - Per-source credit counters in the table. A broadcast needs a credit
        from every source, and a source returns one when a vector leaves its
        queue.
-     - Match-queue overflow assertion in every source, the formal proofs of the table (no broadcast without a credit) and of the match core (queue), the stalled-lane tests ``lossfree_stall_11`` and ``four_lanes_stall_12``, and ``pairs_full_queue`` (bursts of same-tick VALIDATE pairs while one readout queue is full and the lanes stall).
+     - ``pairs_full_queue`` (bursts of VALIDATE pairs with the same ``V``
+       at two stalled lanes, each claiming 30 hits of one double column, so
+       its readout queue fills and its copier stalls), the match-queue
+       overflow assertion in every source, the table's ``credit`` proof and
+       the match-core proof. The full readout queue in ``pairs_full_queue``
+       follows from the load and is not observed at the ports. The unit
+       tests reach a broadcast at the credit limit with the copier stalled
+       as a required cover point. The stalled-lane tests
+       ``lossfree_stall_11`` and ``four_lanes_stall_12`` run too few
+       validations to fill a readout queue and do not cover this case.
    * - R2
      - A focal-plane validation with large compensation was complete first
        and was broadcast before an older gamma validation, so its hits landed
@@ -36,15 +45,29 @@ First review
      - Data corruption
      - Strict slot-order broadcast. Every readout word carries its slot
        index, and the builder asserts it.
-     - ``order_compensation`` (latency 100 with compensations 600 ticks apart), the formal table proof (strict slot order) and the builder's slot-index assertion in every test.
+     - ``order_compensation`` (latency 100 with compensations 600 ticks
+       apart, so each focal-plane VALIDATE is complete before the older
+       gamma one), the table's ``order`` proof and the builder's slot-index
+       assertion in every test.
    * - R3
      - The horizon dropped a broadcast slot before the sources had matched
-       it, and the inclusive early-edge hit was marked dead.
+       it, and the inclusive early-edge hit was marked dead. With a full
+       buffer the freed head could also be rewritten before the copy.
      - Silent loss
      - A slot stays in the horizon until its nonempty vector is back, and
        the horizon reaches the sources through the same register depth as
        the broadcast.
-     - The formal table proof (``horizon`` task), the match-core proof (``prove``, with the pending-window and hold checks), and the unit tests that put edge hits at the window start while broadcasts are held.
+     - The table's ``horizon`` task, which is bounded from reset, the
+       match-core proof (pending-window and hold checks, unbounded), the
+       core's assertion in every source and every top-level test that no
+       broadcast window starts before the horizon, and the random unit
+       tests, which hold broadcasts in some phases while the testbench keeps
+       the horizon at the pending window start. At the top level the fixed
+       age of a validated epoch keeps the horizon behind a waiting slot for
+       about 1,000 ticks after it arrives, less its compensation, and no
+       directed top-level test
+       puts an edge hit at the start of a window whose slot holds the
+       horizon.
    * - R4
      - With ``D_fe`` used exactly, a strip accepted on the last legal tick
        missed its cluster, and a short-latency broadcast compared before the
@@ -53,7 +76,9 @@ First review
      - Fixed input depth ``M_IN`` (16 ticks) in the specification. Clusters
        close ``CLUSTER_CLOSE`` (4) ticks after ``T + D_fe``, and windows are
        complete ``D_fe + M_IN`` after their end.
-     - ``corner_late`` (pixels and a three-strip cluster accepted exactly ``D_fe`` late on the window edge at latency 100) and ``corner_strip_edge``.
+     - ``corner_late`` (pixels and a three-strip cluster accepted exactly
+       ``D_fe`` late on the window edge at latency 100) and
+       ``corner_strip_edge``.
    * - R5
      - Drops arrive out of ``T`` order, so a record of first and last ``T``
        missed a large-ToT hit dropped late, and a full record set merged
@@ -61,7 +86,14 @@ First review
      - Missing loss flag
      - Drop records keep the modular minimum and maximum ``T`` and merge
        only within one epoch index.
-     - ``corner_full_buffer``, the unit tests with out-of-order drops, and the loss-covered checks of ``fullload_1``, ``fullload_2`` and ``reconfig_1``.
+     - The unit test ``full`` at all three depths, with out-of-order drops
+       and a drop merged into a full record set as required cover points,
+       and the match-core reach run (a drop merged into a full record set).
+       No top-level test drops hits out of ``T`` order.
+       ``corner_full_buffer`` drops its eight hits in ``T`` order, and the
+       loss-covered runs ``fullload_1``, ``fullload_2`` and ``reconfig_1``
+       lose no hit at all, so their loss checks never meet a drop record.
+       The merge across epochs is covered by ``corner_loss_switch`` (S5).
    * - R6
      - A timestamp reset left slot times and the decoder's stamp in the old
        timeline, so windows landed far off and broadcasts stalled.
@@ -69,49 +101,92 @@ First review
      - Every stored time is on an 18-bit internal tick count that the
        timestamp reset never touches. Only the time bus and the output words
        use an epoch's timeline, so nothing needs rebasing.
-     - ``ts_reset_pending`` (resets with validations waiting in the table, one in the decoder and old-epoch windows open), ``reconfig_1`` (five timestamp resets under the stated load) and ``corner_reset``.
+     - ``ts_reset_pending`` (two timestamp resets, each with validations
+       waiting in the table for their windows, a VALIDATE frame on the line
+       across the restart and old-epoch windows open) and ``reconfig_1``
+       (five timestamp resets under the stated load).
    * - R7
      - At short latency the old bank was released before a legal late
        old-epoch hit arrived, which was then judged by the next epoch.
      - Wrong-epoch judgement
      - Release also waits ``D_fe + M_IN`` past the last old tick, and a hit
        whose index names no live epoch is discarded and counted.
-     - ``corner_switch_open`` and the handover proof (``prove``, unbounded by k-induction).
+     - The handover proof (``prove``, unbounded by k-induction, with the
+       horizon free), which shows that the release comes only after
+       ``D_fe + M_IN`` past ``X - 1``, and the same check as an assertion in
+       ``mel_reconfig``. No simulation makes that wait decide a release. In
+       validated and triggerless mode the old horizon already holds the bank
+       longer, so ``corner_switch_open``, whose last old-epoch hit arrives
+       ``D_fe`` after ``X - 1``, passes without the wait. Only a
+       self-validation epoch with ``L + W + 8`` below ``D_fe + M_IN`` would
+       show it, and no test has one. The discard of a hit whose index is no
+       longer live is covered by ``monitor_service`` (an old-epoch hit that
+       arrives long after the release).
    * - R8
      - A VALIDATE lost to a CRC error or lock loss left a gap in the tags.
      - Broken invariant
      - The decoder tracks the next tag, and a gap becomes a lost run in the
        stream.
-     - ``cmderr_1``, ``cmderr_2`` and ``cmd_errors_detail``, checked against the tag-continuity invariant.
+     - ``cmderr_1``, ``cmderr_2`` and ``cmd_errors_detail`` (VALIDATE frames
+       with CRC errors, and lock lost by CRC errors and by slips), and
+       ``cmd_slips`` (VALIDATEs lost while the decoder hunts), all checked
+       against the tag-continuity invariant. The table's ``numbers`` task,
+       bounded from reset, covers the lost runs in the table.
    * - R9
      - Place and route of the 8 + 2 build is far beyond the flow's size.
      - Budget
      - ``make pnr`` runs unit by unit at the 8 + 2 size from one
        configuration and SDC.
-     - ``make pnr``. The event builder and the reconfiguration unit meet every check at 8 + 2. The other units have not finished the flow (see the known issues in the README).
+     - ``make synth`` reports cells per unit against the budget. The 8 + 2
+       build comes to about 3.5 times the planned 75,000 to 100,000 cells,
+       which is listed as a known issue in the README. Under ``make pnr``
+       the event builder and the reconfiguration unit meet every check at
+       8 + 2. The output framer routes without DRC errors but misses hold
+       at its lane outputs, the timebase and the command decoder stop in
+       the clock-tree step, the runs of the strip group and the monitor
+       were stopped before the end, and the DC buffer, the validation table
+       and the configuration unit have not been run. The README's Layout
+       section has the figures. The 8 + 2 build has not been shown to close
+       timing.
    * - R10
      - The event size rested on an unstated reading of the load.
      - Latency target
      - The load is 20 MHz of pixel hits, and every strip hit is budgeted as
        a word. Service frames yield to waiting events.
-     - ``fullload_2`` on two lanes reports the 99th-percentile latency and the event sizes it saw.
+     - ``fullload_2`` on two lanes fails at a 99th-percentile latency of 667
+       cycles or more and reports that latency and the event sizes it saw.
+       No service frame is sent while it measures, so the yield of service
+       frames to events is covered by ``service_defer`` instead.
    * - R11
      - Triggerless slices had no length bounds and could overrun two lanes.
      - Throughput
      - Slices are 256 to 1,024 ticks, and the builder skips an empty source
        with at most one idle cycle.
-     - ``triggerless_256`` and ``triggerless_1024`` run the stated hit load on two lanes at both slice limits and report loss and slice latency. ``slices`` and ``slices_3`` cover the slice tiling and the cut at a switch.
+     - ``triggerless_256`` and ``triggerless_1024`` run the stated hit load
+       on two lanes at both slice limits and report loss and slice latency.
+       They do not fail on a refused slice or on a loss covered by a loss
+       word, so the absence of busy records and lost hits rests on their
+       reported figures, recorded in the README, rather than on a check. ``slices`` and
+       ``slices_3`` cover the slice tiling and the cut at a switch.
    * - R12
      - Ten-word service frames forced counters that wrapped in milliseconds.
      - Monitor
      - 24-bit saturating counters, cleared when reported, in frames of at
        most 19 words.
-     - ``monitor_service`` checks counter sums over several rotations against the model at moderate load, and ``monitor_fullload_1`` does the same at the stated validated-mode load. That test fails on one strip-group count, because the specification does not say whether a strip group counts strips or clusters, and it is listed with the known failures. ``service_defer`` holds a frame behind a run of events past ``SVC_MAX_DEFER``.
+     - ``monitor_service`` checks counter sums over several rotations
+       against the model at moderate load, and ``monitor_fullload_1`` does
+       the same at the stated validated-mode load and passes since counter
+       0 follows the register map (C4). The testbench checks the length of
+       every service frame. ``mon_snapshot`` reads a counter well past 16
+       bits. No test drives a counter to its 24-bit saturation.
+       ``service_defer`` holds a frame behind a run of events past
+       ``SVC_MAX_DEFER``.
    * - R13
      - The VALIDATE layout and the decode time were not fixed.
      - Latency budget
      - One 16-bit VALIDATE frame, decoded in 8 cycles after its last bit.
-     - The latency figure of ``fullload_2`` is measured from the last bit of each VALIDATE frame.
+     - The latency figure of ``fullload_2`` is measured from the last bit of
+       each VALIDATE frame, and the decoder asserts its fixed delay.
 
 Second review
 -------------
@@ -133,13 +208,22 @@ Second review
        synchronized to ``clk`` and enables a capture of all 17 bits on one
        edge. ``time_bus`` is a registered output with output delays in the
        SDC.
-     - Specified in the front-end interface. The testbench front ends capture on a clock edge. No test can show an asynchronous capture fault, since the latch is outside the block.
+     - Specified in the front-end interface. The testbench front ends
+       capture on a clock edge. No test can show an asynchronous capture
+       fault, since the latch is outside the block.
    * - S2
      - Synthesis can merge the three identical configuration copies, which
        turns the voter into a wire.
      - Loss of protection
-     - The synthesis scripts put a keep attribute on the three copies, and ``make synth`` fails unless every configuration bit has three copy flops in the netlist.
-     - ``make synth`` (576 copy flops for 192 bits), and ``tmr_flip`` in ``make gls-test``, which flips one bit in each of the three copy flops of the 2 + 1 netlist in turn and checks the vote, the scrub and the correction counter.
+     - The synthesis scripts put a keep attribute on the three copies, and
+       ``make synth`` fails unless every configuration bit has three copy
+       flops in the netlist.
+     - ``make synth`` (576 copy flops for 192 bits), and ``tmr_flip`` in
+       ``make gls-test``, which flips one bit in each of the three copy flops
+       of the 2 + 1 netlist in turn and checks the vote, the scrub and the
+       correction counter. Both were last run before the code-review fixes,
+       which changed ``mel_config`` but not its triplicated register.
+       ``tmr_scrub`` checks the vote and the scrub at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
@@ -147,7 +231,9 @@ Second review
      - Internal times are 18 bits, so a queued time can age 2^17 ticks. The
        worst backpressure case (16 full events on one lane) is about 63,000
        ticks.
-     - ``corner_long_queue``: the 16th slot waits about 49,000 cycles and every expected hit comes out.
+     - ``corner_long_queue``: sixteen events of 256 hits on one lane, so by
+       the one-lane rate the 16th slot waits about 46,000 cycles, past half
+       the 16-bit range, and every expected hit must come out.
    * - S4
      - Strip clusters closing on the last tick of a window drain one per
        cycle and can miss a broadcast that only waited ``D_fe`` plus the
@@ -156,20 +242,25 @@ Second review
      - Two constants: clusters close ``CLUSTER_CLOSE`` after ``T + D_fe``,
        and windows count as complete (and old epochs as arrived) only
        ``M_IN`` after ``T + D_fe``, which covers a drain of eight clusters.
-     - ``corner_strip_edge``.
+     - ``corner_strip_edge`` (eight strip clusters on the last tick of a
+       window at latency 60, the last strip accepted ``D_fe`` after ``T``).
    * - S5
      - Old-epoch drop records filled the set, so a new-epoch drop right
        after a switch had no record and its loss went uncounted.
      - Missing loss count
      - Every source keeps two drop records per epoch index.
-     - ``corner_loss_switch``.
+     - ``corner_loss_switch`` (both old-epoch records of one double column
+       in use, then a new-epoch hit lost on the full buffer right after the
+       switch and claimed by a later validation).
    * - S6
      - One run per slot could not hold refused, lost and refused tags in a
        row, nor refusals of two kinds.
      - Broken invariant
      - Each slot has one run per validation kind with first number, count
        and a set of reason flags.
-     - ``corner_table_full`` (refused, lost and refused tags in one run) and ``runs_two_kinds`` (a VALIDATE run and a slice run on one slot, sent in kind order).
+     - ``corner_table_full`` (refused, lost and refused tags in one run) and
+       ``runs_two_kinds`` (a VALIDATE run and a slice run on one slot, sent
+       in kind order).
 
 Code review
 -----------
@@ -210,8 +301,11 @@ same form.
        rotation and no read across two idle frames passes the check, and
        hunting locks on either code. Lock is lost by the sixth check after
        a slip.
-     - ``make slip-check`` (every slip of 1 to 15 bits over every SYNC and
-       IDLE mix), ``cmd_slips`` and ``cmd_slips_2``.
+     - ``cmd_slips`` and ``cmd_slips_2`` (slips of 1 to 15 bits, dropped
+       and repeated, while the host sends only SYNC and IDLE frames, on the
+       RTL), and ``make slip-check``, which checks the codes and walks the
+       specified lock rules through every slip of 1 to 15 bits over every
+       SYNC and IDLE mix in a model of those rules.
    * - C3
      - MON_DATA_LO and MON_DATA_HI read a counter that kept counting, so a
        carry between the two reads gave a value off by 65,536.
@@ -226,13 +320,21 @@ same form.
        than the clusters it stored.
      - Wrong counter value
      - Counter 0 counts only hits and clusters written into the buffer.
-     - The counter comparison at the end of every top-level test,
-       ``monitor_fullload_1`` and ``corner_full_buffer``.
+     - The counter comparison at the end of every top-level test, which
+       meets the failing cases in ``corner_full_buffer`` (hits that find a
+       double-column buffer full), ``corner_late`` (three strips stored as
+       one cluster) and ``open_clusters_counters`` (strips dropped on a full
+       cluster table, with the counters read back), and at the stated load
+       in ``monitor_fullload_1``.
    * - C5
      - A bank that is triggerless from reset got a first slice of one tick,
        which shifted the tiling of the whole epoch.
      - Wrong windows
      - The slicer loads the slice length before it places the first slice.
      - An assertion on the first slice length in ``mel_vt_slicer``. No
-       committed test starts a bank triggerless from reset (the reset mode
-       is validated), so no run exercises it yet.
+       test exercises it. No top-level test can start a bank triggerless
+       from reset, because the reset mode is validated. ``mel_vt_sim``
+       starts with a triggerless bank, but an epoch command reaches the
+       slicer before its first slice is offered, so it does not reach the
+       assertion either, and the formal proofs read the RTL without its
+       assertions.
