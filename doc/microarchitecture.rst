@@ -334,8 +334,11 @@ Validation sources
 
 The table decides one request per tick, in this order: a self-validation, a
 run of lost VALIDATE tags, a VALIDATE, a slice of the old epoch index, a
-slice of the current one. A request either takes a slot or joins the run of
-its kind on the youngest unstarted slot.
+slice of the current one. A request takes a slot, or it is refused when the
+table is full (or, for a VALIDATE, when no live epoch is in validated mode).
+A refused request joins the run of its kind on the youngest slot. When that
+slot has already been started by the builder, or the table is empty, the run
+opens a new run-only slot.
 
 Each epoch index has its own slicer. After every change it walks a short
 settle sequence (end, clamp to the last tick of a retiring epoch, due time)
@@ -386,12 +389,12 @@ and the other is the shadow while only one epoch is live. Writes to epoch
 fields land in the shadow bank and are refused while the shadow is locked.
 At release the active bank is copied into the released one.
 
-The whole ``cfg_t`` (192 bits, two banks of 70 bits and 52 global bits) sits in
-one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
+The whole ``cfg_t`` (192 bits, two banks of 70 bits and 52 global bits)
+sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
 every copy is reloaded with the vote, or with the write, so a single upset
 lasts one cycle. A bit whose copies disagree is a correction. The
 corrections of a cycle are counted in 16-bit chunks, summed, saturated at
-255 and passed to the monitor as global counter 12. The copies carry
+255 and added to global counter 12 of the monitor. The copies carry
 ``keep``, and the synthesis script also sets it on their flop cells, since
 synthesis would otherwise merge them.
 
