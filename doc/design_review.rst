@@ -231,9 +231,12 @@ Second review
      - Internal times are 18 bits, so a queued time can age 2^17 ticks. The
        worst backpressure case (16 full events on one lane) is about 63,000
        ticks.
-     - ``corner_long_queue``: sixteen events of 256 hits on one lane, so by
-       the one-lane rate the 16th slot waits about 46,000 cycles, past half
-       the 16-bit range, and every expected hit must come out.
+     - ``corner_long_queue``: sixteen events of 256 hits on one lane, and
+       every expected hit must come out. The 16th slot waits about 46,000
+       cycles before it is built, past half the 16-bit range. A run on the
+       8 + 2 build, with the traffic of the absent sources dropped, put its
+       trailer 49,377 cycles after its VALIDATE. The committed full-size
+       case was not run for that figure.
    * - S4
      - Strip clusters closing on the last tick of a window drain one per
        cycle and can miss a broadcast that only waited ``D_fe`` plus the
