@@ -32,12 +32,15 @@ First review
        at two stalled lanes, each claiming 30 hits of one double column, so
        its readout queue fills and its copier stalls), the match-queue
        overflow assertion in every source, the table's ``credit`` proof and
-       the match-core proof. The full readout queue in ``pairs_full_queue``
-       follows from the load and is not observed at the ports. The unit
-       tests reach a broadcast at the credit limit with the copier stalled
-       as a required cover point. The stalled-lane tests
-       ``lossfree_stall_11`` and ``four_lanes_stall_12`` run too few
-       validations to fill a readout queue and do not cover this case.
+       the match-core proof. ``pairs_full_queue`` does not observe the
+       credit limit itself. A run of it on the 8 + 2 build with a probe on
+       the table's credit counts found broadcasts held for a credit in
+       about 22,700 cycles. The unit tests reach a broadcast at the credit
+       limit with the copier stalled as a required cover point. The
+       stalled-lane tests ``lossfree_stall_11`` and ``four_lanes_stall_12``
+       carry about three validations each, the same probe found no
+       broadcast held for a credit in them, and they do not cover this
+       case.
    * - R2
      - A focal-plane validation with large compensation was complete first
        and was broadcast before an older gamma validation, so its hits landed
@@ -89,10 +92,11 @@ First review
      - The unit test ``full`` at all three depths, with out-of-order drops
        and a drop merged into a full record set as required cover points,
        and the match-core reach run (a drop merged into a full record set).
-       No top-level test drops hits out of ``T`` order.
-       ``corner_full_buffer`` drops its eight hits in ``T`` order, and the
-       loss-covered runs ``fullload_1``, ``fullload_2`` and ``reconfig_1``
-       lose no hit at all, so their loss checks never meet a drop record.
+       No directed top-level test drops hits out of ``T`` order, since
+       ``corner_full_buffer`` drops its eight hits in ``T`` order. Of the
+       loss-covered runs, ``fullload_2`` and ``reconfig_1`` lost no hit in
+       the runs recorded in the README, so their loss checks met no drop
+       record there, and no figure is recorded for ``fullload_1``.
        The merge across epochs is covered by ``corner_loss_switch`` (S5).
    * - R6
      - A timestamp reset left slot times and the decoder's stamp in the old

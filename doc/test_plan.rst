@@ -61,8 +61,9 @@ when its watchdog fires.
    * - ``lossfree_stall_11``, ``four_lanes_stall_12``
      - Serializer strobes delayed at random (one lane, and four lanes with
        skew at 5 MHz of pixel hits), so the lanes hold back the framer and
-       the builder. At their rates a readout queue is not expected to fill,
-       so the credit limit is left to ``pairs_full_queue``
+       the builder. At 10 kHz of validations they carry about three events
+       each, so no broadcast waits for a credit, and the credit limit is
+       left to ``pairs_full_queue``
    * - ``cmderr_1``, ``cmderr_2``, ``cmd_errors_detail``
      - CRC errors (bit flips in 2% of IDLE and 8% of VALIDATE frames), two
        one-bit slips, register writes cut short by a VALIDATE, lock from
