@@ -118,12 +118,14 @@ First review
      - The handover proof (``prove``, unbounded by k-induction, with the
        horizon free), which shows that the release comes only after
        ``D_fe + M_IN`` past ``X - 1``, and the same check as an assertion in
-       ``mel_reconfig``. No simulation makes that wait decide a release. In
-       validated and triggerless mode the old horizon already holds the bank
-       longer, so ``corner_switch_open``, whose last old-epoch hit arrives
-       ``D_fe`` after ``X - 1``, passes without the wait. Only a
-       self-validation epoch with ``L + W + 8`` below ``D_fe + M_IN`` would
-       show it, and no test has one. The discard of a hit whose index is no
+       ``mel_reconfig``. ``mel_ho_sim`` keeps the horizon close behind the
+       current tick, so there the wait can decide a release. No
+       top-level test makes it decide one. In validated and triggerless mode
+       the old horizon already holds the bank longer, so
+       ``corner_switch_open``, whose last old-epoch hit arrives ``D_fe``
+       after ``X - 1``, passes without the wait. Only a self-validation
+       epoch with ``L + W + 8`` below ``D_fe + M_IN`` would show it at the
+       top level, and no test has one. The discard of a hit whose index is no
        longer live is covered by ``monitor_service`` (an old-epoch hit that
        arrives long after the release).
    * - R8
