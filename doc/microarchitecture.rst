@@ -367,9 +367,11 @@ Words are written into a group of four, and the group leaves as three
 blocks, each to the next active lane in the round once that lane has room.
 When a block waits on a word that is not coming, filler words complete it.
 Alignment rounds, one alignment block on each lane of the round, are placed
-only between groups: after reset, every ``ALIGN_PERIOD_BLOCKS`` rounds (due
-eight rounds early, to cover a group already started) and on a lane-count
-change. A change is taken at the ``sop`` of the first event whose
+only between groups, so a periodic round can fall inside an event. A round
+is sent after reset, on a lane-count change, and periodically. The periodic
+round falls due eight rounds of data blocks before ``ALIGN_PERIOD_BLOCKS``,
+which leaves room for the group in progress and one more, as the interface
+specification requires (Output lanes, Alignment rounds). A change is taken at the ``sop`` of the first event whose
 ``lanes_m1`` differs. The framer holds that event, closes the block stream,
 sends the round over the larger of the two lane sets and then uses the new
 count.
