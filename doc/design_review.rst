@@ -155,7 +155,9 @@ First review
        section has the figures. The 8 + 2 build has not been shown to close
        timing.
    * - R10
-     - The event size rested on an unstated reading of the load.
+     - The event size rested on an unstated reading of the load. Taken as
+       20 MHz of clusters, it put the 99th-percentile latency at 2.9 us, and
+       strip words were undercounted.
      - Latency target
      - The load is 20 MHz of pixel hits, and every strip hit is budgeted as
        a word. Service frames yield to waiting events.
@@ -164,7 +166,9 @@ First review
        No service frame is sent while it measures, so the yield of service
        frames to events is covered by ``service_defer`` instead.
    * - R11
-     - Triggerless slices had no length bounds and could overrun two lanes.
+     - Triggerless slices had no length bounds. Slices shorter than about
+       60 ticks overran two lanes and the builder, and whole slices came
+       out as busy records.
      - Throughput
      - Slices are 256 to 1,024 ticks, and the builder skips an empty source
        with at most one idle cycle.
@@ -188,7 +192,8 @@ First review
        ``service_defer`` holds a frame behind a run of events past
        ``SVC_MAX_DEFER``.
    * - R13
-     - The VALIDATE layout and the decode time were not fixed.
+     - The VALIDATE layout and the decode time were not fixed, so the
+       latency budget could be worked with a two-frame VALIDATE.
      - Latency budget
      - One 16-bit VALIDATE frame, decoded in 8 cycles after its last bit.
      - The latency figure of ``fullload_2`` is measured from the last bit of
