@@ -24,6 +24,7 @@ typedef struct {
 
 static struct {
   int exact;
+  int no_loss;
   int errors;
   char message[640];
   long long stat[MEL_STAT_COUNT];
@@ -69,7 +70,11 @@ static int fail(const char *fmt, ...) {
   return 1;
 }
 
-void mel_check_config(int exact) { c.exact = exact; }
+/* Exact setting 2 compares word for word and also fails on any run record or loss word */
+void mel_check_config(int exact) {
+  c.exact = exact != 0;
+  c.no_loss = exact == 2;
+}
 
 const char *mel_check_message(void) { return c.message; }
 
@@ -354,6 +359,8 @@ static int check_event(void) {
     if (field(trailer, 15, 0) != (it->num_hits > 0xFFFF ? 0xFFFF : it->num_hits))
       return fail("event %d: trailer matched %d, expected %d", number, field(trailer, 15, 0), it->num_hits);
   }
+  if (c.no_loss && (over_any || trunc_any))
+    return fail("event %d: hits lost to overflow or truncation in a test that must lose none", number);
   return 0;
 }
 
@@ -382,6 +389,7 @@ static int check_run(uint64_t w) {
     }
     consume_unit();
   }
+  if (c.no_loss) return fail("run %d+%d with reasons %x in a test that must refuse nothing", first, count, flags);
   return 0;
 }
 
