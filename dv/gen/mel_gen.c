@@ -869,7 +869,9 @@ int main(int argc, char **argv) {
   } else if (!strcmp(k.profile, "triggerless")) {
     stated_load(&k);
     k.validate_khz = 0;
-    printf("CFG exact 0\n");
+
+    /* Word for word, and a run record or a loss word fails: no busy slice and every hit streamed */
+    printf("CFG exact 2\n");
   } else if (!strcmp(k.profile, "self")) {
     k.validate_khz = 0;
     k.strip_khz = 2.0;
