@@ -19,6 +19,7 @@
 #define WINDOW_DEFAULT 332
 
 enum {
+  REG_STATUS = 0x01,
   REG_COMP_GAMMA = 0x02,
   REG_COMP_FOCAL = 0x03,
   REG_SVC_INTERVAL = 0x04,
@@ -559,6 +560,89 @@ static void corner_release_race(void) {
   idle_until(line_tick + 1500);
 }
 
+/*
+ * Double column 9 and strip group 5 full, then drops whose acceptance order
+ * differs from their T order. A large-ToT hit is dropped after three younger
+ * ones and merges into the newer record, so only a record that keeps the
+ * modular minimum T overlaps the narrow window that claims it.
+ */
+static void corner_drop_order(void) {
+  int window = 20;
+  reg_write(REG_WINDOW, window);
+  long x = epoch_switch(100);
+  idle_until(released(x));
+  long t = line_tick - origin + 100;
+
+  /* Pixels: 32 stored, three dropped in order, then one older by ToT */
+  for (int i = 0; i < 32; i++) pixel(t + 4 * i, 9, i, 4, 0);
+  pixel(t + 200, 9, 40, 4, 0);
+  pixel(t + 210, 9, 41, 4, 0);
+  pixel(t + 220, 9, 42, 4, 0);
+  pixel(t + 100, 9, 43, 250, 0);
+  pixel(t + 100, 10, 43, 250, 0);
+
+  /* Strips: eight open clusters, then the same drop pattern on the full table */
+  long s = t + 400;
+  for (int i = 0; i < 8; i++) strip(s + 10 + i, 5, 4 * i, 4, 0);
+  strip(s + 50, 5, 1, 4, 0);
+  strip(s + 60, 5, 5, 4, 0);
+  strip(s + 70, 5, 9, 4, 0);
+  strip(s + 5, 5, 13, 200, 0);
+  strip(s + 5, 6, 13, 200, 0);
+
+  validate_at(0, t + 110 + LATENCY_DEFAULT);
+  validate_at(1, t + 220 + LATENCY_DEFAULT);
+  validate_at(0, s + 12 + LATENCY_DEFAULT);
+  idle_until(line_tick + 1500);
+}
+
+/*
+ * Switch out of a self-validation epoch whose L + W + 8 is well below
+ * D_fe + M_IN, so the D_fe wait alone holds the old bank. A hit and a strip
+ * stamped on X - 1 arrive D_fe late and must still be stored as old-epoch
+ * hits. A switch commanded between the two bounds must be refused, and two
+ * STATUS reads show the lock on either side of the release.
+ */
+static void corner_self_release(void) {
+  reg_write(REG_LATENCY, 100);
+  reg_write(REG_WINDOW, 50);
+  reg_write(REG_MODE, 2);
+  reg_write(REG_SELF_DELAY, 110);
+  reg_write(REG_SELF_HOLDOFF, 1023);
+  long x1 = epoch_switch(100);
+  idle_until(released(x1));
+  reg_write(REG_LATENCY, 60);
+  reg_write(REG_WINDOW, 40);
+  reg_write(REG_SELF_DELAY, 70);
+  reg_write(REG_SELF_HOLDOFF, 64);
+  long x = epoch_switch(400);
+
+  /*
+   * The pulse at X - 300 starts a hold-off of 1,023 ticks, so the strip on
+   * X - 1 gives no pulse and nothing claims the old epoch again before its
+   * release.
+   */
+  pixel(x - 320, 3, 20, 10, 0);
+  pixel(x - 310, 4, 21, 10, 0);
+  pixel(x - 300, 5, 22, 10, 0);
+  strip(x - 300, 1, 10, 10, 0);
+  pixel(x - 1, 30, 7, 10, DFE_DEFAULT - 12);
+  strip(x - 1, 2, 12, 10, DFE_DEFAULT - 12);
+  pixel(x + 20, 31, 8, 10, 0);
+
+  idle_until(x + 200 + origin);
+  epoch_switch(100);
+  reg_read(REG_STATUS);
+  idle_until(x + 500 + origin);
+  reg_read(REG_STATUS);
+
+  /* First pulse of the new epoch once the hold-off has run out */
+  pixel(x + 880, 7, 30, 10, 0);
+  pixel(x + 895, 8, 31, 10, 0);
+  strip(x + 900, 2, 20, 10, 0);
+  idle_until(line_tick + 1500);
+}
+
 /* Settings of one epoch as the generator tracks them */
 typedef struct {
   int latency;
@@ -899,6 +983,8 @@ int main(int argc, char **argv) {
       {"corner_hit_cap", corner_hit_cap},
       {"corner_strip_order", corner_strip_order},
       {"corner_release_race", corner_release_race},
+      {"corner_drop_order", corner_drop_order},
+      {"corner_self_release", corner_self_release},
   };
   for (size_t i = 0; i < sizeof(corners) / sizeof(corners[0]); i++) {
     if (strcmp(k.profile, corners[i].name)) continue;
