@@ -156,54 +156,7 @@ module mel_vt_formal
       .glb_evt_o   (glb_evt)
   );
 
-  mel_vt_props #(
-      .NUM_SRC  (NUM_SRC),
-      .NUM_SLOTS(NUM_SLOTS)
-  ) u_props (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .bcast_i         (bcast),
-      .credit_i        (credit_i),
-      .ne_i            (ne_i),
-      .horizon_i       (horizon),
-      .time_info_i     (time_info),
-      .slot_i          (slot_info),
-      .slot_start_i    (slot_start_i),
-      .slot_done_i     (slot_done_i),
-      .alloc_valid_i   (dut.do_alloc || dut.run_new_slot),
-      .alloc_run_only_i(dut.run_new_slot),
-      .alloc_slot_i    (dut.tail_idx),
-      .alloc_kind_i    (dut.alloc.kind),
-      .alloc_num_i     (dut.alloc.evt_num),
-      .alloc_claim_i   (dut.alloc.claim),
-      .alloc_start_i   (dut.alloc.start),
-      .alloc_width_i   (dut.alloc.width),
-      .run_valid_i     (dut.do_run),
-      .run_kind_i      (dut.run_kind),
-      .run_first_i     (dut.run_first),
-      .run_count_i     (dut.run_count),
-      .run_flags_i     (dut.run_flags),
-      .used_i          (dut.used_q),
-      .head_i          (dut.head_q),
-      .tail_i          (dut.tail_q),
-      .bcast_ptr_i     (dut.bptr_q),
-      .run_only_i      (dut.run_only_q),
-      .started_i       (dut.started_q),
-      .ne_back_i       (dut.ne_back_q),
-      .nonempty_i      (dut.nonempty_q),
-      .info_i          (dut.info_q),
-      .runs_i          (dut.runs_q),
-      .val_pend_i      (dut.val_pend_q),
-      .val_lost_pend_i (dut.val_lost_pend_q),
-      .val_tag_i       (dut.val_tag_q),
-      .val_lost_i      (dut.val_lost_q),
-      .val_in_i        (dut.val_in_q),
-      .self_count_i    (dut.self_cnt_q),
-      .slice_count_i   (dut.slice_cnt_q),
-      .credit_count_i  (dut.credit_q),
-      .bcast_gap_i     (dut.gap_q),
-      .credit_ok_i     (dut.credit_ok_q)
-  );
+  // Checks bound into the table by mel_vt_bind.sv
 
   // Environment state
   cfg_t             cfg_prev_q;
@@ -295,6 +248,7 @@ module mel_vt_formal
     if (cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset || bank_write) begin
       assume (cmd_gap_q == 5'(FRAME_CYCLES));
       assume (!(cmd_epoch_i.switch_valid && cmd_epoch_i.ts_reset));
+      assume (!(bank_write && (cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset)));
     end
 
     // Nothing was seen on the pins before reset ended
@@ -318,16 +272,16 @@ module mel_vt_formal
     // Credits only for broadcasts a source has taken
     for (int s = 0; s < NUM_SRC; s++) begin
       if (credit_i[s]) begin
-        assume (u_props.outstanding_q[s] != '0);
+        assume (dut.u_vt_props.outstanding_q[s] != '0);
       end
     end
 
     // Builder handshakes
     if (slot_start_i) begin
-      assume (slot_info.valid && !u_props.building_q);
+      assume (slot_info.valid && !dut.u_vt_props.building_q);
     end
     if (slot_done_i) begin
-      assume (u_props.building_q && (u_props.build_age_q != '0));
+      assume (dut.u_vt_props.building_q && (dut.u_vt_props.build_age_q != '0));
     end
   end
 
@@ -389,8 +343,8 @@ module mel_vt_formal
   // The property module mirrors the table's ne pipeline
   a_inv_ne_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((u_props.ne_pipe_q == dut.ne_wait_q) &&
-     (u_props.ne_slot_pipe_q == dut.ne_slot_q)));
+    ((dut.u_vt_props.ne_pipe_q == dut.ne_wait_q) &&
+     (dut.u_vt_props.ne_slot_pipe_q == dut.ne_slot_q)));
 
   // VALIDATE tags in the timebase pipeline continue the table's numbers and
   // end where the decoder stands, which the numbers proof needs as an invariant
@@ -398,7 +352,7 @@ module mel_vt_formal
   logic             tag_walk_ok;
 
   always_comb begin
-    tag_walk    = u_props.tag_after_table;
+    tag_walk    = dut.u_vt_props.tag_after_table;
     tag_walk_ok = 1'b1;
     if (u_timebase.val_req_o.valid) begin
       tag_walk_ok = tag_walk_ok &&
@@ -420,6 +374,276 @@ module mel_vt_formal
 
   a_inv_tag_walk :
   assert property (@(posedge clk) disable iff (!rst_n) tag_walk_ok);
+
+  // Horizon helper invariants
+  // The tick reaches the table one cycle after time_info and the horizon
+  // tree one cycle per stage after that
+  localparam int unsigned TREE_DEPTH = $clog2(NUM_SLOTS + 2) + 1;
+  localparam int unsigned COMP_LIMIT = 2 ** COMP_W - 1;
+  localparam int unsigned SELF_DELAY_LIMIT = 2 ** SELF_DELAY_W;
+
+  logic tree_time_ok;
+  logic in_age_rule;
+
+  assign in_age_rule = dut.u_vt_props.in_range_q && dut.u_vt_props.candidates_in_range;
+
+  always_comb begin
+    tree_time_ok = 1'b1;
+    for (int d = 0; d < TREE_DEPTH; d++) begin
+      tree_time_ok = tree_time_ok && (dut.u_horizon.now_q[d] == time_info.now - tsx_t'(d + 2));
+    end
+  end
+
+  a_hz_inv_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((dut.tinfo_q.now == time_info.now - 1'b1) && (!dut.u_vt_props.settled || tree_time_ok)));
+
+  // Fixed age of a bank as the table forms it, with its VALIDATE margin of
+  // 32 ticks and its self-validation margin of 8
+  function automatic tsx_t fixed_age_of(epoch_cfg_t bank);
+    case (bank.mode)
+      MODE_VALIDATED: return tsx_t'(bank.latency) + tsx_t'(bank.window) + tsx_t'(COMP_LIMIT + 32);
+      MODE_SELF: return tsx_t'(bank.latency) + tsx_t'(bank.window) + tsx_t'(8);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Cycles since each bank last changed, up to three
+  logic [1:0][1:0] bank_age_q;
+  logic [1:0]      bank_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_age_q <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (cfg_i.bank[e] != cfg_prev_q.bank[e]) begin
+          bank_age_q[e] <= '0;
+        end else if (bank_age_q[e] != 2'd3) begin
+          bank_age_q[e] <= bank_age_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_bank
+    assign bank_settled[e] = (bank_age_q[e] >= 2'd2) && (cfg_i.bank[e] == cfg_prev_q.bank[e]);
+
+    tsx_t bank_lw;
+    tsx_t bank_fixed_age;
+
+    assign bank_lw = tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
+    assign bank_fixed_age = fixed_age_of(cfg_i.bank[e]);
+
+    a_hz_inv_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!bank_settled[e] || ((dut.lw_q[e] == bank_lw) && (dut.fixed_age_q[e] == bank_fixed_age))));
+
+    a_hz_inv_bank_live :
+    assert property (@(posedge clk) disable iff (!rst_n) (!dut.horizon_live[e] || bank_settled[e]));
+  end
+
+  // Reset settling of the table and the drain of an old epoch (states 2 and
+  // 3 of the reconfiguration unit). A handover that started after reset is
+  // younger than the reset, and the old index stays live through the drain,
+  // so its horizon is valid once the drain has run a few cycles. The drain
+  // is counted in cycles, which saturate, because the tick difference wraps
+  // in a drain that the age rule does not bound.
+  localparam int unsigned DRAIN_VALID = 8;
+  localparam int unsigned DRAIN_COUNT_W = 12;
+
+  logic [              4:0] since_reset;
+  logic [DRAIN_COUNT_W-1:0] drain_cycles_q;
+  logic                     handing_over;
+  logic                     draining;
+
+  assign since_reset  = dut.u_vt_props.since_reset_q;
+  assign draining     = (u_reconfig.state_q == 2'd3);
+  assign handing_over = draining || (u_reconfig.state_q == 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_cycles_q <= '0;
+    end else if (u_reconfig.toggle_q) begin
+      drain_cycles_q <= DRAIN_COUNT_W'(1);
+    end else if (handing_over && (drain_cycles_q != '1)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_hz_inv_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((since_reset <= 5'd12) &&
+     (dut.settle_q == {since_reset >= 5'd3, since_reset >= 5'd2, since_reset >= 5'd1})));
+
+  a_hz_inv_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!handing_over ||
+     ((drain_cycles_q != '0) &&
+      ((drain_cycles_q == '1) ||
+       (time_info.now - u_reconfig.last_old_q == tsx_t'(drain_cycles_q))) &&
+      ((since_reset == 5'd12) || (drain_cycles_q <= DRAIN_COUNT_W'(since_reset))) &&
+      (u_reconfig.fe_span_q >= (DFE_W + 1)'(M_IN)) &&
+      (!draining ||
+       (u_reconfig.fe_due_q == u_reconfig.last_old_q + tsx_t'(u_reconfig.fe_span_q))) &&
+      (!u_reconfig.fe_done_q ||
+       (drain_cycles_q >= DRAIN_COUNT_W'(u_reconfig.fe_span_q) + DRAIN_COUNT_W'(2))) &&
+      (!(draining && (since_reset == 5'd12) && (drain_cycles_q >= DRAIN_COUNT_W'(DRAIN_VALID))) ||
+       horizon.valid[u_reconfig.old_idx_q]))));
+
+  // An old slicer with slices left keeps the drain within the age rule,
+  // because its next start lies between the age limit and the last old tick
+  for (genvar e = 0; e < 2; e++) begin : g_hz_limit
+    a_hz_inv_old_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(draining && !dut.epoch_switch && (u_reconfig.old_idx_q == 1'(e))) ||
+       (dut.g_slicer[e].u_slicer.limit_valid_q &&
+        (dut.g_slicer[e].u_slicer.limit_q == u_reconfig.last_old_q) &&
+        (!(in_age_rule && dut.slice_next_valid[e]) ||
+         (tsx_t'(time_info.now - u_reconfig.last_old_q) <= tsx_t'(2 ** 15 + 2))))));
+  end
+
+  // Epoch state of the reconfiguration unit against the live indexes. Its
+  // states encode as 0 (idle), 1 (pending), 2 (span) and 3 (drain).
+  logic [1:0] reconfig_state;
+  logic       cur_idx;
+  logic       other_live;
+
+  assign reconfig_state = u_reconfig.state_q;
+  assign cur_idx = time_info.cur_idx;
+  assign other_live = time_info.live[!cur_idx];
+
+  a_hz_inv_epochs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (time_info.live[cur_idx] &&
+     ((reconfig_state == 2'd0) ? !other_live && !u_reconfig.toggle_q :
+      (reconfig_state == 2'd1) ? !other_live :
+      (other_live && (u_reconfig.old_idx_q == !cur_idx) && !u_reconfig.toggle_q)) &&
+     (!u_reconfig.ts_reset_q || u_reconfig.toggle_q) &&
+     (!u_reconfig.release_q || (reconfig_state == 2'd3))));
+
+  // VALIDATE times along the request pipeline, as ages behind time_info
+  function automatic logic age_between(tsx_t t, int unsigned low, int unsigned high);
+    tsx_t age;
+    age = time_info.now - t;
+    return (age >= tsx_t'(low)) && (age <= tsx_t'(high));
+  endfunction
+
+  logic [3:0] val_time_ok;
+
+  assign val_time_ok[0] = !u_timebase.add_valid_q || age_between(u_timebase.add_sum_q, 7, 22);
+  assign val_time_ok[1] = !u_timebase.sub_valid_q || age_between(
+      u_timebase.sub_v_q, 8, 23 + COMP_LIMIT
+  );
+  assign val_time_ok[2] = !val_req.valid || age_between(val_req.v, 9, 24 + COMP_LIMIT);
+  assign val_time_ok[3] = !dut.val_in_q.valid || age_between(dut.val_in_q.v, 10, 25 + COMP_LIMIT);
+
+  a_hz_inv_val_times :
+  assert property (@(posedge clk) disable iff (!rst_n) (&val_time_ok));
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_starts
+    a_hz_inv_val_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(dut.val_pend_q && dut.mode_validated[e]) ||
+       age_between(
+        dut.val_start_q[e] + dut.lw_q[e], 11, 29 + COMP_LIMIT
+    )));
+
+    a_hz_inv_self_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(dut.self_valid && dut.mode_self[e]) ||
+       (tsx_t'(dut.self_start[e] + dut.lw_q[e] + tsx_t'(6) - time_info.now) <
+        tsx_t'(SELF_DELAY_LIMIT))));
+
+    a_hz_inv_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(dut.do_alloc && dut.alloc.claim[e] && (dut.alloc.kind != KIND_SLICE)) ||
+       !tsx_before(
+        dut.alloc.start[e], dut.tinfo_q.now - dut.fixed_age_q[e]
+    )));
+  end
+
+  // A slice is offered only by an enabled slicer that is waiting to issue it.
+  // Once the age rule is broken, the horizon can read an old slice start as
+  // lying in the future and let the release come before the last slice.
+  // The slicer's steps encode as 0 (STEP_READY), 1 (STEP_LOAD) up to 4
+  // (STEP_DUE), and the frontend does not take an enum constant by
+  // hierarchical name.
+  localparam logic [2:0] SLICER_READY = 3'd0;
+  localparam logic [2:0] SLICER_LOAD = 3'd1;
+  localparam logic [2:0] SLICER_LAST = 3'd4;
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_slicer
+    a_hz_inv_slicer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.g_slicer[e].u_slicer.step_q <= SLICER_LAST) &&
+       ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) == (dut.u_vt_props.since_reset_q == '0)) &&
+       (!dut.g_slicer[e].u_slicer.final_q || dut.g_slicer[e].u_slicer.limit_valid_q) &&
+       (!dut.g_slicer[e].u_slicer.ready_q ||
+        ((dut.g_slicer[e].u_slicer.step_q == SLICER_READY) &&
+         (dut.slice_next_valid[e] || !in_age_rule)))));
+
+    // Only an enabled slicer holds a real slice, and a new epoch's slicer
+    // holds a stale one in the cycle of the switch. A slicer that fell more
+    // than 2^15 ticks behind breaks the age rule, and its start may then read
+    // as lying in the future.
+    logic slicer_live;
+
+    assign slicer_live = in_age_rule && dut.slice_next_valid[e] &&
+        !(dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e)));
+
+    a_hz_inv_slice_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) ||
+       ((dut.g_slicer[e].u_slicer.dfe_m_q >= tsx_t'(M_IN)) &&
+        (dut.g_slicer[e].u_slicer.len_m1_q < tsx_t'(2 ** WIN_W)) &&
+        (!(slicer_live && (dut.g_slicer[e].u_slicer.step_q == SLICER_READY)) ||
+         ((tsx_t'(dut.g_slicer[e].u_slicer.end_q - dut.g_slicer[e].u_slicer.start_q) <=
+           dut.g_slicer[e].u_slicer.len_m1_q) &&
+          (dut.g_slicer[e].u_slicer.final_q ==
+           (dut.g_slicer[e].u_slicer.limit_valid_q &&
+            (dut.g_slicer[e].u_slicer.end_q == dut.g_slicer[e].u_slicer.limit_q))) &&
+          (dut.g_slicer[e].u_slicer.due_q ==
+           dut.g_slicer[e].u_slicer.end_q + dut.g_slicer[e].u_slicer.dfe_m_q) &&
+          (!dut.g_slicer[e].u_slicer.limit_valid_q ||
+           !tsx_before(
+        dut.g_slicer[e].u_slicer.limit_q, dut.g_slicer[e].u_slicer.end_q
+    )) && (!dut.g_slicer[e].u_slicer.ready_q || !tsx_before(
+        dut.tinfo_q.now - 1'b1, dut.g_slicer[e].u_slicer.due_q
+    )))))));
+
+    a_hz_inv_cur_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!((dut.tinfo_q.cur_idx == 1'(e)) && !dut.epoch_switch) ||
+       !dut.g_slicer[e].u_slicer.limit_valid_q));
+
+    // The horizon never passes the next slice of an enabled slicer, which
+    // holds an old epoch until its last slice has been issued
+    a_hz_inv_slice_covered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(slicer_live && dut.u_vt_props.settled && horizon.valid[e]) ||
+       (tsx_t'(dut.g_slicer[e].u_slicer.start_q - horizon.time_x[e]) < tsx_t'(2 ** 16))));
+
+    // Every candidate lies inside the age rule, so the horizon does too, and
+    // it trails the tick by the depth of the tree at least
+    a_hz_inv_horizon_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(dut.u_vt_props.settled && dut.u_vt_props.in_range_q && horizon.valid[e]) ||
+       ((tsx_t'(time_info.now - horizon.time_x[e]) >= tsx_t'(TREE_DEPTH + 2)) &&
+        (tsx_t'(time_info.now - horizon.time_x[e]) <= tsx_t'(2 ** 15 + 16)))));
+
+    a_hz_inv_slice_start :
+    assert property (@(posedge clk) disable iff (!rst_n) (!slicer_live || (!tsx_before(
+        dut.tinfo_q.now, dut.g_slicer[e].u_slicer.start_q
+    ) && (!dut.g_slicer[e].u_slicer.limit_valid_q ||
+          (tsx_t'(dut.g_slicer[e].u_slicer.limit_q - dut.g_slicer[e].u_slicer.start_q) <
+           tsx_t'(2 ** 15))))));
+  end
+
+  a_hz_inv_self_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!dut.u_self.v_valid_q ||
+     (tsx_t'(dut.u_self.v_q + tsx_t'(5) - time_info.now) < tsx_t'(SELF_DELAY_LIMIT))));
 
   // Reach of the bounded runs
   c_release :

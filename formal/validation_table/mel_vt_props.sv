@@ -67,7 +67,10 @@ module mel_vt_props
     input logic       [ EVT_NUM_W-1:0]               slice_count_i,
     input logic       [   NUM_SRC-1:0][CREDIT_W-1:0] credit_count_i,
     input logic       [           1:0]               bcast_gap_i,
-    input logic                                      credit_ok_i
+    input logic                                      credit_ok_i,
+    // Next slice start of each index, a horizon candidate
+    input logic       [           1:0]               slice_next_valid_i,
+    input tsx_t       [           1:0]               slice_next_start_i
 );
 
   localparam int unsigned STAMP_W = SLOT_W + 1;
@@ -201,7 +204,9 @@ module mel_vt_props
   // the horizon is only judged once they have settled after reset. An epoch
   // has no hit before its first tick, so window starts and horizon times are
   // judged no earlier than that tick. A validation stamped just before a
-  // switch claims the new epoch with a window that starts earlier.
+  // switch claims the new epoch with a window that starts earlier. The first
+  // tick is only used while the epoch is younger than 2^16 ticks, because an
+  // older stored time would read as lying in the future.
   localparam int unsigned HORIZON_SETTLE = 12;
 
   horizon_t       horizon_prev_q;
@@ -209,13 +214,14 @@ module mel_vt_props
   logic           settled;
   logic     [1:0] live_prev_q;
   tsx_t     [1:0] first_tick_q;
+  logic     [1:0] young_q;
   tsx_t     [1:0] horizon_eff;
   tsx_t     [1:0] horizon_prev_eff;
 
   assign settled = (since_reset_q == 5'(HORIZON_SETTLE));
 
-  function automatic tsx_t not_before(tsx_t t, tsx_t first);
-    return tsx_before(t, first) ? first : t;
+  function automatic tsx_t not_before(tsx_t t, tsx_t first, logic young);
+    return (young && tsx_before(t, first)) ? first : t;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,6 +230,7 @@ module mel_vt_props
       since_reset_q  <= '0;
       live_prev_q    <= 2'b01;
       first_tick_q   <= '0;
+      young_q        <= 2'b01;
     end else begin
       horizon_prev_q <= horizon_i;
       live_prev_q    <= time_info_i.live;
@@ -233,14 +240,59 @@ module mel_vt_props
       for (int e = 0; e < 2; e++) begin
         if (time_info_i.live[e] && !live_prev_q[e]) begin
           first_tick_q[e] <= time_info_i.now;
+          young_q[e]      <= 1'b1;
+        end else if (tsx_t'(time_info_i.now - first_tick_q[e]) >= tsx_t'(2 ** 16)) begin
+          young_q[e] <= 1'b0;
         end
       end
     end
   end
 
+  // Horizon candidates inside the age rule
+  // The horizon compares every pending window start and next slice start
+  // with the current tick, so it can only be right while each of them lies
+  // less than 2^15 ticks behind it (or less than 2^14 ahead, for a delayed
+  // self-validation). The table keeps to that only while the builder and the
+  // sources keep draining it, so the checks hold until a candidate first
+  // breaks the rule, and that flag stays down for the rest of the run.
+  localparam int unsigned AGE_LIMIT = 2 ** 15;
+  localparam int unsigned LEAD_LIMIT = 2 ** 14;
+
+  logic [NUM_SLOTS-1:0][1:0] slot_in_range;
+  logic [          1:0]      slice_in_range;
+  logic                      candidates_in_range;
+  logic                      in_range_q;
+  logic                      horizon_judged;
+
+  function automatic logic within_age(tsx_t now, tsx_t t);
+    return (tsx_t'(now - t) < tsx_t'(AGE_LIMIT)) || (tsx_t'(t - now) <= tsx_t'(LEAD_LIMIT));
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        slot_in_range[i][e] = !(ne_wait_q[i] && claim_q[i][e]) ||
+            within_age(time_info_i.now, start_q[i][e]);
+      end
+      slice_in_range[e] = !slice_next_valid_i[e] ||
+          within_age(time_info_i.now, slice_next_start_i[e]);
+    end
+  end
+
+  assign candidates_in_range = (&slot_in_range) && (&slice_in_range);
+  assign horizon_judged = settled && in_range_q && candidates_in_range;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_range_q <= 1'b1;
+    end else if (!candidates_in_range) begin
+      in_range_q <= 1'b0;
+    end
+  end
+
   for (genvar e = 0; e < 2; e++) begin : g_effective
-    assign horizon_eff[e]      = not_before(horizon_i.time_x[e], first_tick_q[e]);
-    assign horizon_prev_eff[e] = not_before(horizon_prev_q.time_x[e], first_tick_q[e]);
+    assign horizon_eff[e]      = not_before(horizon_i.time_x[e], first_tick_q[e], young_q[e]);
+    assign horizon_prev_eff[e] = not_before(horizon_prev_q.time_x[e], first_tick_q[e], young_q[e]);
   end
 
   // Event numbers that the builder takes out, per kind
@@ -352,9 +404,9 @@ module mel_vt_props
     for (genvar e = 0; e < 2; e++) begin : g_epoch
       a_horizon_covers :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (!(settled && ne_wait_q[i] && claim_q[i][e] && horizon_i.valid[e]) ||
+        (!(horizon_judged && ne_wait_q[i] && claim_q[i][e] && horizon_i.valid[e]) ||
          !tsx_before(
-          not_before(start_q[i][e], first_tick_q[e]), horizon_eff[e]
+          not_before(start_q[i][e], first_tick_q[e], young_q[e]), horizon_eff[e]
       )));
     end
   end
@@ -362,7 +414,7 @@ module mel_vt_props
   for (genvar e = 0; e < 2; e++) begin : g_monotone
     a_horizon_monotone :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(settled && horizon_i.valid[e] && horizon_prev_q.valid[e]) ||
+      (!(horizon_judged && horizon_i.valid[e] && horizon_prev_q.valid[e]) ||
        !tsx_before(
         horizon_eff[e], horizon_prev_eff[e]
     )));
@@ -477,7 +529,8 @@ module mel_vt_props
 
     a_inv_to_send :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ((!to_send_q[i] || ne_wait_q[i]) && (!(held_q[i] && run_only_i[i]) || !ne_wait_q[i])));
+      ((!to_send_q[i] || ne_wait_q[i]) && (!(held_q[i] && run_only_i[i]) || !ne_wait_q[i]) &&
+       (!ne_wait_q[i] || held_q[i])));
   end
 
   for (genvar d = 0; d < NE_LATENCY; d++) begin : g_inv_ne_pipe
