@@ -34,8 +34,11 @@ module mel_vt_sim
   time_info_t               time_info;
   val_req_t                 val_req;
   horizon_t                 horizon;
+  // Read by the bound checks only
+  /* verilator lint_off UNUSEDSIGNAL */
   bcast_t                   bcast;
   slot_info_t               slot_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [ NUM_SG-1:0] prompt;
   logic       [NUM_SRC-1:0] credit;
   logic       [NUM_SRC-1:0] ne;
@@ -82,56 +85,6 @@ module mel_vt_sim
       .slot_start_i(slot_start),
       .slot_done_i (slot_done),
       .glb_evt_o   (glb_evt)
-  );
-
-  mel_vt_props #(
-      .NUM_SRC(NUM_SRC)
-  ) u_props (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .bcast_i           (bcast),
-      .credit_i          (credit),
-      .ne_i              (ne),
-      .horizon_i         (horizon),
-      .time_info_i       (time_info),
-      .slot_i            (slot_info),
-      .slot_start_i      (slot_start),
-      .slot_done_i       (slot_done),
-      .alloc_valid_i     (dut.do_alloc || dut.run_new_slot),
-      .alloc_run_only_i  (dut.run_new_slot),
-      .alloc_slot_i      (dut.tail_idx),
-      .alloc_kind_i      (dut.alloc.kind),
-      .alloc_num_i       (dut.alloc.evt_num),
-      .alloc_claim_i     (dut.alloc.claim),
-      .alloc_start_i     (dut.alloc.start),
-      .alloc_width_i     (dut.alloc.width),
-      .run_valid_i       (dut.do_run),
-      .run_kind_i        (dut.run_kind),
-      .run_first_i       (dut.run_first),
-      .run_count_i       (dut.run_count),
-      .run_flags_i       (dut.run_flags),
-      .used_i            (dut.used_q),
-      .head_i            (dut.head_q),
-      .tail_i            (dut.tail_q),
-      .bcast_ptr_i       (dut.bptr_q),
-      .run_only_i        (dut.run_only_q),
-      .started_i         (dut.started_q),
-      .ne_back_i         (dut.ne_back_q),
-      .nonempty_i        (dut.nonempty_q),
-      .info_i            (dut.info_q),
-      .runs_i            (dut.runs_q),
-      .val_pend_i        (dut.val_pend_q),
-      .val_lost_pend_i   (dut.val_lost_pend_q),
-      .val_tag_i         (dut.val_tag_q),
-      .val_lost_i        (dut.val_lost_q),
-      .val_in_i          (dut.val_in_q),
-      .self_count_i      (dut.self_cnt_q),
-      .slice_count_i     (dut.slice_cnt_q),
-      .credit_count_i    (dut.credit_q),
-      .bcast_gap_i       (dut.gap_q),
-      .credit_ok_i       (dut.credit_ok_q),
-      .slice_next_valid_i(dut.slice_next_valid),
-      .slice_next_start_i(dut.slice_next_start)
   );
 
   // Random legal bank
