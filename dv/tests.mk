@@ -43,12 +43,16 @@ $(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h)
 	@mkdir -p $(@D)
 	gcc $(TB_CFLAGS) -Idv/gen $< -o $@ -lm
 
-# Simulations at full size and at 8 + 2
+# Simulations at full size and at 8 + 2. The generated makefile links the
+# model library without depending on it, so the old binary is removed first
+# to make a changed library always relink.
 $(TB_BUILD)/full/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	rm -f $@
 	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
 $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	rm -f $@
 	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
