@@ -1067,16 +1067,24 @@ static void slice_requests(int64_t tick) {
   }
 }
 
+static int epoch_current_at(int64_t tick) {
+  for (int id = mel_exp.num_epochs - 1; id > 0; id--)
+    if (mel_exp.epochs[id].first_tick <= tick) return id;
+  return 0;
+}
+
+/* Masks of the epoch current at the pin tick, mode, delay and hold-off of the one current three ticks later */
 static void self_pulse(int64_t pin_tick) {
   int64_t tick = pin_tick + 3;
   int id = cur_epoch();
   mel_epoch *e = epoch_at(id);
   if (e->cfg.mode != MODE_SELF || pin_tick <= m.holdoff_until) return;
+  const mel_epoch *at_pin = epoch_at(epoch_current_at(pin_tick));
   int or_bits = 0;
   for (int p = 0; p < m.num_prompts; p++) {
     if (m.prompt_tick[p] != pin_tick) continue;
     for (int g = 0; g < m.num_sg; g++) {
-      uint32_t mask = (uint32_t)e->mask[64 + g][0] | ((uint32_t)e->mask[64 + g][1] << 16);
+      uint32_t mask = (uint32_t)at_pin->mask[64 + g][0] | ((uint32_t)at_pin->mask[64 + g][1] << 16);
       if ((uint32_t)m.prompt_bits[p][g] & ~mask) or_bits = 1;
     }
   }

@@ -45,3 +45,7 @@
 33. Expired hits. The model used to count an unclaimed hit as expired only when it dropped its own record of the hit, 70,000 ticks after `T`, or at a release. It now counts the hit on the first tick at which the Expiry horizon rule lets the chip drop it: the bound of the hit's epoch mode has passed `T` and no slot that is not yet final claims a window of that epoch starting at or before `T`. The chip counts the same hit on that tick or later, so service-frame sums never pass the model's count.
 34. Accepted hits. The Monitor counters table now says that counter 0 counts the hits written into a double column's buffer and the clusters written into a strip group's buffer, so a hit lost to overflow or a strip merged into a cluster is not counted. The model counts the same, and the tests compare counter 0 against it like every other counter.
 35. Counter readout. Every top-level test ends with SYNC frames on the stimulus line's frame grid and a write of 256 to SVC_INTERVAL, so the model and the chip see the same extra commands. The sums are taken from the third frame after the write on, because up to two frames may have been captured before it.
+
+## Reference model readings, revised
+
+36. Strip OR mask, revised. The model now masks the prompt bits of pin tick `t` with the mask bank of the epoch current at `t`, as the Self-validation section says. Mode, `SELF_DELAY` and `SELF_HOLDOFF` still come from the epoch current at `t + 3`. This replaces reading 6.
