@@ -444,13 +444,21 @@ static int64_t release_bound(int id, int64_t first_new) {
   return arrive > horizon ? arrive : horizon;
 }
 
-static int claims_pending(int id, int64_t tick) {
+/*
+ * A slot keeps the old epoch in the horizon until its nonempty bits are back,
+ * which lies between completeness and the trailer leaving the lanes, and the
+ * ports do not show when. We hold the release until the checker has the
+ * slot's event, so under an output backlog the model refuses what the chip
+ * surely refuses. A request in between is decided as refused.
+ */
+static int claims_pending(int id) {
   mel_epoch *e = epoch_at(id);
-  for (int i = 0; i < mel_exp.num_items; i++) {
+  int first = mel_check_last_event_item();
+  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type != ITEM_EVENT) continue;
+    if (it->type != ITEM_EVENT || it->received) continue;
     for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick && it->ready_tick + 8 > tick) return 1;
+      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick) return 1;
   }
   return 0;
 }
@@ -1270,7 +1278,7 @@ static void run_actions(int64_t tick) {
 static void step(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *o = epoch_at(old);
-  if (o && o->live && o->release_earliest <= tick && !claims_pending(old, tick)) {
+  if (o && o->live && o->release_earliest <= tick && !claims_pending(old)) {
     release_epoch(old, tick);
     schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
   }

@@ -866,5 +866,59 @@ def main():
     stim.write_out(sys.stdout, drain)
 
 
+# Epoch switches and a timestamp reset while one lane is far behind. Twelve
+# VALIDATEs claim the same 250 old-epoch hits (25 in each of ten double
+# columns), so the lane needs about 3,000 cycles per event. A switch and a
+# timestamp reset placed after the old bank's own bounds but while those
+# events still wait are refused, because no source can queue the 300 hit
+# copies that would let the later slots be broadcast early. Once the events
+# are out, the next request is accepted.
+def scenario_release_backlog(stim):
+    columns = [(7 * i) % stim.num_dc for i in range(10)]
+
+    def burst(start):
+        for dc in columns:
+            for index in range(25):
+                stim.pixel(start + 4 * index + dc % 4, dc, 10 * index + dc % 10, stim.rng.randint(5, 40))
+
+    def claims(start, count=12):
+        tick = start
+        for _ in range(count):
+            tick = stim.validate(tick)
+        return tick
+
+    tick = stim.sync(0)
+    tick = stim.write(tick, LATENCY, 1000)
+    tick = stim.write(tick, WINDOW, 400)
+    stim.switch(tick, 1200)
+
+    # Epoch 0 at latency 4,095 and window 332: hits at 1,000 to 1,100 are
+    # claimed by V from 5,195 to 5,427
+    burst(1000)
+    claims(5200)
+    stim.switch(7500, 8000)
+    stim.command(8500, [opcode_frame(OP_TS_RESET)])
+    stim.read(9000, STATUS)
+
+    # The last event leaves at about 42,000. Then a timestamp reset ends
+    # epoch 1 (latency 1,000 and window 400), and twelve VALIDATEs after it
+    # claim the epoch's last hits.
+    burst(46000)
+    reset_at = stim.command(46300, [opcode_frame(OP_TS_RESET)]) - FRAME
+    new_origin = reset_at + 8
+    claims(47120)
+    stim.read(49000, STATUS)
+    stim.switch(49500, 50500 - new_origin)
+    stim.read(50000, STATUS)
+
+    # Every request after the backlog is accepted again
+    tick = stim.switch(88000, 89000 - new_origin)
+    stim.read(tick + 100, STATUS)
+    return 20000
+
+
+SCENARIOS['release_backlog'] = scenario_release_backlog
+
+
 if __name__ == '__main__':
     main()

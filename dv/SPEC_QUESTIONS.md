@@ -49,3 +49,4 @@
 ## Reference model readings, revised
 
 36. Strip OR mask, revised. The model now masks the prompt bits of pin tick `t` with the mask bank of the epoch current at `t`, as the Self-validation section says. Mode, `SELF_DELAY` and `SELF_HOLDOFF` still come from the epoch current at `t + 3`. This replaces reading 6.
+37. Release under an output backlog, revised. The Epochs section releases an old epoch once its horizon has passed `X - 1`, and a slot keeps its windows in the horizon until its nonempty bits are back from every source. The ports do not show when that happens, only that it lies between the slot's completeness and the arrival of its trailer. The model now holds the release until the checker has received every event that claims an old-epoch window starting before `X`, as well as the bounds of reading 19, so it refuses a switch, a timestamp reset or a shadow write that the chip surely refuses under a backlog. A request that arrives after the chip has released but before the last such trailer is still decided as refused, so the generators keep their 1,200-tick margin. This replaces the slot rule of reading 19 and the caveat of reading 32.
