@@ -13,6 +13,11 @@
 #define GLOBAL_BASE (4 * MEL_NUM_SRC)
 #define NUM_COUNTERS (GLOBAL_BASE + NUM_GLOBAL)
 #define TMR_COUNTER (GLOBAL_BASE + 12)
+#define REFUSED_ACCESS_COUNTER (GLOBAL_BASE + 11)
+#define RESPONSE_QUEUE 4
+#define RESPONSE_ENTRY 3
+/* Two held blocks per lane and a group being formed, with ample room for stalled strobes */
+#define FRAMER_LEAD 1024
 
 /* One event number of one kind, as an event or as part of a run */
 typedef struct {
@@ -21,6 +26,8 @@ typedef struct {
   int item;
   int run_flags;
 } unit_t;
+
+enum { REPLY_KEPT, REPLY_MAYBE_DROPPED, REPLY_DROPPED };
 
 static struct {
   int exact;
@@ -57,6 +64,14 @@ static struct {
   long long truncation_slack[MEL_NUM_SRC];
   int last_event_item;
   long long size_bins[16];
+
+  /* Receipt ticks of the header and trailer of every event */
+  int64_t open_head;
+  int64_t *span_head;
+  int64_t *span_trailer;
+  int num_spans;
+  int cap_spans;
+  long long dropped_replies;
 } c = {.exact = 1, .last_event_item = -1};
 
 static int fail(const char *fmt, ...) {
@@ -88,6 +103,8 @@ void mel_check_on_reset(void) {
   c.refused_events = 0;
   memset(c.truncation_slack, 0, sizeof(c.truncation_slack));
   c.last_event_item = -1;
+  c.num_spans = 0;
+  c.dropped_replies = 0;
 }
 
 int mel_check_last_event_item(void) { return c.last_event_item; }
@@ -385,13 +402,86 @@ static int check_run(uint64_t w) {
   return 0;
 }
 
+/* Register replies and the four-entry response queue */
+static void record_span(void) {
+  if (c.num_spans == c.cap_spans) {
+    int cap = c.cap_spans ? 2 * c.cap_spans : 256;
+    int64_t *head = realloc(c.span_head, sizeof(int64_t) * (size_t)cap);
+    if (head) c.span_head = head;
+    int64_t *trailer = realloc(c.span_trailer, sizeof(int64_t) * (size_t)cap);
+    if (trailer) c.span_trailer = trailer;
+    if (!head || !trailer) abort();
+    c.cap_spans = cap;
+  }
+  c.span_head[c.num_spans] = c.open_head;
+  c.span_trailer[c.num_spans] = mel_exp.now;
+  c.num_spans++;
+}
+
+/*
+ * A read finds the queue full when four earlier replies are still in it.
+ * Replies not yet received may still be queued, so fewer than four of them
+ * means the reply is kept. The framer takes replies only between events, so
+ * four replies that entered while it was surely inside one event (header
+ * received before them, trailer received FRAMER_LEAD ticks after the entry)
+ * mean the reply is dropped. Anything between may go either way.
+ */
+static int reply_verdict(int index) {
+  int64_t entry = mel_exp.items[index].read_tick + RESPONSE_ENTRY;
+  int waiting = 0;
+  for (int i = 0; i < index; i++) {
+    const mel_item *r = &mel_exp.items[i];
+    if (r->type == ITEM_REG && !r->dropped && (!r->received || r->received_tick > entry)) waiting++;
+  }
+  if (waiting < RESPONSE_QUEUE) return REPLY_KEPT;
+
+  int s = c.num_spans - 1;
+  while (s >= 0 && c.span_head[s] > entry) s--;
+  if (s < 0 || c.span_trailer[s] < entry + FRAMER_LEAD) return REPLY_MAYBE_DROPPED;
+  int queued = 0;
+  for (int i = 0; i < index; i++) {
+    const mel_item *r = &mel_exp.items[i];
+    if (r->type == ITEM_REG && !r->dropped && r->read_tick + RESPONSE_ENTRY >= c.span_head[s]) queued++;
+  }
+  return queued >= RESPONSE_QUEUE ? REPLY_DROPPED : REPLY_MAYBE_DROPPED;
+}
+
+static void drop_reply(mel_item *it) {
+  it->dropped = 1;
+  c.dropped_replies++;
+}
+
 static int check_reg(uint64_t w) {
   c.stat[MEL_STAT_REG_READS]++;
-  while (c.reg_cursor < mel_exp.num_items && mel_exp.items[c.reg_cursor].type != ITEM_REG) c.reg_cursor++;
-  if (c.reg_cursor >= mel_exp.num_items) return fail("register-read word %012llx not expected", (unsigned long long)w);
-  uint64_t want = mel_exp.items[c.reg_cursor++].reg_word;
-  if (w != want) return fail("register read %012llx, expected %012llx", (unsigned long long)w, (unsigned long long)want);
-  return 0;
+  for (;;) {
+    while (c.reg_cursor < mel_exp.num_items && mel_exp.items[c.reg_cursor].type != ITEM_REG) c.reg_cursor++;
+    if (c.reg_cursor >= mel_exp.num_items) return fail("register-read word %012llx not expected", (unsigned long long)w);
+    mel_item *it = &mel_exp.items[c.reg_cursor];
+    int verdict = reply_verdict(c.reg_cursor);
+    if (verdict != REPLY_DROPPED && w == it->reg_word) {
+      it->received = 1;
+      it->received_tick = mel_exp.now;
+      c.reg_cursor++;
+      return 0;
+    }
+    if (verdict == REPLY_KEPT)
+      return fail("register read %012llx, expected %012llx", (unsigned long long)w, (unsigned long long)it->reg_word);
+    drop_reply(it);
+    c.reg_cursor++;
+  }
+}
+
+/* Replies still missing that the queue may have dropped, counted as dropped when settle is set */
+static long long unanswered_drops(int settle) {
+  long long count = 0;
+  for (int i = c.reg_cursor; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_REG || it->dropped || it->read_tick + RESPONSE_ENTRY + 1 > mel_exp.now) continue;
+    if (reply_verdict(i) == REPLY_KEPT) continue;
+    count++;
+    if (settle) drop_reply(it);
+  }
+  return count;
 }
 
 /* Service frames */
@@ -442,13 +532,17 @@ int mel_check_word(long long word) {
     c.event[c.event_words++] = w;
     if (type == 2 || type == 3 || type == 4) return 0;
     c.in_event = 0;
-    if (type == 5) return check_event();
+    if (type == 5) {
+      record_span();
+      return check_event();
+    }
     return fail("word %012llx inside an event", (unsigned long long)w);
   }
   switch (type) {
     case 0: return 0;
     case 1:
       c.in_event = 1;
+      c.open_head = mel_exp.now;
       c.event[0] = w;
       c.event_words = 1;
       return 0;
@@ -474,10 +568,10 @@ int mel_check_end(void) {
     fail("kind %d number %d never received", u.kind, u.number);
     consume_unit();
   }
+  unanswered_drops(1);
   while (c.reg_cursor < mel_exp.num_items) {
-    if (mel_exp.items[c.reg_cursor].type == ITEM_REG) {
-      fail("register read %012llx never received", (unsigned long long)mel_exp.items[c.reg_cursor].reg_word);
-    }
+    mel_item *it = &mel_exp.items[c.reg_cursor];
+    if (it->type == ITEM_REG && !it->dropped) fail("register read %012llx never received", (unsigned long long)it->reg_word);
     c.reg_cursor++;
   }
   if (c.num_samples) {
@@ -506,6 +600,7 @@ static long long model_counter(int index) {
   long long value = mel_model_counter(index);
   if (index == GLOBAL_BASE) value -= c.refused_events;
   if (index == GLOBAL_BASE + 1) value += c.refused_events;
+  if (index == REFUSED_ACCESS_COUNTER) value += c.dropped_replies;
   return value;
 }
 
@@ -588,11 +683,13 @@ static void append_figures(void) {
 int mel_check_counters(int final_check) {
   int bad = 0;
   if (final_check && !c.snapshot_taken) return fail("counter check at the end without a snapshot");
+  long long unanswered = unanswered_drops(final_check);
   for (int src = 0; src < MEL_NUM_SRC; src++) bad |= check_source(src, final_check);
   for (int k = 0; k < NUM_GLOBAL; k++) {
     int index = GLOBAL_BASE + k;
     if (index == TMR_COUNTER) continue;
-    bad |= counter_range(index, c.counter_sum[index], final_check ? c.counter_low[index] : 0, model_counter(index));
+    long long high = model_counter(index) + (index == REFUSED_ACCESS_COUNTER && !final_check ? unanswered : 0);
+    bad |= counter_range(index, c.counter_sum[index], final_check ? c.counter_low[index] : 0, high);
   }
   if (bad && final_check) append_figures();
   return bad;

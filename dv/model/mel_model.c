@@ -391,6 +391,7 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   it->reg_word = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) |
                  (uint64_t)(invalid ? 0 : data);
   it->line_tick = line_tick;
+  it->read_tick = n;
   it->final = 1;
 }
 

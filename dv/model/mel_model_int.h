@@ -94,6 +94,9 @@ typedef struct {
   int run_count;
 
   uint64_t reg_word;
+  int64_t read_tick;
+  int64_t received_tick;
+  int dropped;
 } mel_item;
 
 /* Expected stream, kept for the checker */
