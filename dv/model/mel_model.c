@@ -391,6 +391,7 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   it->reg_word = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) |
                  (uint64_t)(invalid ? 0 : data);
   it->line_tick = line_tick;
+  it->read_tick = n;
   it->final = 1;
 }
 
@@ -444,13 +445,21 @@ static int64_t release_bound(int id, int64_t first_new) {
   return arrive > horizon ? arrive : horizon;
 }
 
-static int claims_pending(int id, int64_t tick) {
+/*
+ * A slot keeps the old epoch in the horizon until its nonempty bits are back,
+ * which lies between completeness and the trailer leaving the lanes, and the
+ * ports do not show when. We hold the release until the checker has the
+ * slot's event, so under an output backlog the model refuses what the chip
+ * surely refuses. A request in between is decided as refused.
+ */
+static int claims_pending(int id) {
   mel_epoch *e = epoch_at(id);
-  for (int i = 0; i < mel_exp.num_items; i++) {
+  int first = mel_check_last_event_item();
+  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type != ITEM_EVENT) continue;
+    if (it->type != ITEM_EVENT || it->received) continue;
     for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick && it->ready_tick + 8 > tick) return 1;
+      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick) return 1;
   }
   return 0;
 }
@@ -1067,16 +1076,24 @@ static void slice_requests(int64_t tick) {
   }
 }
 
+static int epoch_current_at(int64_t tick) {
+  for (int id = mel_exp.num_epochs - 1; id > 0; id--)
+    if (mel_exp.epochs[id].first_tick <= tick) return id;
+  return 0;
+}
+
+/* Masks of the epoch current at the pin tick, mode, delay and hold-off of the one current three ticks later */
 static void self_pulse(int64_t pin_tick) {
   int64_t tick = pin_tick + 3;
   int id = cur_epoch();
   mel_epoch *e = epoch_at(id);
   if (e->cfg.mode != MODE_SELF || pin_tick <= m.holdoff_until) return;
+  const mel_epoch *at_pin = epoch_at(epoch_current_at(pin_tick));
   int or_bits = 0;
   for (int p = 0; p < m.num_prompts; p++) {
     if (m.prompt_tick[p] != pin_tick) continue;
     for (int g = 0; g < m.num_sg; g++) {
-      uint32_t mask = (uint32_t)e->mask[64 + g][0] | ((uint32_t)e->mask[64 + g][1] << 16);
+      uint32_t mask = (uint32_t)at_pin->mask[64 + g][0] | ((uint32_t)at_pin->mask[64 + g][1] << 16);
       if ((uint32_t)m.prompt_bits[p][g] & ~mask) or_bits = 1;
     }
   }
@@ -1262,7 +1279,7 @@ static void run_actions(int64_t tick) {
 static void step(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *o = epoch_at(old);
-  if (o && o->live && o->release_earliest <= tick && !claims_pending(old, tick)) {
+  if (o && o->live && o->release_earliest <= tick && !claims_pending(old)) {
     release_epoch(old, tick);
     schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
   }

@@ -45,3 +45,9 @@
 33. Expired hits. The model used to count an unclaimed hit as expired only when it dropped its own record of the hit, 70,000 ticks after `T`, or at a release. It now counts the hit on the first tick at which the Expiry horizon rule lets the chip drop it: the bound of the hit's epoch mode has passed `T` and no slot that is not yet final claims a window of that epoch starting at or before `T`. The chip counts the same hit on that tick or later, so service-frame sums never pass the model's count.
 34. Accepted hits. The Monitor counters table now says that counter 0 counts the hits written into a double column's buffer and the clusters written into a strip group's buffer, so a hit lost to overflow or a strip merged into a cluster is not counted. The model counts the same, and the tests compare counter 0 against it like every other counter.
 35. Counter readout. Every top-level test ends with SYNC frames on the stimulus line's frame grid and a write of 256 to SVC_INTERVAL, so the model and the chip see the same extra commands. The sums are taken from the third frame after the write on, because up to two frames may have been captured before it.
+
+## Reference model readings, revised
+
+36. Strip OR mask, revised. The model now masks the prompt bits of pin tick `t` with the mask bank of the epoch current at `t`, as the Self-validation section says. Mode, `SELF_DELAY` and `SELF_HOLDOFF` still come from the epoch current at `t + 3`. This replaces reading 6.
+37. Release under an output backlog, revised. The Epochs section releases an old epoch once its horizon has passed `X - 1`, and a slot keeps its windows in the horizon until its nonempty bits are back from every source. The ports do not show when that happens, only that it lies between the slot's completeness and the arrival of its trailer. The model now holds the release until the checker has received every event that claims an old-epoch window starting before `X`, as well as the bounds of reading 19, so it refuses a switch, a timestamp reset or a shadow write that the chip surely refuses under a backlog. A request that arrives after the chip has released but before the last such trailer is still decided as refused, so the generators keep their 1,200-tick margin. This replaces the slot rule of reading 19 and the caveat of reading 32.
+38. Replies dropped on a full response queue. The Refusals table refuses a read when the four-entry response queue is full, gives no reply and counts it in global counter 11, and a refused MON_DATA_LO still takes its snapshot. When the queue is full is not visible at the ports, because the framer takes replies only between events. The checker therefore judges each reply when the next one arrives. It expects the reply while fewer than four earlier replies are still unreceived at its entry tick (read tick plus 3), and it expects no reply when four earlier replies entered after the header of one event arrived and that event's trailer arrived at least 1,024 ticks after the entry, so the framer was surely inside the event throughout. Otherwise it accepts either. Every reply it finds missing adds one to the model's count of global counter 11.
