@@ -90,6 +90,11 @@ class Stimulus:
         return self.command(tick, [opcode_frame(OP_WRITE, addr), opcode_frame(OP_DATA, data >> 8),
                                    opcode_frame(OP_DATA, data & 0xFF)])
 
+    def writes(self, tick, settings):
+        for addr, data in settings:
+            tick = self.write(tick, addr, data)
+        return tick
+
     def read(self, tick, addr):
         return self.command(tick, [opcode_frame(OP_READ, addr)])
 
@@ -107,6 +112,10 @@ class Stimulus:
         self.tag += 1
         return end
 
+    # A VALIDATE from either source with any phase
+    def any_validate(self, tick):
+        return self.validate(tick, self.rng.randrange(2), self.rng.randrange(16))
+
     # Particles and other records
     def pixel(self, tick, dc, addr, tot, extra=0):
         self.records.append((tick, 'P %d %d %d %d %d' % (tick, dc, addr, tot, extra)))
@@ -115,6 +124,10 @@ class Stimulus:
     def strip(self, tick, group, strip, tot, extra=0):
         self.records.append((tick, 'S %d %d %d %d %d' % (tick, group, strip, tot, extra)))
         self.end = max(self.end, tick + tot + extra + 4)
+
+    # Source numbers as in hit words
+    def sources(self):
+        return list(range(self.num_dc)) + [64 + g for g in range(self.num_sg)]
 
     def upset(self, tick, copy, position):
         self.records.append((tick, 'U %d %d %d' % (tick, copy, position)))
@@ -162,8 +175,7 @@ class Stimulus:
 def scenario_tmr(stim):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_GAMMA, 20)
-    tick = stim.write(tick, MON_SEL, GLOBAL | 12)
+    tick = stim.writes(tick, [(COMP_GAMMA, 20), (MON_SEL, GLOBAL | 12)])
     stim.traffic(1000, 52000, 0.02, 0.004)
     stim.validations(1000, 52000, 900)
 
@@ -206,10 +218,12 @@ def scenario_monitor(stim):
     tick = stim.sync(0)
 
     # Masks of the next epoch, then the switch
-    tick = stim.write(tick, MASK_ADDR, 5 << 8 | 2)
-    tick = stim.write(tick, MASK_DATA, 0x0020)
-    tick = stim.write(tick, MASK_ADDR, (64 + 1) << 8)
-    tick = stim.write(tick, MASK_DATA, 0x0008)
+    tick = stim.writes(tick, [
+        (MASK_ADDR, 5 << 8 | 2),
+        (MASK_DATA, 0x0020),
+        (MASK_ADDR, (64 + 1) << 8),
+        (MASK_DATA, 0x0008),
+    ])
     switch_at = tick + 600
     tick = stim.switch(tick, switch_at)
     stim.write(tick + 32, WINDOW, 200)
@@ -242,7 +256,7 @@ def scenario_monitor(stim):
     # Stop the frames, wait for the last one, then read every counter
     tick = stim.write(86000, SVC_INTERVAL, 0)
     tick += 6000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+    for source in stim.sources():
         for counter in range(4):
             tick = stim.read_counter(tick, source << 2 | counter)
     for counter in range(13):
@@ -296,23 +310,19 @@ def scenario_registers(stim):
     masks = [(5 << 8 | 2, 0x0020), (63 << 8 | 15, 0x8001), (0, 0x1234), ((64 + 1) << 8, 0xA5A5),
              ((64 + 1) << 8 | 1, 0x5A5A)]
     for addr, data in masks:
-        tick = stim.write(tick, MASK_ADDR, addr)
-        tick = stim.write(tick, MASK_DATA, data)
+        tick = stim.writes(tick, [(MASK_ADDR, addr), (MASK_DATA, data)])
     for addr, _ in masks + [((64 + 1) << 8 | 5, 0), (72 << 8, 0), (127 << 8 | 3, 0)]:
         for bank in (0x80, 0):
             tick = stim.write(tick, MASK_ADDR, addr | bank)
             tick = stim.read(tick, MASK_DATA)
-    tick = stim.write(tick, MASK_ADDR, 72 << 8)
-    tick = stim.write(tick, MASK_DATA, 0xFFFF)
+    tick = stim.writes(tick, [(MASK_ADDR, 72 << 8), (MASK_DATA, 0xFFFF)])
 
     # Switch, then refused writes, switch and reset while the shadow is locked
     tick = stim.read(tick, STATUS)
     switch_at = tick + 2000
     tick = stim.switch(tick, switch_at)
     tick = stim.read(tick + 200, STATUS)
-    tick = stim.write(tick, WINDOW, 77)
-    tick = stim.write(tick, MASK_DATA, 0x7777)
-    tick = stim.write(tick, COMP_GAMMA, 5)
+    tick = stim.writes(tick, [(WINDOW, 77), (MASK_DATA, 0x7777), (COMP_GAMMA, 5)])
     tick = stim.switch(tick, (switch_at + 1000) & 0xFFFF)
     tick = stim.command(tick, [opcode_frame(OP_TS_RESET)])
     tick = stim.read(tick, WINDOW)
@@ -357,8 +367,7 @@ def scenario_lanes(stim):
     stim.settings.append('lanes_stall 40')
     stim.settings.append('lane_skew 7')
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 600)
-    tick = stim.write(tick, WINDOW, 200)
+    tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
     counts = [2, 4, 3, 1, 3, 2, 4, 1, 4, 2]
     switch_at = 3000
     for index, lanes in enumerate(counts):
@@ -433,9 +442,7 @@ def scenario_hang(stim):
 # VALIDATE right after a gamma one is complete first, yet must follow it
 def scenario_order(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_FOCAL, 600)
-    tick = stim.write(tick, LATENCY, 100)
-    tick = stim.write(tick, WINDOW, 300)
+    tick = stim.writes(tick, [(COMP_FOCAL, 600), (LATENCY, 100), (WINDOW, 300)])
     stim.switch(tick, 1500)
     stim.traffic(1000, 30000, 0.05, 0.01)
     tick = 3000
@@ -471,15 +478,11 @@ def scenario_noepoch(stim):
 # VALIDATE run first.
 def scenario_runs(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 0)
-    tick = stim.write(tick, WINDOW, 20)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
     stim.switch(tick, 800)
 
     # Epoch 0 is released about 4,460 ticks after the switch
-    tick = stim.write(5600, MODE, 1)
-    tick = stim.write(tick, SLICE_LEN, 256)
-    tick = stim.write(tick, DFE, 100)
+    tick = stim.writes(5600, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
     triggerless_at = 7000
     stim.switch(tick, triggerless_at)
 
@@ -500,8 +503,7 @@ def scenario_runs(stim):
 
     # Back to validated mode, which ends the slices
     validated_at = triggerless_at + 5000
-    tick = stim.write(triggerless_at + 3000, MODE, 0)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(triggerless_at + 3000, [(MODE, 0), (DFE, 1023)])
     stim.switch(tick, validated_at)
     stim.traffic(800, validated_at + 3000, 0.01, 0.002)
     tick = validated_at + 600
@@ -522,39 +524,38 @@ def scenario_runs(stim):
 # latency 300 and D_fe 1,023 a slot waits about 740 ticks for its windows.
 def scenario_ts_reset(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_GAMMA, 20)
-    tick = stim.write(tick, COMP_FOCAL, 50)
-    tick = stim.write(tick, LATENCY, 300)
-    tick = stim.write(tick, WINDOW, 1000)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(tick, [
+        (COMP_GAMMA, 20),
+        (COMP_FOCAL, 50),
+        (LATENCY, 300),
+        (WINDOW, 1000),
+        (DFE, 1023),
+    ])
     stim.switch(tick, 1200)
 
     # The new timelines use their own latency and window
-    tick = stim.write(6000, LATENCY, 200)
-    tick = stim.write(tick, WINDOW, 600)
+    tick = stim.writes(6000, [(LATENCY, 200), (WINDOW, 600)])
 
     # One lane keeps up with an event of about ten hits every 300 ticks
     stim.traffic(1300, 24000, 0.01, 0.002)
     tick = 6500
     for reset_near in (11000, 17000):
         while tick < reset_near - 300:
-            tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
-                                 phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick + stim.rng.randrange(150, 450))
 
         # A burst, then the reset between two VALIDATE frames
         for _ in range(4):
-            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick)
         frames = [validate_frame(stim.tag % 64, 1, 15), opcode_frame(OP_TS_RESET),
                   validate_frame((stim.tag + 1) % 64, 0, 3)]
         tick = stim.command(tick, frames)
         stim.tag += 2
         for _ in range(3):
-            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick)
         tick += 100
 
     while tick < 23000:
-        tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
-                             phase=stim.rng.randrange(16))
+        tick = stim.any_validate(tick + stim.rng.randrange(150, 450))
     return 10000
 
 
@@ -567,9 +568,7 @@ def scenario_ts_reset(stim):
 def scenario_pairs(stim):
     stim.settings.append('lanes_stall 100')
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_FOCAL, FRAME)
-    tick = stim.write(tick, WINDOW, 1000)
-    tick = stim.write(tick, LANES, 1)
+    tick = stim.writes(tick, [(COMP_FOCAL, FRAME), (WINDOW, 1000), (LANES, 1)])
     stim.switch(tick, 800)
 
     full_dc = 5 % stim.num_dc
@@ -788,8 +787,7 @@ def scenario_compensation(stim):
 def capped_event(stim, pixel_rows, pixel_step, strip_rows, strip_step):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 400)
-    tick = stim.write(tick, WINDOW, 1000)
+    tick = stim.writes(tick, [(LATENCY, 400), (WINDOW, 1000)])
     stim.switch(tick, 1500)
 
     for i in range(pixel_rows):
@@ -801,7 +799,7 @@ def capped_event(stim, pixel_rows, pixel_step, strip_rows, strip_step):
     tick = stim.validate(3360)
 
     tick = 10000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+    for source in stim.sources():
         for counter in (0, 1, 3):
             tick = stim.read_counter(tick, source << 2 | counter)
     return 20000
