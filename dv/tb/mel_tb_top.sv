@@ -713,22 +713,22 @@ module mel_tb_top
 
   function automatic void capture(particle_t item, bit strip);
     fe_hit_t entry;
-    int position;
     entry.offer = item.tick + longint'(item.tot) + 2 + longint'(item.extra);
     entry.seq = item.seq;
     entry.index = item.index;
     entry.epoch_idx = time_bus[TS_W];
     entry.t = time_bus[TS_W-1:0];
     entry.tot = item.tot;
-    if (strip) begin
-      position = strip_pending[item.source].size();
-      while (position > 0 && strip_pending[item.source][position-1].offer > entry.offer) position--;
-      strip_pending[item.source].insert(position, entry);
-    end else begin
-      position = col_pending[item.source].size();
-      while (position > 0 && col_pending[item.source][position-1].offer > entry.offer) position--;
-      col_pending[item.source].insert(position, entry);
-    end
+    if (strip) insert_by_offer(strip_pending[item.source], entry);
+    else insert_by_offer(col_pending[item.source], entry);
+  endfunction
+
+  // Hits with the same offer cycle keep their capture order
+  function automatic void insert_by_offer(ref fe_hit_t pending[$], input fe_hit_t entry);
+    int position;
+    position = pending.size();
+    while (position > 0 && pending[position-1].offer > entry.offer) position--;
+    pending.insert(position, entry);
   endfunction
 
   // Strobes and holding-register rules of a lane
@@ -1076,6 +1076,15 @@ module mel_tb_top
     return IdleFrame[FRAME_W-1-int'((n-idle_grid)%longint'(FRAME_W))];
   endfunction
 
+  // The oldest waiting hit that is due by cycle n, once the bus is free or
+  // its hit is being taken
+  function automatic bit next_offer(ref fe_hit_t pending[$], input logic valid, input logic ready,
+                                    input longint n, output fe_hit_t entry);
+    if ((valid && !ready) || pending.size() == 0 || pending[0].offer > n) return 0;
+    entry = pending.pop_front();
+    return 1;
+  endfunction
+
   function automatic void drive_next();
     longint n;
     n = cycle + 1;
@@ -1084,11 +1093,9 @@ module mel_tb_top
     strip_prompt <= prompt_next;
 
     for (int dc = 0; dc < NUM_DC; dc++) begin
+      fe_hit_t entry;
       if (col_valid[dc] && col_ready[dc]) col_valid[dc] <= 1'b0;
-      if ((!col_valid[dc] || col_ready[dc]) && col_pending[dc].size() > 0 &&
-          col_pending[dc][0].offer <= n) begin
-        fe_hit_t entry;
-        entry = col_pending[dc].pop_front();
+      if (next_offer(col_pending[dc], col_valid[dc], col_ready[dc], n, entry)) begin
         col_valid[dc] <= 1'b1;
         col_hit[dc] <= '{
             addr: PIX_ADDR_W'(entry.index),
@@ -1100,11 +1107,9 @@ module mel_tb_top
     end
 
     for (int g = 0; g < NUM_SG; g++) begin
+      fe_hit_t entry;
       if (strip_valid[g] && strip_ready[g]) strip_valid[g] <= 1'b0;
-      if ((!strip_valid[g] || strip_ready[g]) && strip_pending[g].size() > 0 &&
-          strip_pending[g][0].offer <= n) begin
-        fe_hit_t entry;
-        entry = strip_pending[g].pop_front();
+      if (next_offer(strip_pending[g], strip_valid[g], strip_ready[g], n, entry)) begin
         strip_valid[g] <= 1'b1;
         strip_hit[g] <= '{
             strip: STRIP_IDX_W'(entry.index),
