@@ -109,6 +109,21 @@ package mel_tb_pkg;
     int     mon_sel;
   } reg_read_t;
 
+  // A write of SVC_INTERVAL on the line, at the last bit of its last frame
+  typedef struct {
+    longint tick;
+    int     interval;
+  } svc_write_t;
+
+  // A service frame as received: the cycles its head and last words left
+  // the receiver (-1 until then) and the counters it carried
+  typedef struct {
+    longint head;
+    longint last;
+    int     group;
+    longint values[32];
+  } svc_frame_t;
+
   // A configuration upset deposited by the testbench
   typedef struct {
     longint tick;

@@ -135,6 +135,10 @@ module mel_tb_top
   int                    svc_words_total = 0;
   logic      [44*18-1:0] svc_bits;
   longint                svc_frames = 0;
+  svc_write_t            svc_writes            [          $];
+  svc_frame_t            svc_received          [          $];
+  word_t                 replies               [          $];
+  localparam longint DecodeDelay = 5;
 
   // Counter readout at the end of the test
   localparam int DumpInterval = 256;
@@ -399,6 +403,8 @@ module mel_tb_top
           data_count++;
           if (data_count == 2) begin
             if (open_addr == 'h0a) mon_sel = data & 'h3ff;
+            if (open_addr == 'h04)
+              svc_writes.push_back('{tick: tick + longint'(FRAME_W) - 1, interval: data});
             if (open_addr < 256) write_ticks[open_addr].push_back(tick + longint'(FRAME_W) - 1);
             open_addr  = -1;
             data_count = 0;
@@ -623,11 +629,14 @@ module mel_tb_top
     if (in_reset_window(k)) check_reset_outputs(k);
     else if (running) check_time_bus();
     if (k == seg_origin) begin
+      check_replies(1);
       mel_model_reset(int'(NUM_DC), int'(NUM_SG));
       rx.reset();
       col_accepted = '0;
       in_event = 0;
       foreach (svc_sum[i]) svc_sum[i] = 0;
+      svc_received.delete();
+      while (reg_reads.size() > 0 && reg_reads[0].tick < k) void'(reg_reads.pop_front());
       svc_next_group  = 0;
       svc_words_left  = 0;
       dump_frames     = 0;
@@ -796,6 +805,7 @@ module mel_tb_top
       svc_words_total = expected_words;
       svc_words_left = expected_words;
       svc_bits = '0;
+      record_service_head();
       svc_next_group = svc_group == 15 ? 0 : svc_group == groups - 1 ? 15 : svc_group + 1;
       svc_frames++;
       return;
@@ -805,6 +815,9 @@ module mel_tb_top
     svc_bits[44*(svc_words_total-svc_words_left)+:44] = word[43:0];
     svc_words_left--;
     if (svc_words_left > 0) return;
+    svc_received[svc_received.size()-1].last = cycle;
+    for (int index = 0; index < 32; index++)
+    svc_received[svc_received.size()-1].values[index] = longint'(svc_bits[24*index+:24]);
     if (svc_group == 15) begin
       for (int index = 0; index < 13; index++)
       svc_sum[GlobalCounterBase+index] += longint'(svc_bits[24*index+:24]);
@@ -822,6 +835,7 @@ module mel_tb_top
       if (dump_frames > 2) dump_seen[svc_group] = 1;
     end
     check_counters(0);
+    check_replies(0);
   endfunction
 
   // Reported sums against the model, and the configuration corrections the
@@ -872,6 +886,7 @@ module mel_tb_top
     insert_frame(tick, command_frame(OP_REG_WRITE, 8'h04));
     insert_frame(tick + longint'(FRAME_W), command_frame(OP_DATA, 8'(DumpInterval >> 8)));
     insert_frame(tick + 2 * longint'(FRAME_W), command_frame(OP_DATA, 8'(DumpInterval)));
+    svc_writes.push_back('{tick: tick + 3 * longint'(FRAME_W) - 1, interval: DumpInterval});
     dump_snapshot = tick + 3 * longint'(FRAME_W) + 8;
     foreach (dump_seen[g]) dump_seen[g] = 0;
   endfunction
@@ -895,6 +910,118 @@ module mel_tb_top
       finish_run();
     end else if (k > dump_snapshot + DumpLimit) begin
       fail($sformatf("counter readout: no full rotation of service frames within %0d cycles", DumpLimit));
+    end
+  endfunction
+
+  // Service frame schedule
+  // Frame j of a segment falls due at the j-th due time that the SVC_INTERVAL
+  // writes on the line give, or later when due times merged. The first frame,
+  // and every frame whose predecessor had left the lanes by its due time, is
+  // built exactly one cycle after it falls due.
+  function automatic longint svc_due(int j);
+    int count;
+    count = 0;
+    foreach (svc_writes[w]) begin
+      longint first;
+      longint stop;
+      longint interval;
+      first = svc_writes[w].tick + DecodeDelay;
+      interval = longint'(svc_writes[w].interval);
+      if (first < seg_origin || interval == 0) continue;
+      stop = w + 1 < svc_writes.size() ? svc_writes[w+1].tick + DecodeDelay : Never;
+      for (longint due = first + interval; due < stop; due += interval) begin
+        if (count == j) return due;
+        count++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void record_service_head();
+    svc_frame_t frame;
+    longint due;
+    frame.head = cycle;
+    frame.last = -1;
+    frame.group = svc_group;
+    foreach (frame.values[i]) frame.values[i] = 0;
+    if (reg_track) begin
+      due = svc_due(svc_received.size());
+      if (due < 0)
+        fail($sformatf("service frame %0d arrived, but the SVC_INTERVAL writes make only %0d due",
+                       svc_received.size(), svc_received.size()));
+      else if (cycle <= due + 1)
+        fail($sformatf("service frame %0d arrived in cycle %0d, before it fell due in cycle %0d",
+                       svc_received.size(), cycle - seg_origin, due - seg_origin));
+    end
+    svc_received.push_back(frame);
+  endfunction
+
+  // What frame j reported for a counter
+  function automatic longint frame_value(int j, int counter);
+    int group;
+    group = svc_received[j].group;
+    if (group == 15)
+      return counter >= GlobalCounterBase ? svc_received[j].values[counter-GlobalCounterBase] : 0;
+    for (int position = 0; position < 8; position++)
+    if (group * 8 + position < int'(NUM_DC + NUM_SG) &&
+        source_at(group * 8 + position) == counter / 4)
+      return svc_received[j].values[4*position+counter%4];
+    return 0;
+  endfunction
+
+  // Counts of a counter that service frames built before cycle n took away.
+  // A frame built in cycle n itself carries the value that a MON_DATA_LO read
+  // in that cycle returns, so it is not taken away. A frame counts as built
+  // before n when its head arrived by n, or when its build cycle is exact.
+  // Frames still to come were built later, or merged, because the reply
+  // waited for them.
+  function automatic longint reported_before(int counter, longint n);
+    longint sum;
+    bit exact;
+    sum   = 0;
+    exact = 1;
+    for (int j = 0; ; j++) begin
+      longint due;
+      due = svc_due(j);
+      if (j >= svc_received.size()) return sum;
+      if (j > 0 && (due < 0 || svc_received[j-1].last < 0 || svc_received[j-1].last > due))
+        exact = 0;
+      if (svc_received[j].head <= n || (exact && due + 1 < n)) begin
+        sum += frame_value(j, counter);
+      end else if (due >= 0 && due + 1 >= n) begin
+        return sum;
+      end else begin
+        fail($sformatf(
+             "cannot tell whether service frame %0d was built before the MON_DATA_LO read in cycle %0d",
+             j,
+             n - seg_origin
+             ));
+        return sum;
+      end
+    end
+  endfunction
+
+  // Register replies go to the checker in order. A MON_DATA_LO reply waits
+  // until every service frame built before its read has arrived, which is
+  // when the next frame to come cannot have fallen due before the read. At
+  // the end of a segment every waiting reply is checked with what arrived.
+  function automatic void check_replies(bit flush);
+    while (replies.size() > 0 && !finished) begin
+      word_t reply;
+      word_t checked;
+      if (!flush && reg_track && reg_reads.size() > 0 && reg_reads[0].addr == 'h0b) begin
+        longint due;
+        due = svc_due(svc_received.size());
+        if (due >= 0 && due + 1 < reg_reads[0].tick + DecodeDelay) return;
+      end
+      reply   = replies.pop_front();
+      checked = model_view_of_reply(reply);
+      if (finished) return;
+      if (mel_check_word(longint'(checked)) != 0) begin
+        fail($sformatf("word %h: %s", reply, mel_check_message()));
+        return;
+      end
+      words_checked++;
     end
   endfunction
 
@@ -948,7 +1075,7 @@ module mel_tb_top
     snapshot_counter = counter;
     snapshot_tick = read.tick;
     if (counter < 0) return word;
-    adjust = svc_sum[counter];
+    adjust = reported_before(counter, read.tick + DecodeDelay);
     if (verbose > 0)
       $display(
           "reply %h to MON_SEL %03h read at %0d, reported before %0d",
@@ -969,7 +1096,6 @@ module mel_tb_top
     word_type_e word_type;
     int status;
     int lanes;
-    word_t checked;
 
     word_type = word_type_e'(item.word[WORD_W-1-:4]);
     last_word_cycle = k;
@@ -991,13 +1117,17 @@ module mel_tb_top
              ));
     end
 
+    if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
     if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item.word);
-    checked = word_type == WT_REG_READ ? model_view_of_reply(item.word) : item.word;
+    if (word_type == WT_REG_READ) begin
+      replies.push_back(item.word);
+      check_replies(0);
+      return;
+    end
     if (finished) return;
 
-    status = mel_check_word(longint'(checked));
+    status = mel_check_word(longint'(item.word));
     words_checked++;
-    if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
     if (status != 0) begin
       fail($sformatf("word %h: %s", item.word, mel_check_message()));
       return;
@@ -1163,6 +1293,8 @@ module mel_tb_top
       fail("the hang watchdog did not fire");
       return;
     end
+    check_replies(1);
+    if (finished) return;
     mel_model_finish();
     errors = mel_check_end();
     if (errors != 0) begin
