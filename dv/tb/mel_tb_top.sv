@@ -82,8 +82,10 @@ module mel_tb_top
   int                                          reset_next = 0;
 
   // Front ends
-  fe_hit_t                                     col_pending             [   NUM_DC] [$];
-  fe_hit_t                                     strip_pending           [   NUM_SG] [$];
+  // Hits waiting per bus, the double columns first and then the strip groups
+  fe_hit_t                                     fe_pending       [NUM_DC+NUM_SG] [$];
+  longint                                      hits_captured = 0;
+  longint                                      hits_accepted = 0;
   logic       [ NUM_DC-1:0]                    col_accepted = '0;
   logic       [ NUM_SG-1:0][STRIPS_PER_SG-1:0] prompt_next;
   longint                                      fe_seq = 0;
@@ -654,6 +656,7 @@ module mel_tb_top
              ));
       col_accepted[dc] = taken;
       if (taken) begin
+        hits_accepted++;
         if (!running) fail($sformatf("column %0d accepted a hit in reset", dc));
         mel_model_hit(k, dc, int'(col_hit[dc].addr), int'(col_hit[dc].epoch_idx),
                       int'(col_hit[dc].t), int'(col_hit[dc].tot));
@@ -661,6 +664,7 @@ module mel_tb_top
     end
     for (int g = 0; g < NUM_SG; g++) begin
       if (strip_valid[g] && strip_ready[g]) begin
+        hits_accepted++;
         if (!running) fail($sformatf("strip group %0d accepted a hit in reset", g));
         mel_model_hit(k, int'(NUM_DC_MAX) + g, int'(strip_hit[g].strip),
                       int'(strip_hit[g].epoch_idx), int'(strip_hit[g].t), int'(strip_hit[g].tot));
@@ -728,16 +732,18 @@ module mel_tb_top
     entry.epoch_idx = time_bus[TS_W];
     entry.t = time_bus[TS_W-1:0];
     entry.tot = item.tot;
-    if (strip) insert_by_offer(strip_pending[item.source], entry);
-    else insert_by_offer(col_pending[item.source], entry);
+    insert_by_offer(strip ? int'(NUM_DC) + item.source : item.source, entry);
+    hits_captured++;
   endfunction
 
-  // Hits with the same offer cycle keep their capture order
-  function automatic void insert_by_offer(ref fe_hit_t pending[$], input fe_hit_t entry);
+  // Hits with the same offer cycle keep their capture order. The queues are
+  // reached by index, because Verilator 5.052 can drop the changes made
+  // through a ref argument that names one queue of an array.
+  function automatic void insert_by_offer(int bus, fe_hit_t entry);
     int position;
-    position = pending.size();
-    while (position > 0 && pending[position-1].offer > entry.offer) position--;
-    pending.insert(position, entry);
+    position = fe_pending[bus].size();
+    while (position > 0 && fe_pending[bus][position-1].offer > entry.offer) position--;
+    fe_pending[bus].insert(position, entry);
   endfunction
 
   // Strobes and holding-register rules of a lane
@@ -1208,10 +1214,10 @@ module mel_tb_top
 
   // The oldest waiting hit that is due by cycle n, once the bus is free or
   // its hit is being taken
-  function automatic bit next_offer(ref fe_hit_t pending[$], input logic valid, input logic ready,
-                                    input longint n, output fe_hit_t entry);
-    if ((valid && !ready) || pending.size() == 0 || pending[0].offer > n) return 0;
-    entry = pending.pop_front();
+  function automatic bit next_offer(int bus, logic valid, logic ready, longint n,
+                                    output fe_hit_t entry);
+    if ((valid && !ready) || fe_pending[bus].size() == 0 || fe_pending[bus][0].offer > n) return 0;
+    entry = fe_pending[bus].pop_front();
     return 1;
   endfunction
 
@@ -1225,7 +1231,7 @@ module mel_tb_top
     for (int dc = 0; dc < NUM_DC; dc++) begin
       fe_hit_t entry;
       if (col_valid[dc] && col_ready[dc]) col_valid[dc] <= 1'b0;
-      if (next_offer(col_pending[dc], col_valid[dc], col_ready[dc], n, entry)) begin
+      if (next_offer(dc, col_valid[dc], col_ready[dc], n, entry)) begin
         col_valid[dc] <= 1'b1;
         col_hit[dc] <= '{
             addr: PIX_ADDR_W'(entry.index),
@@ -1239,7 +1245,7 @@ module mel_tb_top
     for (int g = 0; g < NUM_SG; g++) begin
       fe_hit_t entry;
       if (strip_valid[g] && strip_ready[g]) strip_valid[g] <= 1'b0;
-      if (next_offer(strip_pending[g], strip_valid[g], strip_ready[g], n, entry)) begin
+      if (next_offer(int'(NUM_DC) + g, strip_valid[g], strip_ready[g], n, entry)) begin
         strip_valid[g] <= 1'b1;
         strip_hit[g] <= '{
             strip: STRIP_IDX_W'(entry.index),
@@ -1295,6 +1301,11 @@ module mel_tb_top
     end
     check_replies(1);
     if (finished) return;
+    if (hits_accepted != hits_captured) begin
+      fail($sformatf("%0d of the %0d hits of the stimulus were accepted at the ports", hits_accepted,
+                     hits_captured));
+      return;
+    end
     mel_model_finish();
     errors = mel_check_end();
     if (errors != 0) begin
