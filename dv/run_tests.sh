@@ -92,6 +92,11 @@ scripted compensation_writes compensation 1
 scripted truncation_counters truncation 1
 scripted open_clusters_counters open_clusters 1
 scripted counter_select counter_select 1
+scripted triggerless_first_switch triggerless_switch 1
+scripted triggerless_first_ts_reset triggerless_ts_reset 1
+scripted reset_mid_traffic reset_traffic 1
+scripted ts_reset_first_tick ts_reset_edge 1
+scripted mon_service_clear mon_service_clear 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

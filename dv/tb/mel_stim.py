@@ -8,6 +8,7 @@ import sys
 FRAME = 16
 OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
 SYNC_PAYLOAD, IDLE_PAYLOAD, CRC_XOR = 0x73, 0xBC, 0xF
+LOCK_SYNCS, DECODE_DELAY, TS_RESET_DELAY, MIN_SWITCH_LEAD = 4, 5, 8, 64
 
 # Register addresses
 ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER = range(6)
@@ -559,6 +560,204 @@ def scenario_ts_reset(stim):
     return 10000
 
 
+# Bring-up at the earliest tick after a release. The SYNC frames start three
+# ticks before the release, so the first frame check (the 16 bits ending at
+# tick 12) already sees a whole SYNC, because its three leading bits are zero
+# like the bits before tick 0. Lock comes on the fourth check at tick 60, and
+# the frame from tick 61 is the first one decoded.
+def early_lock(stim, release):
+    return stim.sync(release - 3, LOCK_SYNCS)
+
+
+# Traffic that leaves some sources alone around a tick
+def quiet(stim, start, end, pixels=(), strips=()):
+    def busy(record):
+        fields = record[1].split()
+        if not start <= record[0] < end or fields[0] not in 'PS':
+            return False
+        return int(fields[2]) in (pixels if fields[0] == 'P' else strips)
+    stim.records = [record for record in stim.records if not busy(record)]
+
+
+# Triggerless from the first command after a release. MODE goes into the
+# shadow bank in the first decoded frame, and the next command makes that
+# bank current, either as an epoch switch at the shortest lead or as a
+# timestamp reset, which takes effect sooner. Returns the first tick of the
+# triggerless epoch.
+def triggerless_bring_up(stim, release, by_ts_reset):
+    tick = early_lock(stim, release)
+    tick = stim.write(tick, MODE, 1)
+    if by_ts_reset:
+        stim.command(tick, [opcode_frame(OP_TS_RESET)])
+        return tick + FRAME - 1 + TS_RESET_DELAY
+    start = tick + 3 * FRAME - 1 + DECODE_DELAY + MIN_SWITCH_LEAD
+    stim.switch(tick, (start - release) & 0xFFFF)
+    return start
+
+
+# Hits through six slices of the first triggerless epoch after reset, on the
+# first tick of the epoch and on both sides of the first slice boundary. The
+# validated epoch before it keeps its last hits, which one VALIDATE claims.
+# The test returns to validated mode so that no slice is left in flight.
+def triggerless_first(stim, by_ts_reset):
+    start = triggerless_bring_up(stim, 0, by_ts_reset)
+    timeline = start if by_ts_reset else 0
+    slice_len = 512
+    end = start + 6 * slice_len
+    stim.traffic(start - 150, end, 0.02, 0.004)
+    quiet(stim, start - 20, start + slice_len + 20, pixels=(3, 4, 5), strips=(1,))
+    for tick, dc in ((start - 1, 3), (start, 4), (start + slice_len - 1, 5),
+                     (start + slice_len, 3)):
+        stim.pixel(tick, dc, 100 + dc, 12)
+    stim.strip(start, 1, 9, 8)
+    stim.strip(start + slice_len - 1, 1, 20, 8)
+    stim.strip(start + slice_len, 1, 21, 8)
+
+    # The phase puts V at start - 1 + L, so the old epoch's last tick lies on
+    # the late edge of the window
+    target = start - 1 + 4095
+    sent = stim.slot(target - 15)
+    stim.validate(sent, phase=target - sent)
+
+    back_at = start + 7500
+    tick = stim.write(start + 6500, MODE, 0)
+    stim.switch(tick, (back_at - timeline) & 0xFFFF)
+    stim.traffic(end, back_at + 300, 0.02, 0.004)
+    return 20000
+
+
+def scenario_triggerless_switch(stim):
+    return triggerless_first(stim, False)
+
+
+def scenario_triggerless_ts_reset(stim):
+    return triggerless_first(stim, True)
+
+
+# A reset in the middle of traffic, with events on two lanes, service frames
+# running, a register read on its way and an epoch switch accepted but not
+# yet due. In the first cycle after the release a pixel and a strip are
+# accepted, one more of each is stamped, and the line starts the earliest
+# lock, so the first register read is decoded 76 ticks after the release.
+def scenario_reset_traffic(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 300), (LANES, 1)])
+    stim.switch(tick, 1500)
+    stim.write(1700, SVC_INTERVAL, 700)
+
+    # The old bank is released about 5,500 ticks after the switch
+    reset_at = 9000
+    tick = stim.write(7600, WINDOW, 100)
+    stim.switch(tick, reset_at + 400)
+    stim.traffic(1000, reset_at + 6000, 0.02, 0.004)
+    stim.validations(1600, reset_at - 200, 250)
+    stim.read(reset_at - 40, ID)
+
+    release = stim.reset(reset_at, 3)
+    stim.tag = 0
+    quiet(stim, reset_at - 300, release + 100, pixels=(40, 41), strips=(3, 4))
+    stim.pixel(release - 2, 40, 7, 0)
+    stim.strip(release - 2, 3, 17, 0)
+    stim.pixel(release, 41, 8, 6)
+    stim.strip(release, 4, 18, 6)
+
+    tick = early_lock(stim, release)
+    for addr in (STATUS, ID, LATENCY, LANES + ACTIVE):
+        tick = stim.read(tick, addr)
+
+    # The first-cycle hits have T = 0 and the reset latency of 4,095
+    stim.validations(tick, release + 3900, 300)
+    tick = stim.validate(release + 4100)
+    stim.validations(tick, release + 6000, 300)
+    return 20000
+
+
+# Timestamp resets in the middle of traffic with accesses on the first tick
+# of the new timeline: a pixel and a strip stamped there and on the tick
+# before, one of each accepted there, the frame after the TS_RESET frame
+# reading STATUS, and a VALIDATE whose window reaches back across the
+# restart. A switch right after the restart is refused, because the shadow
+# is locked.
+def scenario_ts_reset_edge(stim):
+    latency, window = 200, 600
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, latency), (WINDOW, window)])
+    stim.switch(tick, 1200)
+    stim.traffic(1300, 20000, 0.01, 0.002)
+
+    tick = 1400
+    for reset_near in (8000, 15000):
+        while tick < reset_near - 400:
+            tick = stim.any_validate(tick + stim.rng.randrange(200, 450))
+        frames = [validate_frame(stim.tag % 64, 1, 7), opcode_frame(OP_TS_RESET),
+                  opcode_frame(OP_READ, STATUS), validate_frame((stim.tag + 1) % 64, 0, 2),
+                  opcode_frame(OP_READ, LATENCY + ACTIVE), opcode_frame(OP_SWITCH),
+                  opcode_frame(OP_DATA, 0), opcode_frame(OP_DATA, 0x80)]
+        tick = stim.command(tick, frames)
+        sent = tick - FRAME * len(frames)
+        stim.tag += 2
+        first = sent + 2 * FRAME - 1 + TS_RESET_DELAY
+
+        quiet(stim, first - 400, first + 400, pixels=(10, 11, 12), strips=(2, 3, 4))
+        stim.pixel(first, 10, 20, 10)
+        stim.pixel(first + 1, 10, 21, 10)
+        stim.pixel(first - 1, 11, 22, 10)
+        stim.pixel(first - 12, 12, 23, 10)
+        stim.strip(first, 2, 5, 10)
+        stim.strip(first - 1, 3, 6, 10)
+        stim.strip(first - 12, 4, 7, 10)
+
+        # Window from -500 to 100 in the new timeline
+        tick = stim.validate(first + latency + 100)
+    while tick < 19500:
+        tick = stim.any_validate(tick + stim.rng.randrange(200, 450))
+    return 10000
+
+
+# A service frame that reports the late-hit sum one cycle before, in the
+# cycle of, and after a MON_DATA_LO read, and in the middle of and in the
+# cycle of the MON_DATA_HI read that follows. Each round floods more than
+# 2^16 late hits, waits for them to settle, lets nine frames take the
+# rotation to the global group, and then places the global frame's build
+# by the length of the SVC_INTERVAL that makes it due. The read pair after
+# the frame returns what was counted since the clear.
+def scenario_mon_service_clear(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+
+    # Global frame built `offset` cycles after the request of the LO read
+    # reaches the configuration unit, with the HI read one frame later
+    groups = -(-(stim.num_dc + stim.num_sg) // 8)
+    for offset in (-1, 0, 1, 8, 16):
+        start = stim.slot(tick)
+        flood_late_hits(stim, start, start + 2200)
+        stim.write(start, SVC_INTERVAL, 600)
+        stim.write(start + 600 * groups + 50, SVC_INTERVAL, 0)
+
+        # Both requests reach the configuration unit five ticks after their
+        # last bit, and the frame is built one cycle after it falls due
+        write_at = stim.slot(start + 600 * groups + 350, 3)
+        low_at = write_at + 13 * FRAME
+        interval = (low_at + FRAME - 1) - (write_at + 3 * FRAME - 1) + offset - 1
+        stim.write(write_at, SVC_INTERVAL, interval)
+        tick = stim.read(low_at, MON_DATA_LO)
+        tick = stim.read(tick, MON_DATA_HI)
+        tick = stim.write(tick, SVC_INTERVAL, 0)
+        tick = stim.read(tick, MON_DATA_LO)
+        tick = stim.read(tick, MON_DATA_HI) + 200
+    return 20000
+
+
+# Late hits on every double column every other cycle, offered 400 ticks
+# after their stamp against a D_fe of 320, with acceptances from start on
+def flood_late_hits(stim, start, end):
+    offer = 4 + 2 + 400
+    for dc in range(stim.num_dc):
+        for index, hit in enumerate(range(start - offer + dc % 2, end - offer, 2)):
+            stim.pixel(hit, dc, index % 256, 4, 400)
+
+
 # Bursts of eight VALIDATE pairs with the same V at a stalled two-lane output.
 # Each pair claims the same 30 hits of double column 5, so its readout queue
 # fills while the builder waits for the lanes, and every match vector must
@@ -840,6 +1039,11 @@ SCENARIOS = {
     'noepoch': scenario_noepoch,
     'runs': scenario_runs,
     'ts_reset': scenario_ts_reset,
+    'triggerless_switch': scenario_triggerless_switch,
+    'triggerless_ts_reset': scenario_triggerless_ts_reset,
+    'reset_traffic': scenario_reset_traffic,
+    'ts_reset_edge': scenario_ts_reset_edge,
+    'mon_service_clear': scenario_mon_service_clear,
     'pairs': scenario_pairs,
     'defer': scenario_defer,
     'slip': scenario_slip,
