@@ -8,6 +8,7 @@ import sys
 FRAME = 16
 OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
 SYNC_PAYLOAD, IDLE_PAYLOAD, CRC_XOR = 0x73, 0xBC, 0xF
+LOCK_SYNCS, DECODE_DELAY, TS_RESET_DELAY, MIN_SWITCH_LEAD = 4, 5, 8, 64
 
 # Register addresses
 ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER = range(6)
@@ -90,6 +91,11 @@ class Stimulus:
         return self.command(tick, [opcode_frame(OP_WRITE, addr), opcode_frame(OP_DATA, data >> 8),
                                    opcode_frame(OP_DATA, data & 0xFF)])
 
+    def writes(self, tick, settings):
+        for addr, data in settings:
+            tick = self.write(tick, addr, data)
+        return tick
+
     def read(self, tick, addr):
         return self.command(tick, [opcode_frame(OP_READ, addr)])
 
@@ -107,6 +113,10 @@ class Stimulus:
         self.tag += 1
         return end
 
+    # A VALIDATE from either source with any phase
+    def any_validate(self, tick):
+        return self.validate(tick, self.rng.randrange(2), self.rng.randrange(16))
+
     # Particles and other records
     def pixel(self, tick, dc, addr, tot, extra=0):
         self.records.append((tick, 'P %d %d %d %d %d' % (tick, dc, addr, tot, extra)))
@@ -115,6 +125,10 @@ class Stimulus:
     def strip(self, tick, group, strip, tot, extra=0):
         self.records.append((tick, 'S %d %d %d %d %d' % (tick, group, strip, tot, extra)))
         self.end = max(self.end, tick + tot + extra + 4)
+
+    # Source numbers as in hit words
+    def sources(self):
+        return list(range(self.num_dc)) + [64 + g for g in range(self.num_sg)]
 
     def upset(self, tick, copy, position):
         self.records.append((tick, 'U %d %d %d' % (tick, copy, position)))
@@ -162,8 +176,7 @@ class Stimulus:
 def scenario_tmr(stim):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_GAMMA, 20)
-    tick = stim.write(tick, MON_SEL, GLOBAL | 12)
+    tick = stim.writes(tick, [(COMP_GAMMA, 20), (MON_SEL, GLOBAL | 12)])
     stim.traffic(1000, 52000, 0.02, 0.004)
     stim.validations(1000, 52000, 900)
 
@@ -206,10 +219,12 @@ def scenario_monitor(stim):
     tick = stim.sync(0)
 
     # Masks of the next epoch, then the switch
-    tick = stim.write(tick, MASK_ADDR, 5 << 8 | 2)
-    tick = stim.write(tick, MASK_DATA, 0x0020)
-    tick = stim.write(tick, MASK_ADDR, (64 + 1) << 8)
-    tick = stim.write(tick, MASK_DATA, 0x0008)
+    tick = stim.writes(tick, [
+        (MASK_ADDR, 5 << 8 | 2),
+        (MASK_DATA, 0x0020),
+        (MASK_ADDR, (64 + 1) << 8),
+        (MASK_DATA, 0x0008),
+    ])
     switch_at = tick + 600
     tick = stim.switch(tick, switch_at)
     stim.write(tick + 32, WINDOW, 200)
@@ -242,7 +257,7 @@ def scenario_monitor(stim):
     # Stop the frames, wait for the last one, then read every counter
     tick = stim.write(86000, SVC_INTERVAL, 0)
     tick += 6000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+    for source in stim.sources():
         for counter in range(4):
             tick = stim.read_counter(tick, source << 2 | counter)
     for counter in range(13):
@@ -296,23 +311,19 @@ def scenario_registers(stim):
     masks = [(5 << 8 | 2, 0x0020), (63 << 8 | 15, 0x8001), (0, 0x1234), ((64 + 1) << 8, 0xA5A5),
              ((64 + 1) << 8 | 1, 0x5A5A)]
     for addr, data in masks:
-        tick = stim.write(tick, MASK_ADDR, addr)
-        tick = stim.write(tick, MASK_DATA, data)
+        tick = stim.writes(tick, [(MASK_ADDR, addr), (MASK_DATA, data)])
     for addr, _ in masks + [((64 + 1) << 8 | 5, 0), (72 << 8, 0), (127 << 8 | 3, 0)]:
         for bank in (0x80, 0):
             tick = stim.write(tick, MASK_ADDR, addr | bank)
             tick = stim.read(tick, MASK_DATA)
-    tick = stim.write(tick, MASK_ADDR, 72 << 8)
-    tick = stim.write(tick, MASK_DATA, 0xFFFF)
+    tick = stim.writes(tick, [(MASK_ADDR, 72 << 8), (MASK_DATA, 0xFFFF)])
 
     # Switch, then refused writes, switch and reset while the shadow is locked
     tick = stim.read(tick, STATUS)
     switch_at = tick + 2000
     tick = stim.switch(tick, switch_at)
     tick = stim.read(tick + 200, STATUS)
-    tick = stim.write(tick, WINDOW, 77)
-    tick = stim.write(tick, MASK_DATA, 0x7777)
-    tick = stim.write(tick, COMP_GAMMA, 5)
+    tick = stim.writes(tick, [(WINDOW, 77), (MASK_DATA, 0x7777), (COMP_GAMMA, 5)])
     tick = stim.switch(tick, (switch_at + 1000) & 0xFFFF)
     tick = stim.command(tick, [opcode_frame(OP_TS_RESET)])
     tick = stim.read(tick, WINDOW)
@@ -357,8 +368,7 @@ def scenario_lanes(stim):
     stim.settings.append('lanes_stall 40')
     stim.settings.append('lane_skew 7')
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 600)
-    tick = stim.write(tick, WINDOW, 200)
+    tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
     counts = [2, 4, 3, 1, 3, 2, 4, 1, 4, 2]
     switch_at = 3000
     for index, lanes in enumerate(counts):
@@ -433,9 +443,7 @@ def scenario_hang(stim):
 # VALIDATE right after a gamma one is complete first, yet must follow it
 def scenario_order(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_FOCAL, 600)
-    tick = stim.write(tick, LATENCY, 100)
-    tick = stim.write(tick, WINDOW, 300)
+    tick = stim.writes(tick, [(COMP_FOCAL, 600), (LATENCY, 100), (WINDOW, 300)])
     stim.switch(tick, 1500)
     stim.traffic(1000, 30000, 0.05, 0.01)
     tick = 3000
@@ -471,15 +479,11 @@ def scenario_noepoch(stim):
 # VALIDATE run first.
 def scenario_runs(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 0)
-    tick = stim.write(tick, WINDOW, 20)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
     stim.switch(tick, 800)
 
     # Epoch 0 is released about 4,460 ticks after the switch
-    tick = stim.write(5600, MODE, 1)
-    tick = stim.write(tick, SLICE_LEN, 256)
-    tick = stim.write(tick, DFE, 100)
+    tick = stim.writes(5600, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
     triggerless_at = 7000
     stim.switch(tick, triggerless_at)
 
@@ -500,8 +504,7 @@ def scenario_runs(stim):
 
     # Back to validated mode, which ends the slices
     validated_at = triggerless_at + 5000
-    tick = stim.write(triggerless_at + 3000, MODE, 0)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(triggerless_at + 3000, [(MODE, 0), (DFE, 1023)])
     stim.switch(tick, validated_at)
     stim.traffic(800, validated_at + 3000, 0.01, 0.002)
     tick = validated_at + 600
@@ -522,40 +525,237 @@ def scenario_runs(stim):
 # latency 300 and D_fe 1,023 a slot waits about 740 ticks for its windows.
 def scenario_ts_reset(stim):
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_GAMMA, 20)
-    tick = stim.write(tick, COMP_FOCAL, 50)
-    tick = stim.write(tick, LATENCY, 300)
-    tick = stim.write(tick, WINDOW, 1000)
-    tick = stim.write(tick, DFE, 1023)
+    tick = stim.writes(tick, [
+        (COMP_GAMMA, 20),
+        (COMP_FOCAL, 50),
+        (LATENCY, 300),
+        (WINDOW, 1000),
+        (DFE, 1023),
+    ])
     stim.switch(tick, 1200)
 
     # The new timelines use their own latency and window
-    tick = stim.write(6000, LATENCY, 200)
-    tick = stim.write(tick, WINDOW, 600)
+    tick = stim.writes(6000, [(LATENCY, 200), (WINDOW, 600)])
 
     # One lane keeps up with an event of about ten hits every 300 ticks
     stim.traffic(1300, 24000, 0.01, 0.002)
     tick = 6500
     for reset_near in (11000, 17000):
         while tick < reset_near - 300:
-            tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
-                                 phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick + stim.rng.randrange(150, 450))
 
         # A burst, then the reset between two VALIDATE frames
         for _ in range(4):
-            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick)
         frames = [validate_frame(stim.tag % 64, 1, 15), opcode_frame(OP_TS_RESET),
                   validate_frame((stim.tag + 1) % 64, 0, 3)]
         tick = stim.command(tick, frames)
         stim.tag += 2
         for _ in range(3):
-            tick = stim.validate(tick, source=stim.rng.randrange(2), phase=stim.rng.randrange(16))
+            tick = stim.any_validate(tick)
         tick += 100
 
     while tick < 23000:
-        tick = stim.validate(tick + stim.rng.randrange(150, 450), source=stim.rng.randrange(2),
-                             phase=stim.rng.randrange(16))
+        tick = stim.any_validate(tick + stim.rng.randrange(150, 450))
     return 10000
+
+
+# Bring-up at the earliest tick after a release. The SYNC frames start three
+# ticks before the release, so the first frame check (the 16 bits ending at
+# tick 12) already sees a whole SYNC, because its three leading bits are zero
+# like the bits before tick 0. Lock comes on the fourth check at tick 60, and
+# the frame from tick 61 is the first one decoded.
+def early_lock(stim, release):
+    return stim.sync(release - 3, LOCK_SYNCS)
+
+
+# Traffic that leaves some sources alone around a tick
+def quiet(stim, start, end, pixels=(), strips=()):
+    def busy(record):
+        fields = record[1].split()
+        if not start <= record[0] < end or fields[0] not in 'PS':
+            return False
+        return int(fields[2]) in (pixels if fields[0] == 'P' else strips)
+    stim.records = [record for record in stim.records if not busy(record)]
+
+
+# Triggerless from the first command after a release. MODE goes into the
+# shadow bank in the first decoded frame, and the next command makes that
+# bank current, either as an epoch switch at the shortest lead or as a
+# timestamp reset, which takes effect sooner. Returns the first tick of the
+# triggerless epoch.
+def triggerless_bring_up(stim, release, by_ts_reset):
+    tick = early_lock(stim, release)
+    tick = stim.write(tick, MODE, 1)
+    if by_ts_reset:
+        stim.command(tick, [opcode_frame(OP_TS_RESET)])
+        return tick + FRAME - 1 + TS_RESET_DELAY
+    start = tick + 3 * FRAME - 1 + DECODE_DELAY + MIN_SWITCH_LEAD
+    stim.switch(tick, (start - release) & 0xFFFF)
+    return start
+
+
+# Hits through six slices of the first triggerless epoch after reset, on the
+# first tick of the epoch and on both sides of the first slice boundary. The
+# validated epoch before it keeps its last hits, which one VALIDATE claims.
+# The test returns to validated mode so that no slice is left in flight.
+def triggerless_first(stim, by_ts_reset):
+    start = triggerless_bring_up(stim, 0, by_ts_reset)
+    timeline = start if by_ts_reset else 0
+    slice_len = 512
+    end = start + 6 * slice_len
+    stim.traffic(start - 150, end, 0.02, 0.004)
+    quiet(stim, start - 20, start + slice_len + 20, pixels=(3, 4, 5), strips=(1,))
+    for tick, dc in ((start - 1, 3), (start, 4), (start + slice_len - 1, 5),
+                     (start + slice_len, 3)):
+        stim.pixel(tick, dc, 100 + dc, 12)
+    stim.strip(start, 1, 9, 8)
+    stim.strip(start + slice_len - 1, 1, 20, 8)
+    stim.strip(start + slice_len, 1, 21, 8)
+
+    # The phase puts V at start - 1 + L, so the old epoch's last tick lies on
+    # the late edge of the window
+    target = start - 1 + 4095
+    sent = stim.slot(target - 15)
+    stim.validate(sent, phase=target - sent)
+
+    back_at = start + 7500
+    tick = stim.write(start + 6500, MODE, 0)
+    stim.switch(tick, (back_at - timeline) & 0xFFFF)
+    stim.traffic(end, back_at + 300, 0.02, 0.004)
+    return 20000
+
+
+def scenario_triggerless_switch(stim):
+    return triggerless_first(stim, False)
+
+
+def scenario_triggerless_ts_reset(stim):
+    return triggerless_first(stim, True)
+
+
+# A reset in the middle of traffic, with events on two lanes, service frames
+# running, a register read on its way and an epoch switch accepted but not
+# yet due. In the first cycle after the release a pixel and a strip are
+# accepted, one more of each is stamped, and the line starts the earliest
+# lock, so the first register read is decoded 76 ticks after the release.
+def scenario_reset_traffic(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 300), (LANES, 1)])
+    stim.switch(tick, 1500)
+    stim.write(1700, SVC_INTERVAL, 700)
+
+    # The old bank is released about 5,500 ticks after the switch
+    reset_at = 9000
+    tick = stim.write(7600, WINDOW, 100)
+    stim.switch(tick, reset_at + 400)
+    stim.traffic(1000, reset_at + 6000, 0.02, 0.004)
+    stim.validations(1600, reset_at - 200, 250)
+    stim.read(reset_at - 40, ID)
+
+    release = stim.reset(reset_at, 3)
+    stim.tag = 0
+    quiet(stim, reset_at - 300, release + 100, pixels=(40, 41), strips=(3, 4))
+    stim.pixel(release - 2, 40, 7, 0)
+    stim.strip(release - 2, 3, 17, 0)
+    stim.pixel(release, 41, 8, 6)
+    stim.strip(release, 4, 18, 6)
+
+    tick = early_lock(stim, release)
+    for addr in (STATUS, ID, LATENCY, LANES + ACTIVE):
+        tick = stim.read(tick, addr)
+
+    # The first-cycle hits have T = 0 and the reset latency of 4,095
+    stim.validations(tick, release + 3900, 300)
+    tick = stim.validate(release + 4100)
+    stim.validations(tick, release + 6000, 300)
+    return 20000
+
+
+# Timestamp resets in the middle of traffic with accesses on the first tick
+# of the new timeline: a pixel and a strip stamped there and on the tick
+# before, one of each accepted there, the frame after the TS_RESET frame
+# reading STATUS, and a VALIDATE whose window reaches back across the
+# restart. A switch right after the restart is refused, because the shadow
+# is locked.
+def scenario_ts_reset_edge(stim):
+    latency, window = 200, 600
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, latency), (WINDOW, window)])
+    stim.switch(tick, 1200)
+    stim.traffic(1300, 20000, 0.01, 0.002)
+
+    tick = 1400
+    for reset_near in (8000, 15000):
+        while tick < reset_near - 400:
+            tick = stim.any_validate(tick + stim.rng.randrange(200, 450))
+        frames = [validate_frame(stim.tag % 64, 1, 7), opcode_frame(OP_TS_RESET),
+                  opcode_frame(OP_READ, STATUS), validate_frame((stim.tag + 1) % 64, 0, 2),
+                  opcode_frame(OP_READ, LATENCY + ACTIVE), opcode_frame(OP_SWITCH),
+                  opcode_frame(OP_DATA, 0), opcode_frame(OP_DATA, 0x80)]
+        tick = stim.command(tick, frames)
+        sent = tick - FRAME * len(frames)
+        stim.tag += 2
+        first = sent + 2 * FRAME - 1 + TS_RESET_DELAY
+
+        quiet(stim, first - 400, first + 400, pixels=(10, 11, 12), strips=(2, 3, 4))
+        stim.pixel(first, 10, 20, 10)
+        stim.pixel(first + 1, 10, 21, 10)
+        stim.pixel(first - 1, 11, 22, 10)
+        stim.pixel(first - 12, 12, 23, 10)
+        stim.strip(first, 2, 5, 10)
+        stim.strip(first - 1, 3, 6, 10)
+        stim.strip(first - 12, 4, 7, 10)
+
+        # Window from -500 to 100 in the new timeline
+        tick = stim.validate(first + latency + 100)
+    while tick < 19500:
+        tick = stim.any_validate(tick + stim.rng.randrange(200, 450))
+    return 10000
+
+
+# A service frame that reports the late-hit sum one cycle before, in the
+# cycle of, and after a MON_DATA_LO read, and in the middle of and in the
+# cycle of the MON_DATA_HI read that follows. Each round floods more than
+# 2^16 late hits, waits for them to settle, lets nine frames take the
+# rotation to the global group, and then places the global frame's build
+# by the length of the SVC_INTERVAL that makes it due. The read pair after
+# the frame returns what was counted since the clear.
+def scenario_mon_service_clear(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+
+    # Global frame built `offset` cycles after the request of the LO read
+    # reaches the configuration unit, with the HI read one frame later
+    groups = -(-(stim.num_dc + stim.num_sg) // 8)
+    for offset in (-1, 0, 1, 8, 16):
+        start = stim.slot(tick)
+        flood_late_hits(stim, start, start + 2200)
+        stim.write(start, SVC_INTERVAL, 600)
+        stim.write(start + 600 * groups + 50, SVC_INTERVAL, 0)
+
+        # Both requests reach the configuration unit five ticks after their
+        # last bit, and the frame is built one cycle after it falls due
+        write_at = stim.slot(start + 600 * groups + 350, 3)
+        low_at = write_at + 13 * FRAME
+        interval = (low_at + FRAME - 1) - (write_at + 3 * FRAME - 1) + offset - 1
+        stim.write(write_at, SVC_INTERVAL, interval)
+        tick = stim.read(low_at, MON_DATA_LO)
+        tick = stim.read(tick, MON_DATA_HI)
+        tick = stim.write(tick, SVC_INTERVAL, 0)
+        tick = stim.read(tick, MON_DATA_LO)
+        tick = stim.read(tick, MON_DATA_HI) + 200
+    return 20000
+
+
+# Late hits on every double column every other cycle, offered 400 ticks
+# after their stamp against a D_fe of 320, with acceptances from start on
+def flood_late_hits(stim, start, end):
+    offer = 4 + 2 + 400
+    for dc in range(stim.num_dc):
+        for index, hit in enumerate(range(start - offer + dc % 2, end - offer, 2)):
+            stim.pixel(hit, dc, index % 256, 4, 400)
 
 
 # Bursts of eight VALIDATE pairs with the same V at a stalled two-lane output.
@@ -567,9 +767,7 @@ def scenario_ts_reset(stim):
 def scenario_pairs(stim):
     stim.settings.append('lanes_stall 100')
     tick = stim.sync(0)
-    tick = stim.write(tick, COMP_FOCAL, FRAME)
-    tick = stim.write(tick, WINDOW, 1000)
-    tick = stim.write(tick, LANES, 1)
+    tick = stim.writes(tick, [(COMP_FOCAL, FRAME), (WINDOW, 1000), (LANES, 1)])
     stim.switch(tick, 800)
 
     full_dc = 5 % stim.num_dc
@@ -788,8 +986,7 @@ def scenario_compensation(stim):
 def capped_event(stim, pixel_rows, pixel_step, strip_rows, strip_step):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
-    tick = stim.write(tick, LATENCY, 400)
-    tick = stim.write(tick, WINDOW, 1000)
+    tick = stim.writes(tick, [(LATENCY, 400), (WINDOW, 1000)])
     stim.switch(tick, 1500)
 
     for i in range(pixel_rows):
@@ -801,7 +998,7 @@ def capped_event(stim, pixel_rows, pixel_step, strip_rows, strip_step):
     tick = stim.validate(3360)
 
     tick = 10000
-    for source in list(range(stim.num_dc)) + [64 + g for g in range(stim.num_sg)]:
+    for source in stim.sources():
         for counter in (0, 1, 3):
             tick = stim.read_counter(tick, source << 2 | counter)
     return 20000
@@ -842,6 +1039,11 @@ SCENARIOS = {
     'noepoch': scenario_noepoch,
     'runs': scenario_runs,
     'ts_reset': scenario_ts_reset,
+    'triggerless_switch': scenario_triggerless_switch,
+    'triggerless_ts_reset': scenario_triggerless_ts_reset,
+    'reset_traffic': scenario_reset_traffic,
+    'ts_reset_edge': scenario_ts_reset_edge,
+    'mon_service_clear': scenario_mon_service_clear,
     'pairs': scenario_pairs,
     'defer': scenario_defer,
     'slip': scenario_slip,
