@@ -79,7 +79,9 @@ MUTANT_SIM := $(TB_BUILD)/mutant/Vmel_tb_top
 .PHONY: mutants mutants-all tb-mutant
 tb-mutant: $(MUTANT_SIM)
 
+# The old binary is removed so that a changed model library always relinks
 $(MUTANT_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	rm -f $@
 	verilator $(TB_VFLAGS) -fno-inline --output-groups 0 -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 

@@ -5,8 +5,10 @@ COV_SIM   := $(COV_BUILD)/sim/Vmel_tb_top
 
 .PHONY: coverage
 
+# The old binary is removed so that a changed model library always relinks
 $(COV_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	@mkdir -p $(@D)
+	rm -f $@
 	verilator $(TB_VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
