@@ -39,75 +39,15 @@ module mel_match_buffer_tb
 
   // DUT with the payload type of its source
   if (STRIP_PAYLOAD) begin : g_strip
-    strip_payload_t wr_payload_typed;
-    strip_payload_t cp_payload_typed;
-
-    assign wr_payload_typed = strip_payload_t'(wr_payload[PayloadW-1:0]);
-    assign cp_payload = payload_bits_t'(cp_payload_typed);
-
-    mel_match_buffer #(
+    mel_match_buffer_tb_dut #(
         .payload_t(strip_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .wr_valid_i  (wr_valid),
-        .wr_drop_i   (wr_drop),
-        .wr_payload_i(wr_payload_typed),
-        .wr_t_i      (wr_t),
-        .wr_epoch_i  (wr_epoch),
-        .bcast_i     (bcast),
-        .horizon_i   (horizon),
-        .release_i   (rel),
-        .ne_o        (ne),
-        .credit_o    (credit),
-        .cp_valid_o  (cp_valid),
-        .cp_ready_i  (cp_ready),
-        .cp_marker_o (cp_marker),
-        .cp_slot_o   (cp_slot),
-        .cp_payload_o(cp_payload_typed),
-        .cp_t_o      (cp_t),
-        .cp_epoch_o  (cp_epoch),
-        .cp_loss_o   (cp_loss),
-        .overflow_o  (overflow),
-        .expired_o   (expired),
-        .used_o      (used)
-    );
+    ) u_dut (.*);
   end else begin : g_dc
-    dc_payload_t wr_payload_typed;
-    dc_payload_t cp_payload_typed;
-
-    assign wr_payload_typed = dc_payload_t'(wr_payload[PayloadW-1:0]);
-    assign cp_payload = payload_bits_t'(cp_payload_typed);
-
-    mel_match_buffer #(
+    mel_match_buffer_tb_dut #(
         .payload_t(dc_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .wr_valid_i  (wr_valid),
-        .wr_drop_i   (wr_drop),
-        .wr_payload_i(wr_payload_typed),
-        .wr_t_i      (wr_t),
-        .wr_epoch_i  (wr_epoch),
-        .bcast_i     (bcast),
-        .horizon_i   (horizon),
-        .release_i   (rel),
-        .ne_o        (ne),
-        .credit_o    (credit),
-        .cp_valid_o  (cp_valid),
-        .cp_ready_i  (cp_ready),
-        .cp_marker_o (cp_marker),
-        .cp_slot_o   (cp_slot),
-        .cp_payload_o(cp_payload_typed),
-        .cp_t_o      (cp_t),
-        .cp_epoch_o  (cp_epoch),
-        .cp_loss_o   (cp_loss),
-        .overflow_o  (overflow),
-        .expired_o   (expired),
-        .used_o      (used)
-    );
+    ) u_dut (.*);
   end
 
   always #(ClockHalf) clk = ~clk;
@@ -590,5 +530,76 @@ module mel_match_buffer_tb
     drain();
     finish_run();
   end
+
+endmodule
+
+// The match core behind the testbench's untyped payload bus
+module mel_match_buffer_tb_dut
+  import mel_pkg::*;
+  import mel_match_buffer_tb_pkg::*;
+#(
+    parameter type payload_t = dc_payload_t,
+    parameter int unsigned DEPTH = DC_DEPTH,
+    localparam int unsigned UsedW = $clog2(DEPTH + 1)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           wr_valid,
+    input  logic                           wr_drop,
+    input  payload_bits_t                  wr_payload,
+    input  tsx_t                           wr_t,
+    input  logic                           wr_epoch,
+    input  bcast_t                         bcast,
+    input  horizon_t                       horizon,
+    input  release_t                       rel,
+    output logic                           ne,
+    output logic                           credit,
+    output logic                           cp_valid,
+    input  logic                           cp_ready,
+    output logic                           cp_marker,
+    output logic          [    SLOT_W-1:0] cp_slot,
+    output payload_bits_t                  cp_payload,
+    output ts_t                            cp_t,
+    output logic                           cp_epoch,
+    output logic          [LOSS_CNT_W-1:0] cp_loss,
+    output logic                           overflow,
+    output logic                           expired,
+    output logic          [     UsedW-1:0] used
+);
+
+  payload_t wr_payload_typed;
+  payload_t cp_payload_typed;
+
+  assign wr_payload_typed = payload_t'(wr_payload[$bits(payload_t)-1:0]);
+  assign cp_payload = payload_bits_t'(cp_payload_typed);
+
+  mel_match_buffer #(
+      .payload_t(payload_t),
+      .DEPTH    (DEPTH)
+  ) u_match_buffer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid_i  (wr_valid),
+      .wr_drop_i   (wr_drop),
+      .wr_payload_i(wr_payload_typed),
+      .wr_t_i      (wr_t),
+      .wr_epoch_i  (wr_epoch),
+      .bcast_i     (bcast),
+      .horizon_i   (horizon),
+      .release_i   (rel),
+      .ne_o        (ne),
+      .credit_o    (credit),
+      .cp_valid_o  (cp_valid),
+      .cp_ready_i  (cp_ready),
+      .cp_marker_o (cp_marker),
+      .cp_slot_o   (cp_slot),
+      .cp_payload_o(cp_payload_typed),
+      .cp_t_o      (cp_t),
+      .cp_epoch_o  (cp_epoch),
+      .cp_loss_o   (cp_loss),
+      .overflow_o  (overflow),
+      .expired_o   (expired),
+      .used_o      (used)
+  );
 
 endmodule
