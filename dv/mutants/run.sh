@@ -289,35 +289,69 @@ results=()
 for id in "${ids[@]}"; do
   results+=("$out/$id.result")
 done
-cat "${results[@]}"
+cat "${results[@]}" 2> /dev/null
 command -v ccache > /dev/null && ccache --show-stats | grep -E '^ *(Hits|Misses):' | head -2 | sed 's/^ */ccache /'
 
+# Outcome of every row. A result that is missing, holds more than one line
+# or names no known outcome counts as an error, never as a kill.
+declare -A outcome
+for id in "${ids[@]}"; do
+  word=$(awk -v id="$id" 'NR == 1 && $1 == id { print $2 } NR > 1 { print "UNPARSED" }' \
+    "$out/$id.result" 2> /dev/null | tail -1)
+  case $word in
+    KILLED|SURVIVED|ERROR|NOBUILD|GONE|AMBIGUOUS) ;;
+    BUILT) [ $build_only -eq 1 ] || word=UNPARSED ;;
+    *) word=UNPARSED ;;
+  esac
+  outcome[$id]=$word
+done
+
+rows_with() {
+  local id
+  for id in "${ids[@]}"; do
+    [[ " $* " == *" ${outcome[$id]} "* ]] && echo "$id"
+  done | tr '\n' ' '
+}
+
 status=0
-bad=$(cat "${results[@]}" | awk '$2 ~ /^(GONE|AMBIGUOUS|NOBUILD|ERROR)$/ { print $1 }' | tr '\n' ' ')
-missing=$(for id in "${ids[@]}"; do [ -s "$out/$id.result" ] || echo "$id"; done | tr '\n' ' ')
-if [ -n "$bad$missing" ]; then
-  echo "mutants: rows that did not run to a result: $bad$missing"
-  status=1
-fi
+unfinished=$(rows_with ERROR AMBIGUOUS UNPARSED)
+[ -n "$unfinished" ] && echo "mutants: rows that ended in error: $unfinished"
+[ -n "$(rows_with NOBUILD)" ] && echo "mutants: rows that do not build: $(rows_with NOBUILD)"
+[ -n "$(rows_with GONE)" ] && echo "mutants: rows whose line is gone: $(rows_with GONE)"
+errors=$(wc -w <<< "$unfinished")
+no_build=$(rows_with NOBUILD | wc -w)
+gone=$(rows_with GONE | wc -w)
+[ $((errors + no_build + gone)) -eq 0 ] || status=1
 
 if [ $build_only -eq 1 ]; then
-  echo "mutants: $(cat "${results[@]}" | grep -c ' BUILT ') of ${#ids[@]} built in $((SECONDS - start)) s"
+  echo "mutants: ${#ids[@]} rows, $(rows_with BUILT | wc -w) built, $errors error," \
+    "$no_build no-build, $gone gone, $((SECONDS - start)) s"
   exit $status
 fi
 
-killed=$(cat "${results[@]}" | grep -c ' KILLED ')
-survived=$(cat "${results[@]}" | grep -c ' SURVIVED ')
-
-# A survivor passes only when survivors.txt lists it with its reason
+# A survivor passes only when survivors.txt lists it with a reason
+killed=$(rows_with KILLED | wc -w)
+listed_count=0
+unlisted=0
 waived=0
-for id in $(cat "${results[@]}" | awk '$2 == "SURVIVED" { print $1 }'); do
-  if reason=$(awk -v id="$id" '$1 == id { $1 = ""; print; found = 1 } END { exit !found }' "$listed"); then
-    echo "$id survived, listed:$reason"
-    [[ $reason == " waived"* ]] && waived=$((waived + 1))
+for id in $(rows_with SURVIVED); do
+  reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print; exit }' "$listed")
+  if [ -n "$reason" ]; then
+    echo "$id survived, listed: $reason"
+    listed_count=$((listed_count + 1))
+    [[ $reason == waived* ]] && waived=$((waived + 1))
   else
-    echo "$id survived and is not listed in $listed"
+    echo "$id survived and is not listed with a reason in $listed"
+    unlisted=$((unlisted + 1))
     status=1
   fi
 done
-echo "mutants: $killed of ${#ids[@]} killed, $survived survived ($waived waived), $((SECONDS - start)) s"
+
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "mutants: no rows to run"
+  status=1
+fi
+echo "mutants: ${#ids[@]} rows, $killed killed, $listed_count survived and listed ($waived waived)," \
+  "$unlisted survived and not listed, $errors error, $no_build no-build, $gone gone," \
+  "$((SECONDS - start)) s"
 exit $status
