@@ -92,9 +92,9 @@ First review
      - The unit test ``full`` at all three depths, with out-of-order drops
        and a drop merged into a full record set as required cover points,
        and the match-core reach run (a drop merged into a full record set).
-       No directed top-level test drops hits out of ``T`` order, since
-       ``corner_full_buffer`` drops its eight hits in ``T`` order. Of the
-       loss-covered runs, ``fullload_2`` and ``reconfig_1`` lost no hit in
+       ``corner_drop_order`` drops a large-ToT hit after three younger ones
+       in a double column and on a full cluster table, with a window that
+       claims only it, and runs exact. Of the loss-covered runs, ``fullload_2`` and ``reconfig_1`` lost no hit in
        the runs recorded in the README, so their loss checks met no drop
        record there, and no figure is recorded for ``fullload_1``.
        The merge across epochs is covered by ``corner_loss_switch`` (S5).
@@ -119,13 +119,17 @@ First review
        horizon free), which shows that the release comes only after
        ``D_fe + M_IN`` past ``X - 1``, and the same check as an assertion in
        ``mel_reconfig``. ``mel_ho_sim`` keeps the horizon close behind the
-       current tick, so there the wait can decide a release. No
-       top-level test makes it decide one. In validated and triggerless mode
-       the old horizon already holds the bank longer, so
-       ``corner_switch_open``, whose last old-epoch hit arrives ``D_fe``
-       after ``X - 1``, passes without the wait. Only a self-validation
-       epoch with ``L + W + 8`` below ``D_fe + M_IN`` would show it at the
-       top level, and no test has one. The discard of a hit whose index is no
+       current tick, so there the wait can decide a release. In validated
+       and triggerless mode the old horizon already holds the bank longer,
+       so ``corner_switch_open``, whose last old-epoch hit arrives ``D_fe``
+       after ``X - 1``, passes without the wait. ``corner_self_release``
+       switches out of a self-validation epoch with ``L + W + 8`` below
+       ``D_fe + M_IN``, where the wait decides: a pixel and a strip stamped
+       on ``X - 1`` and accepted ``D_fe`` late are stored under the old
+       epoch, a switch that arrives before the wait has passed is refused,
+       and STATUS shows the old epoch live and then released. No event
+       claims the late hits, because any slot whose window holds ``X - 1``
+       keeps the horizon at least that long itself. The discard of a hit whose index is no
        longer live is covered by ``monitor_service`` (an old-epoch hit that
        arrives long after the release).
    * - R8
@@ -137,7 +141,7 @@ First review
        with CRC errors, and lock lost by CRC errors and by slips), and
        ``cmd_slips`` (VALIDATEs lost while the decoder hunts), all checked
        against the tag-continuity invariant. The table's ``numbers`` task,
-       bounded from reset, covers the lost runs in the table.
+       proved by induction, covers the lost runs in the table.
    * - R9
      - Place and route of the 8 + 2 build is far beyond the flow's size.
      - Budget
@@ -173,10 +177,9 @@ First review
      - Slices are 256 to 1,024 ticks, and the builder skips an empty source
        with at most one idle cycle.
      - ``triggerless_256`` and ``triggerless_1024`` run the stated hit load
-       on two lanes at both slice limits and report loss and slice latency.
-       They do not fail on a refused slice or on a loss covered by a loss
-       word, so the absence of busy records and lost hits rests on their
-       reported figures, recorded in the README, rather than on a check. ``slices`` and
+       on two lanes at both slice limits, compared word for word, and fail
+       on any run record or loss word, so a refused slice or a lost hit
+       fails them. They report the slice latency. ``slices`` and
        ``slices_3`` cover the slice tiling and the cut at a switch.
    * - R12
      - Ten-word service frames forced counters that wrapped in milliseconds.
@@ -347,7 +350,10 @@ same form.
      - The slicer loads the slice length before it places the first slice.
      - An assertion on the first slice length in ``mel_vt_slicer``. No
        test exercises it. No top-level test can start a bank triggerless
-       from reset, because the reset mode is validated. ``mel_vt_sim``
+       from reset, because the reset mode is validated.
+       ``triggerless_first_switch`` and ``triggerless_first_ts_reset`` start
+       the first triggerless epoch as early as the ports allow (ticks 225
+       and 132), but that start is a switch, which restarts the slicer. ``mel_vt_sim``
        starts with a triggerless bank, but an epoch command reaches the
        slicer before its first slice is offered, so it does not reach the
        assertion either, and the formal proofs read the RTL without its

@@ -201,11 +201,66 @@ when its watchdog fires.
      - MON_SEL values past the last global counter, which read zero
    * - ``triggerless_256``, ``triggerless_1024``
      - Triggerless mode at the stated hit load on two lanes at both
-       slice-length limits, reporting loss and the slice latency (from the
-       tick the slice is placed in the table to the strobe that takes its
-       trailer). A refused slice or a lost hit covered by a loss word does
-       not fail these tests, so the figures must be read from the result
-       line
+       slice-length limits, compared word for word. Any run record or loss
+       word fails the test, so no slice may be refused and every hit must be
+       streamed. The result line reports the slice latency (from the tick
+       the slice is placed in the table to the strobe that takes its
+       trailer)
+   * - ``triggerless_first_switch``, ``triggerless_first_ts_reset``
+     - The line locks at the earliest frame check after reset, MODE is
+       written in the first decoded frame, and the triggerless bank becomes
+       current by a switch at the shortest lead (first tick 225) or by a
+       timestamp reset (first tick 132). Hits stream through six slices,
+       including the epoch's first tick and both sides of the first slice
+       boundary, with one VALIDATE on the old epoch's last tick. The
+       slicer's assertion on the first slice after reset is not reached,
+       because MODE resets to validated and the switch restarts the slicer
+   * - ``reset_mid_traffic``
+     - ``rst_n`` low for three cycles while events leave on two lanes,
+       service frames run, a read is in flight and an accepted switch is not
+       yet due. A pixel and a strip are accepted in the first cycle after
+       the release, the line locks at the earliest check, and STATUS, ID,
+       LATENCY and ACT_LANES are read in the first decoded frames. Ready is
+       checked low and the lanes send IDLE blocks during the reset
+   * - ``ts_reset_first_tick``
+     - Two timestamp resets under traffic, with pixels and strips stamped
+       on the new timeline's first tick and the tick before it, one of each
+       accepted on the first tick, STATUS read in the frame after the
+       TS_RESET frame, a refused switch and a VALIDATE window across the
+       restart
+   * - ``mon_service_clear``
+     - The global service frame is built one cycle before, in the cycle of,
+       and 1, 8 and 16 cycles after a MON_DATA_LO read of a counter past
+       2^16. The LO and HI replies must hold only what was counted before
+       the frame that cleared the counter
+   * - ``release_backlog``
+     - Twelve VALIDATEs on one lane claim the same 250 old-epoch hits after
+       a switch and again after a timestamp reset. A switch and a timestamp
+       reset placed after the old bank's own bounds, but before those events
+       have left, are refused, and STATUS shows the old epoch live. A switch
+       after the backlog is accepted
+   * - ``self_mask_switch``
+     - Prompts of one strip that is masked in one of two epochs, three
+       ticks and one tick before two switches in self-validation mode. The
+       strip OR takes the mask of the epoch current at the pin tick
+   * - ``reply_queue_full``
+     - Six register reads in consecutive frames behind a 250-hit event on
+       one lane. Four replies are queued, the fifth and sixth reads get no
+       reply and count in global counter 11, and a later MON_DATA_HI is
+       checked against the model
+   * - ``corner_drop_order``
+     - A double column and a strip group on a full cluster table each drop
+       three hits in ``T`` order, then a large-ToT hit 100 and 45 ticks
+       older. A 21-tick window claims only that hit, and the test runs
+       exact, so each loss word must lie between the model's drops in the
+       window and its overlapping records
+   * - ``corner_self_release``
+     - A switch out of a self-validation epoch (L 100, W 50, so that
+       ``L + W + 8`` is below ``D_fe + M_IN``) with a pixel and a strip
+       stamped on ``X - 1`` and accepted ``D_fe`` late. Both must be stored
+       under the old epoch, a switch arriving before the ``D_fe + M_IN``
+       wait has passed must be refused, and STATUS shows the old epoch live
+       and then released
    * - ``hang_watchdog``
      - The testbench's own hang check
 
@@ -256,7 +311,7 @@ environment of every task are given in the Formal proofs document.
      - Broadcasts and slots to the builder in allocation order, each once,
        with the window and ``ne`` vector they were given
    * - ``validation_table`` ``numbers``
-     - Bounded from reset
+     - Induction
      - Every number of each kind enters and leaves once and in order, as an
        event or in a run
    * - ``validation_table`` ``horizon``
