@@ -310,7 +310,7 @@ module mel_tb_top
               "min_validations": min_validations = int'(number(tokens[2]));
               "loss_limit_ppm": loss_limit_ppm = int'(number(tokens[2]));
               "latency_limit": latency_limit = int'(number(tokens[2]));
-              default: ;
+              default: fail($sformatf("%s line %0d: unknown setting %s", stim_file, line_number, tokens[1]));
             endcase
         end
         "P", "S": begin
