@@ -1068,6 +1068,14 @@ def main():
     stim.write_out(sys.stdout, drain)
 
 
+# 250 hits in 100 ticks, 25 on each of ten double columns
+def backlog_burst(stim, start):
+    for dc in [(7 * i) % stim.num_dc for i in range(10)]:
+        for index in range(25):
+            stim.pixel(start + 4 * index + dc % 4, dc, 10 * index + dc % 10,
+                       stim.rng.randint(5, 40))
+
+
 # Epoch switches and a timestamp reset while one lane is far behind. Twelve
 # VALIDATEs claim the same 250 old-epoch hits (25 in each of ten double
 # columns), so the lane needs about 3,000 cycles per event. A switch and a
@@ -1076,13 +1084,6 @@ def main():
 # copies that would let the later slots be broadcast early. Once the events
 # are out, the next request is accepted.
 def scenario_release_backlog(stim):
-    columns = [(7 * i) % stim.num_dc for i in range(10)]
-
-    def burst(start):
-        for dc in columns:
-            for index in range(25):
-                stim.pixel(start + 4 * index + dc % 4, dc, 10 * index + dc % 10, stim.rng.randint(5, 40))
-
     def claims(start, count=12):
         tick = start
         for _ in range(count):
@@ -1096,7 +1097,7 @@ def scenario_release_backlog(stim):
 
     # Epoch 0 at latency 4,095 and window 332: hits at 1,000 to 1,100 are
     # claimed by V from 5,195 to 5,427
-    burst(1000)
+    backlog_burst(stim, 1000)
     claims(5200)
     stim.switch(7500, 8000)
     stim.command(8500, [opcode_frame(OP_TS_RESET)])
@@ -1105,7 +1106,7 @@ def scenario_release_backlog(stim):
     # The last event leaves at about 42,000. Then a timestamp reset ends
     # epoch 1 (latency 1,000 and window 400), and twelve VALIDATEs after it
     # claim the epoch's last hits.
-    burst(46000)
+    backlog_burst(stim, 46000)
     reset_at = stim.command(46300, [opcode_frame(OP_TS_RESET)]) - FRAME
     new_origin = reset_at + 8
     claims(47120)
@@ -1120,6 +1121,67 @@ def scenario_release_backlog(stim):
 
 
 SCENARIOS['release_backlog'] = scenario_release_backlog
+
+
+# Six register reads while three 250-hit events leave on one lane. The framer
+# takes replies only between events, so the first four fill the response
+# queue and the fifth and sixth are dropped. The dropped MON_DATA_LO read
+# still takes its snapshot, which the MON_DATA_HI read after the events
+# returns.
+def scenario_reply_queue_full(stim):
+    stim.sync(0)
+
+    # Epoch 0 at latency 4,095 and window 332
+    backlog_burst(stim, 1000)
+    tick = 5200
+    for _ in range(3):
+        tick = stim.validate(tick)
+
+    # Reads behind the events
+    stim.write(9300, MON_SEL, GLOBAL | 0)
+    tick = 9500
+    for addr in (ID, STATUS, MON_DATA_LO, ID, MON_DATA_LO, STATUS):
+        tick = stim.read(tick, addr)
+
+    # Snapshot of the dropped read, then a new selection
+    tick = stim.write(16000, MON_SEL, 1 << 2)
+    stim.read(tick, MON_DATA_HI)
+    stim.read(tick + 100, MON_DATA_LO)
+    return 20000
+
+
+# Self-validation across switches that mask and unmask strip 5 of group 0.
+# The strip OR of pin tick t is masked by the bank of the epoch current at t,
+# while mode, SELF_DELAY and SELF_HOLDOFF come from the epoch current at
+# t + 3, so a prompt 3 ticks or 1 tick before a switch is masked by the old
+# bank and, when taken, delayed by the new one.
+def scenario_self_mask_switch(stim):
+    group_word = 64 << 8
+    strip_5 = 1 << 5
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 100), (WINDOW, 50), (SELF_DELAY, 125),
+                              (SELF_HOLDOFF, 10), (MASK_ADDR, group_word), (MASK_DATA, strip_5)])
+    stim.switch(tick, 1200)
+    stim.strip(3000, 0, 5, 20)
+    stim.strip(3500, 0, 6, 20)
+
+    # Unmasked from 9,000, first prompt at pin tick 8,997
+    tick = stim.writes(7800, [(MASK_ADDR, group_word), (MASK_DATA, 0), (SELF_DELAY, 130)])
+    stim.switch(tick, 9000)
+    stim.strip(8996, 0, 5, 20)
+    stim.strip(9200, 0, 5, 20)
+
+    # Masked again from 12,000, first prompt at pin tick 11,999
+    tick = stim.writes(10500, [(MASK_ADDR, group_word), (MASK_DATA, strip_5), (SELF_DELAY, 125)])
+    stim.switch(tick, 12000)
+    stim.strip(11998, 0, 5, 20)
+    stim.strip(12300, 0, 5, 20)
+    stim.strip(12600, 0, 6, 20)
+    return 5000
+
+
+SCENARIOS['reply_queue_full'] = scenario_reply_queue_full
+SCENARIOS['self_mask_switch'] = scenario_self_mask_switch
 
 
 if __name__ == '__main__':
