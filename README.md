@@ -117,11 +117,11 @@ Cycle counts are 3 ns clock cycles.
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
 | Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 hits lost | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
-| Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record, slice latency 99th percentile 353 and 908 cycles | `make test` (`triggerless_256`, `triggerless_1024`) |
+| Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test` (`triggerless_256`, `triggerless_1024`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.0% of branches | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task passes: table credit and order rules by k-induction, table numbering and horizon bounded at 18 and 21 cycles, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
+| SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
 | Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 90 rows killed, 13 listed in `survivors.txt`, 51 never run | `make mutants-all` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,378 cells, 50,239 flops | `make synth` |
@@ -199,17 +199,28 @@ weakness found by a test, a proof or by reading the design.
 - The figures of `make synth`, `make gls` and `make gls-test` were measured
   before the last code-review fixes (design review C1 to C5) and were not
   run again after them.
-- The validation-table proofs of tag numbering and of the horizon are
-  bounded (18 and 21 cycles from reset at four slots). An induction of the
-  horizon needs invariants that tie every stored window start to the tick
-  count, which are not written, and the numbering induction did not finish
-  in seven minutes. The invariants that only that induction uses are
-  therefore not proved.
+- The validation-table proof of the horizon is bounded (21 cycles from
+  reset at four slots). Its invariants are written, but their induction
+  (length 6) was undecided after 15 minutes, so it is kept out of `make
+  formal` and the invariants that only it uses are not proved. The horizon
+  checks hold only while every horizon candidate lies less than 2^15 ticks
+  behind the tick count, a state that the bounded run cannot leave.
+- `make formal` takes about 22 minutes, 11.5 of them in the table's
+  numbering induction.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
-- No run exercises the assertion on the first slice after reset, because
-  no test starts a bank triggerless from reset.
+- No run exercises the assertion on the first slice after reset. MODE
+  resets to validated, and the earliest triggerless epoch
+  (`triggerless_first_switch`, `triggerless_first_ts_reset`) starts with a
+  switch, which restarts the slicer, so the assertion cannot be reached
+  from the ports.
+- An access in the first cycle after a reset is tested for hits only
+  (`reset_mid_traffic`, `ts_reset_first_tick`). A command cannot be
+  decoded that early: after `rst_n` the line must lock first, so the
+  earliest register read reaches the configuration unit at tick 81, and
+  after a timestamp reset the frame grid puts it 13 cycles after the new
+  timeline's first tick.
 - The horizon of a validated epoch takes the compensation as 1,023 whatever
   COMP_GAMMA and COMP_FOCAL hold, so hits stay up to 1,023 ticks longer in
   the buffers and an old bank is released up to 1,023 ticks later than the
@@ -229,25 +240,36 @@ weakness found by a test, a proof or by reading the design.
 - The horizon of a self-validation epoch takes the delay as zero, so hits are
   kept as long as in validated mode.
 - Expiries caused by a release reach the monitor over up to 32 or 64 cycles.
-- The reference model releases an old epoch at completeness rather than at
-  broadcast, so under an output backlog it would expect a later switch or
-  timestamp reset to be accepted that the block refuses. Tests keep their
-  output below the lane rate around switches for this reason.
+- The ports do not show when the block releases an old bank, only that it
+  lies between the completeness of the last claiming validation and the
+  arrival of its trailer. The reference model releases after the trailer,
+  so a switch or timestamp reset inside that gap would be expected refused
+  while the block may accept it. The generators keep 1,200 ticks between
+  the last old-epoch event and the next such request, and
+  `release_backlog` checks the refusal under an output backlog.
 - The reference model counts late, masked and no-epoch hits in the cycle of
   acceptance, about six cycles ahead of the block, so `mon_snapshot` pauses
   its hits around every low-half read.
-- No test has a service frame clear a counter between, or in the cycle of, a
-  MON_DATA read, and no test drops a low-half reply on a full response
-  queue, which the model does not model.
 - In the full-load tests the expired and truncated counters are compared
   within the difference between the block's and the model's overflow
   counts, because the model's drop records are an approximation there.
   `hang_watchdog` compares no counter, because it stops the strobes.
 - The full readout queue in `pairs_full_queue` follows from the load and is
   not observed, because the queue depth is not visible at the ports.
-- The specification takes the strip OR through the mask bank of the epoch
-  current at the pin tick, while the reference model uses the bank current
-  three ticks later. The two differ only for a prompt within three ticks of
-  a switch, which no test places.
-- `make test` may not relink the simulation when only the model library has
-  changed. A clean build (as in CI) is not affected.
+- In loss-covered mode a drop that both the block and the model make is
+  not compared with its loss word, so `fullload_1`, `fullload_2` and
+  `reconfig_1` cannot catch a wrong drop-record range. The range is checked
+  exactly by `corner_drop_order` and the match-core unit test.
+- `release_backlog` holds its backlog only while no source can queue 300
+  matched hit copies, because the ports never show when a slot is
+  broadcast. The checker's lead of 1,024 ticks for a reply behind an event
+  is its own bound, not a specified figure, and `reply_queue_full` cannot
+  tell a dropped low-half snapshot from the one before it, because both
+  counters read zero in their upper bits.
+- No test drives a monitor counter to its 24-bit saturation, and
+  `fullload_2` sends no service frame while it measures latency.
+- The release is not specified to the cycle. Old-epoch hits accepted in
+  about the last two ticks before it are counted as no-epoch rather than
+  late, and strips or clusters dropped in the release cycle itself are
+  counted nowhere. Both come from reading the RTL and are not tested; by
+  the input-depth budget no old-epoch strip can still arrive then.
