@@ -124,10 +124,10 @@ Cycle counts are 3 ns clock cycles.
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
 | Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 90 rows killed, 13 listed in `survivors.txt`, 51 never run | `make mutants-all` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,378 cells, 50,239 flops | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +630.6 ps (`mel_validation_table`, 8 + 2), +653.5 ps at full size | `make synth` |
-| Top-level tests on the 2 + 1 netlist (147,882 cells) | all pass | 5 of 5 (`lossfree_1`, a reconfiguration case with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +926.5 ps (`mel_validation_table`, 8 + 2), +935.9 ps at full size, with the port delays taken from a flop of the unit | `make synth` |
+| Top-level tests on the 2 + 1 netlist (146,767 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 
@@ -165,7 +165,7 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 353,378 cells and 50,239 flops (`make
+- The 8 + 2 build synthesizes to 353,038 cells and 50,247 flops (`make
   synth`), about 3.5 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
@@ -196,9 +196,9 @@ weakness found by a test, a proof or by reading the design.
   not proved, and seven waiting for a rerun against the new directed tests
   `runs_two_kinds`, `service_defer` and `truncation_counters`), and 51 have
   never been run.
-- The figures of `make synth`, `make gls` and `make gls-test` were measured
-  before the last code-review fixes (design review C1 to C5) and were not
-  run again after them.
+- `make gls` (the reset of the 8 + 2 netlist from X) was last run before the
+  code-review fixes C1 to C5 and has not been run since. `make synth` and
+  `make gls-test` were run on the current RTL.
 - The validation-table proof of the horizon is bounded (21 cycles from
   reset at four slots). Its invariants are written, but their induction
   (length 6) was undecided after 15 minutes, so it is kept out of `make
