@@ -196,9 +196,6 @@ weakness found by a test, a proof or by reading the design.
   not proved, and seven waiting for a rerun against the new directed tests
   `runs_two_kinds`, `service_defer` and `truncation_counters`), and 51 have
   never been run.
-- `make gls` (the reset of the 8 + 2 netlist from X) was last run before the
-  code-review fixes C1 to C5 and has not been run since. `make synth` and
-  `make gls-test` were run on the current RTL.
 - The validation-table proof of the horizon is bounded (21 cycles from
   reset at four slots). Its invariants are written, but their induction
   (length 6) was undecided after 15 minutes, so it is kept out of `make
