@@ -136,18 +136,25 @@ Cycle counts are 3 ns clock cycles.
 `make pnr-unit` takes one unit at the 8 + 2 size through the stock OpenROAD
 flow from one configuration and SDC (`syn/pnr/`), with setup checked at the
 slow corner (WC) and hold at the fast corner (BC). Cells are logic cells
-without fill and tap cells.
+without fill and tap cells. The port delays refer to the clock at one flop
+of the unit, because on a balanced chip tree a neighbour's flops see the
+clock when this unit's own flops do. The strip group is laid out as its
+match core and its cluster table, because the whole unit did not finish
+routing in about four hours on this machine.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| `mel_event_builder` | 4,154 | +1,520.3 ps | +7.4 ps | 0 | Met (second attempt, hold margin 20 ps) | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_reconfig` | 1,188 | +1,225.9 ps | +3.5 ps | 0 | Met | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_strip_group` | 47,667 after synthesis | +894 ps after the clock tree | repaired in the clock-tree step | not reached | Not finished: the last run was stopped in detailed routing | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_output_framer` | 7,667 | +1,238.6 ps | -10.8 ps (237 endpoints, output ports) | 0 | Not met: hold at the lane outputs (second attempt, hold margin 10 ps; the first stopped at the resizer's buffer limit with 30 ps) | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_timebase` | 1,177 after synthesis | | -21.5 ps before repair, -6.9 ps after 343 buffers | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit in both attempts (hold margins 20 and 10 ps) | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | | | -36.1 ps before repair | not reached | Not met: the clock-tree step stopped at the resizer's buffer limit (one attempt, hold margin 10 ps) | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_monitor` | | | | | Not finished: the last run was stopped before the clock tree | `make pnr-unit UNIT=mel_monitor` |
-| `mel_dc_buffer`, `mel_validation_table`, `mel_config` | | | | | Not run | `make pnr-unit UNIT=...` |
+| `mel_timebase` | 1,596 | +1,843.6 ps | +6.7 ps | 0 | Met | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 983 | +2,155.1 ps | +5.9 ps | 0 | Met (second attempt, hold-buffer limit raised to 40%) | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,162 | +1,292.7 ps | +8.1 ps | 0 | Met | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,875 | +1,541.6 ps | +4.9 ps | 0 | Met | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 4,196 | +1,524.2 ps | +16.3 ps | 0 | Met | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 7,156 | +1,222.9 ps | +6.4 ps | 0 | Met | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | `make pnr-unit UNIT=mel_cluster_table` |
+| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not finished: stopped in detailed routing | `make pnr-unit UNIT=mel_sg_match_core` |
+| `mel_dc_buffer` | 33,835 after global routing | +933.1 ps after global routing | | not reached | Not finished: in detailed routing when these figures were taken | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_monitor` | 18,862 after global routing | +1,366.2 ps after global routing | | not reached | Not finished: in detailed routing when these figures were taken | `make pnr-unit UNIT=mel_monitor` |
+| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | not reached | Not finished: stopped at the start of detailed routing | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
