@@ -259,6 +259,7 @@ static int check_event(void) {
     if (src >= MEL_NUM_SRC) return fail("event %d: source %d out of range", number, src);
     if (src < last_src) return fail("event %d: source %d after source %d", number, src, last_src);
     if (type == 4) {
+      if (field(w, 36, 32)) return fail("event %d: loss word %012llx with reserved bits", number, (unsigned long long)w);
       if (has_loss[src]) return fail("event %d: two loss words for source %d", number, src);
       has_loss[src] = 1;
       overflow[src] = field(w, 31, 16);
@@ -285,6 +286,7 @@ static int check_event(void) {
   }
   c.stat[MEL_STAT_HITS] += sent;
   c.size_bins[sent / 16 < 16 ? sent / 16 : 15]++;
+  if (field(trailer, 41, 40)) return fail("event %d: trailer %012llx with reserved bits", number, (unsigned long long)trailer);
   if (field(trailer, 31, 16) != number) return fail("event %d: trailer number %d", number, field(trailer, 31, 16));
   if (field(trailer, 39, 32) != sent) return fail("event %d: trailer counts %d hits, %d sent", number, field(trailer, 39, 32), sent);
   if (sent > MEL_HIT_CAP) return fail("event %d: %d hits past the cap", number, sent);
@@ -387,6 +389,7 @@ static int check_run(uint64_t w) {
   int first = field(w, 31, 16);
   int count = field(w, 15, 0);
   c.stat[MEL_STAT_RUNS]++;
+  if (field(w, 38, 32)) return fail("run %012llx with reserved bits", (unsigned long long)w);
   if (!flags) return fail("run %d+%d without a reason", first, count);
   if (!count) return fail("run %d of length zero", first);
   for (int i = 0; i < count; i++) {
