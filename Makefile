@@ -48,24 +48,43 @@ ci:
 	dv/ci.sh
 
 # Place and route of one unit at the 8 + 2 size (outside CI)
+# The strip group is past 40,000 cells and is laid out as its match core and
+# its cluster table.
 FLOW_HOME ?= /opt/orfs/flow
 UNIT      ?= mel_dc_buffer
 PNR_CORES ?= $(shell nproc)
 PNR_DIR    = $(abspath $(BUILD))/pnr/$(UNIT)
-PNR_UNITS := mel_dc_buffer mel_strip_group mel_cmd_decoder mel_timebase mel_config \
-             mel_reconfig mel_monitor mel_validation_table mel_event_builder mel_output_framer
+PNR_UNITS := mel_dc_buffer mel_sg_match_core mel_cluster_table mel_cmd_decoder mel_timebase \
+             mel_config mel_reconfig mel_monitor mel_validation_table mel_event_builder \
+             mel_output_framer
+PNR_FLOW   = $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+             PROJECT_ROOT=$(abspath .) UNIT=$(UNIT) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-unit
+.PHONY: pnr pnr-unit pnr-recheck pnr-units
+
+# Every unit runs even after one fails, and the table covers them all
 pnr:
-	@for u in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$u || exit 1; done
+	@status=0; \
+	for u in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$u || status=1; \
+	done; \
+	syn/pnr_report.sh $(abspath $(BUILD))/pnr || status=1; \
+	exit $$status
 
 pnr-unit:
 	@mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  PROJECT_ROOT=$(abspath .) UNIT=$(UNIT) WORK_HOME=$(PNR_DIR) \
-	  NUM_CORES=$(PNR_CORES) 2>&1 | tee $(PNR_DIR)/flow.log
+	set -o pipefail; $(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log
 	syn/pnr_report.sh $(PNR_DIR) $(UNIT)
+
+# Final checks again on a finished layout, after a change to final_checks.tcl
+pnr-recheck:
+	set -o pipefail; $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/recheck.tcl) \
+	  RUN_LOG_NAME_STEM=6_recheck 2>&1 | tee $(PNR_DIR)/recheck.log
+	syn/pnr_report.sh $(PNR_DIR) $(UNIT)
+
+pnr-units:
+	@echo $(PNR_UNITS)
 
 include dv/unit/unit.mk
 include formal/formal.mk

@@ -1,6 +1,6 @@
 # Cell, routing and per-corner timing summary of the finished layout
 # The flow's own summary takes the worst slack over both corners and counts
-# filler and tap cells, so we report setup at WC and hold at BC apart and
+# filler and tap cells, so we report setup and hold at each corner apart and
 # count only logic cells.
 proc corner_summary { file check scene } {
   set paths [find_timing_paths -path_delay $check -scenes $scene -sort_by_slack \
@@ -41,7 +41,10 @@ foreach inst [$block getInsts] {
   }
 }
 set dbu [$block getDbUnitsPerMicron]
-puts $report [format "cells %d area %.1f" $cells [expr { double($area) / $dbu / $dbu }]]
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
+puts $report [format "cells %d area %.1f core %.1f" $cells [expr { double($area) / $dbu / $dbu }] \
+  $core_area]
 
 # Signal nets with a wire
 set nets 0
@@ -62,8 +65,12 @@ puts $report "nets $nets routed $routed"
 
 corner_summary $report max WC
 corner_summary $report min BC
+corner_summary $report min WC
+corner_summary $report max BC
 close $report
 
 # Worst paths in full
 report_checks -path_delay max -scenes WC -group_path_count 5 -format full >> $report_name
 report_checks -path_delay min -scenes BC -group_path_count 5 -format full >> $report_name
+report_checks -path_delay min -scenes WC -group_path_count 5 -format full >> $report_name
+report_checks -path_delay max -scenes BC -group_path_count 5 -format full >> $report_name
