@@ -51,11 +51,11 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# Hold is repaired to 10 ps before routing. The event builder takes 20 ps,
-# because routed wires moved its output-port hold paths by up to 12 ps. A
-# larger margin everywhere ran the small units and the framer past the
-# resizer's buffer limit, since nearly every port-to-flop path of theirs
-# then needs a buffer.
+# Hold is repaired to 10 ps before routing. With port delays taken from the
+# reference pin, routed wires took 1 to 5 ps of that margin on every unit
+# laid out so far. The event builder keeps the 20 ps it needed under the
+# earlier SDC with a fixed 150 ps port latency, where routing moved its
+# output-port hold paths by up to 12 ps. It has not been rerun at 10 ps.
 export HOLD_SLACK_MARGIN = 10
 ifeq ($(UNIT),mel_event_builder)
 export HOLD_SLACK_MARGIN = 20
