@@ -28,6 +28,15 @@ ifeq ($(UNIT),mel_top)
 export VERILOG_TOP_PARAMS = NUM_DC 8 NUM_SG 2
 endif
 
+# Strip group in two parts
+# The whole strip group is about 47,700 cells and needs about 14 GB in
+# detailed routing, more than a shared machine gives it, so its two large
+# blocks are laid out on their own. The match core wrapper sets the strip
+# payload type, which a top-level parameter cannot.
+ifeq ($(UNIT),mel_sg_match_core)
+export VERILOG_FILES += $(PROJECT_ROOT)/syn/pnr/mel_sg_match_core.sv
+endif
+
 # Corners
 export CORNER        = WC
 export CORNERS       = WC BC
@@ -42,16 +51,28 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# Hold is repaired to 10 ps before routing. The event builder takes 20 ps,
-# because routed wires moved its output-port hold paths by up to 12 ps. A
-# larger margin everywhere ran the small units and the framer past the
-# resizer's buffer limit, since nearly every port-to-flop path of theirs
-# then needs a buffer.
+# Hold is repaired to 10 ps before routing. With port delays taken from the
+# reference pin, routed wires took 1 to 5 ps of that margin on every unit
+# laid out so far. The event builder keeps the 20 ps it needed under the
+# earlier SDC with a fixed 150 ps port latency, where routing moved its
+# output-port hold paths by up to 12 ps. It has not been rerun at 10 ps.
 export HOLD_SLACK_MARGIN = 10
 ifeq ($(UNIT),mel_event_builder)
 export HOLD_SLACK_MARGIN = 20
 endif
 export SKIP_LAST_GASP = 1
+
+# The 50 ps clock uncertainty applies to hold as well, and at BC a flop's
+# clock-to-Q (about 35 ps) plus one gate is shorter than that plus the hold
+# time. In the command decoder 104 short flop-to-flop paths and 19 paths from
+# ports (whose minimum delay only equals the uncertainty) are 20 ps short
+# before the clock tree and need about two buffers each. Hold repair reached
+# +8.5 ps after 213 buffers and then stopped at the resizer's limit of 20 %
+# of instances (RSZ-0060), so we raise that limit for this unit.
+ifeq ($(UNIT),mel_cmd_decoder)
+export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/pnr/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/pnr/hold_buffers.tcl
+endif
 
 # Triplicated registers
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/syn/pnr/keep_tmr.tcl
