@@ -147,4 +147,8 @@ for name in "${names[@]}"; do
 done
 ((${#failures[@]})) && echo "gls-test failed: ${failures[*]}"
 echo "gls-test: $passed passed, ${#failures[@]} failed"
+if ((passed + ${#failures[@]} == 0)); then
+  echo "gls-test: no test matches '$pattern'" >&2
+  exit 1
+fi
 ((${#failures[@]} == 0))
