@@ -177,19 +177,25 @@ weakness found by a test, a proof or by reading the design.
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
-- `make pnr` at 8 + 2 is met by the event builder and the reconfiguration
-  unit only, so timing closure at 333 MHz is shown for two units. The last
-  run of the strip group (47,667 cells) was stopped in detailed routing,
-  after placement and the clock tree with +894 ps of setup slack, and the
-  last run of the monitor was stopped early. The output framer routed with
-  0 DRC and +1,238.6 ps of setup slack but misses hold by 10.8 ps at 237
-  lane outputs after two attempts. The timebase (two attempts) and the
-  command decoder stop in the clock-tree step at the resizer's buffer
-  limit, because most of their port-to-flop paths fail hold by up to 36
-  ps. The likely cause of all three is the SDC, which gives the ports of
-  every unit a fixed 150 ps clock latency for the neighbouring units,
-  while a small unit's own tree is shorter. The DC buffer, the validation
-  table and the configuration unit have not been run.
+- `make pnr` at 8 + 2 does not pass yet. Seven units meet every check
+  after routing (the timebase, command decoder, reconfiguration unit,
+  configuration unit, event builder, output framer and the strip group's
+  cluster table). The DC buffer (33,835 cells) and the monitor (18,862
+  cells) were still in detailed routing when these figures were taken.
+  The strip group's match core (45,001 cells, +918 ps of setup slack after
+  global routing) was stopped in detailed routing, at 7.5 GB with about
+  1 GB of the machine left, and the whole strip group did not finish
+  routing in about four hours in an earlier run, so the strip group has
+  no routed layout after two attempts. The validation table (52,067 cells,
+  +464.7 ps after global routing) was stopped at the start of detailed
+  routing in its first attempt. The split strip group leaves its input
+  checks, drop FIFO, mask banks, prompt OR and readout queue out of both
+  parts.
+- The SDC's clock uncertainty of 50 ps applies to hold as well, which is
+  more than a flop's clock-to-output delay plus one gate at the fast
+  corner, so the large units need thousands of hold buffers (3,396 in the
+  DC buffer, 6,377 in the validation table) and the command decoder needs
+  a resizer buffer limit of 40%.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
@@ -197,12 +203,15 @@ weakness found by a test, a proof or by reading the design.
   the testbench does not elaborate the 8 + 2 netlist in useful time. They use
   zero-delay cell models written from the Liberty functions, because
   Verilator cannot run the PDK's flop models.
-- `make mutants-all` has not run to the end. Of the 154 rows, 90 are killed
-  by their named test, 13 are listed in `dv/mutants/survivors.txt` (two
-  waived, three proved equivalent with eqy, M40 equivalent by reading but
-  not proved, and seven waiting for a rerun against the new directed tests
-  `runs_two_kinds`, `service_defer` and `truncation_counters`), and 51 have
-  never been run.
+- `make mutants-all` has not run to the end on the current RTL (see the
+  results table for the counts). M23, M30, M74 and M146 survive the whole
+  mutant suite and each needs a test: a slot that holds runs of two kinds
+  at 8 + 2, a self-validation or slice refused at a full table, a service
+  frame that falls due while the previous one is still out, and the exact
+  cycle at which a deferred service frame becomes overdue.
+- `dv/mutants/prove.sh` passes a partition that holds a register without
+  checking it, so none of its passes counts as a proof. M40, M90, M91,
+  M104, M118 and M129 are listed as equivalent by reading only.
 - The validation-table proof of the horizon is bounded (21 cycles from
   reset at four slots). Its invariants are written, but their induction
   (length 6) was undecided after 15 minutes, so it is kept out of `make
