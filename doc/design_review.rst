@@ -150,14 +150,13 @@ First review
      - ``make synth`` reports cells per unit against the budget. The 8 + 2
        build comes to about 3.5 times the planned 75,000 to 100,000 cells,
        which is listed as a known issue in the README. Under ``make pnr``
-       the event builder and the reconfiguration unit meet every check at
-       8 + 2. The output framer routes without DRC errors but misses hold
-       at its lane outputs, the timebase and the command decoder stop in
-       the clock-tree step, the runs of the strip group and the monitor
-       were stopped before the end, and the DC buffer, the validation table
-       and the configuration unit have not been run. The README's Layout
-       section has the figures. The 8 + 2 build has not been shown to close
-       timing.
+       the timebase, command decoder, reconfiguration unit, configuration
+       unit, event builder, output framer and the strip group's cluster
+       table meet every check at 8 + 2. The DC buffer and the monitor had
+       not finished routing, and the strip group's match core and the
+       validation table were stopped before detailed routing finished, so
+       the 8 + 2 build has not been shown to close timing. The README's
+       Layout section has the figures.
    * - R10
      - The event size rested on an unstated reading of the load. Taken as
        20 MHz of clusters, it put the 99th-percentile latency at 2.9 us, and
