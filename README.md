@@ -123,7 +123,7 @@ Cycle counts are 3 ns clock cycles.
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
-| Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 90 rows killed, 13 listed in `survivors.txt`, 51 never run | `make mutants-all` |
+| Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 141 rows run on the current RTL, 131 killed and 10 survived; of those, M133 and M134 are killed by the reserved-bit check added after, 8 are listed in `survivors.txt` (four need a test), and 13 rows have no result on the current RTL (`dv/mutants/README.rst`) | `make mutants-all` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +926.5 ps (`mel_validation_table`, 8 + 2), +935.9 ps at full size, with the port delays taken from a flop of the unit | `make synth` |
@@ -204,7 +204,8 @@ weakness found by a test, a proof or by reading the design.
   zero-delay cell models written from the Liberty functions, because
   Verilator cannot run the PDK's flop models.
 - `make mutants-all` has not run to the end on the current RTL (see the
-  results table for the counts). M23, M30, M74 and M146 survive the whole
+  results table for the counts): it was stopped when the working time ran
+  out, with 13 rows not run. M23, M30, M74 and M146 survive the whole
   mutant suite and each needs a test: a slot that holds runs of two kinds
   at 8 + 2, a self-validation or slice refused at a full table, a service
   frame that falls due while the previous one is still out, and the exact
