@@ -152,8 +152,8 @@ First review
        which is listed as a known issue in the README. Under ``make pnr``
        the timebase, command decoder, reconfiguration unit, configuration
        unit, event builder, output framer and the strip group's cluster
-       table meet every check at 8 + 2. The DC buffer and the monitor had
-       not finished routing, and the strip group's match core and the
+       table meet every check at 8 + 2. The DC buffer and the monitor were
+       stopped in detailed routing, and the strip group's match core and the
        validation table were stopped before detailed routing finished, so
        the 8 + 2 build has not been shown to close timing. The README's
        Layout section has the figures.

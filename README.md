@@ -152,8 +152,8 @@ routing in about four hours on this machine.
 | `mel_output_framer` | 7,156 | +1,222.9 ps | +6.4 ps | 0 | Met | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | `make pnr-unit UNIT=mel_cluster_table` |
 | `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not finished: stopped in detailed routing | `make pnr-unit UNIT=mel_sg_match_core` |
-| `mel_dc_buffer` | 33,835 after global routing | +933.1 ps after global routing | | not reached | Not finished: in detailed routing when these figures were taken | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_monitor` | 18,862 after global routing | +1,366.2 ps after global routing | | not reached | Not finished: in detailed routing when these figures were taken | `make pnr-unit UNIT=mel_monitor` |
+| `mel_dc_buffer` | 33,835 after global routing | +933.1 ps after global routing | | not reached | Not finished: stopped in the third detailed-routing iteration (431 violations left) when the working time ran out | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_monitor` | 18,862 after global routing | +1,366.2 ps after global routing | | not reached | Not finished: stopped in the second detailed-routing iteration (620 violations left) when the working time ran out | `make pnr-unit UNIT=mel_monitor` |
 | `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | not reached | Not finished: stopped at the start of detailed routing | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
@@ -181,7 +181,8 @@ weakness found by a test, a proof or by reading the design.
   after routing (the timebase, command decoder, reconfiguration unit,
   configuration unit, event builder, output framer and the strip group's
   cluster table). The DC buffer (33,835 cells) and the monitor (18,862
-  cells) were still in detailed routing when these figures were taken.
+  cells) were stopped in detailed routing when the working time ran out,
+  with 431 and 620 routing violations left.
   The strip group's match core (45,001 cells, +918 ps of setup slack after
   global routing) was stopped in detailed routing, at 7.5 GB with about
   1 GB of the machine left, and the whole strip group did not finish
