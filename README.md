@@ -111,7 +111,7 @@ Cycle counts are 3 ns clock cycles.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, full size | all pass | 54 of 54 | `make test` |
+| Top-level tests against the reference model, full size | all pass | 64 of 64 | `make test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 33,970 in-window hits (0%) over 1,092 validations | `make test` (`fullload_2`, 3.5 million cycles) |
 | Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
@@ -119,7 +119,7 @@ Cycle counts are 3 ns clock cycles.
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test` (`triggerless_256`, `triggerless_1024`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.0% of branches | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.2% of branches | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
