@@ -29,8 +29,9 @@ First review
        from every source, and a source returns one when a vector leaves its
        queue.
      - ``pairs_full_queue`` (bursts of VALIDATE pairs with the same ``V``
-       at two stalled lanes, each claiming 30 hits of one double column, so
-       its readout queue fills and its copier stalls), the match-queue
+       at two stalled lanes, each claiming 30 hits of one double column,
+       which is meant to fill its readout queue and stall its copier,
+       although neither is visible at the ports), the match-queue
        overflow assertion in every source, the table's ``credit`` proof and
        the match-core proof. ``pairs_full_queue`` does not observe the
        credit limit itself. A run of it on the 8 + 2 build with a probe on
@@ -93,10 +94,13 @@ First review
        and a drop merged into a full record set as required cover points,
        and the match-core reach run (a drop merged into a full record set).
        ``corner_drop_order`` drops a large-ToT hit after three younger ones
-       in a double column and on a full cluster table, with a window that
-       claims only it, and runs exact. Of the loss-covered runs, ``fullload_2`` and ``reconfig_1`` lost no hit in
-       the runs recorded in the README, so their loss checks met no drop
-       record there, and no figure is recorded for ``fullload_1``.
+       in a double column and on a full cluster table, and runs exact. Its
+       window claims the large-ToT hit and none of the three younger drops
+       (it also claims stored hits of the same source), so only a record
+       that keeps the modular minimum ``T`` overlaps it. Of the loss-covered
+       runs, ``fullload_2`` and ``reconfig_1`` lost no hit in the runs
+       recorded in the README, so their loss checks had no missing hit to
+       cover there, and no figure is recorded for ``fullload_1``.
        The merge across epochs is covered by ``corner_loss_switch`` (S5).
    * - R6
      - A timestamp reset left slot times and the decoder's stamp in the old
@@ -115,23 +119,27 @@ First review
      - Wrong-epoch judgement
      - Release also waits ``D_fe + M_IN`` past the last old tick, and a hit
        whose index names no live epoch is discarded and counted.
-     - The handover proof (``prove``, unbounded by k-induction, with the
-       horizon free), which shows that the release comes only after
-       ``D_fe + M_IN`` past ``X - 1``, and the same check as an assertion in
-       ``mel_reconfig``. ``mel_ho_sim`` keeps the horizon close behind the
-       current tick, so there the wait can decide a release. In validated
-       and triggerless mode the old horizon already holds the bank longer,
-       so ``corner_switch_open``, whose last old-epoch hit arrives ``D_fe``
-       after ``X - 1``, passes without the wait. ``corner_self_release``
-       switches out of a self-validation epoch with ``L + W + 8`` below
-       ``D_fe + M_IN``, where the wait decides: a pixel and a strip stamped
-       on ``X - 1`` and accepted ``D_fe`` late are stored under the old
-       epoch, a switch that arrives before the wait has passed is refused,
-       and STATUS shows the old epoch live and then released. No event
-       claims the late hits, because any slot whose window holds ``X - 1``
-       keeps the horizon at least that long itself. The discard of a hit whose index is no
-       longer live is covered by ``monitor_service`` (an old-epoch hit that
-       arrives long after the release).
+     - The handover proof (``prove``, unbounded by k-induction), which
+       takes any horizon that trails the current tick by less than 2^15
+       ticks and never moves back, and which shows that the release comes
+       only after ``D_fe + M_IN`` past ``X - 1``, and the same check as an
+       assertion in ``mel_reconfig``. ``mel_ho_sim`` keeps the horizon close
+       behind the current tick, so there the wait can decide a release. In
+       validated and triggerless mode the old horizon already holds the bank
+       longer, so ``corner_switch_open``, whose last old-epoch hit arrives
+       ``D_fe`` after ``X - 1``, passes without the wait.
+       ``corner_self_release`` switches out of a self-validation epoch with
+       ``L + W + 8`` below ``D_fe + M_IN``, where the wait decides: a pixel
+       and a strip stamped on ``X - 1`` and accepted ``D_fe`` late are
+       stored under the old epoch, a switch that arrives before the wait
+       has passed is refused, and STATUS shows the old epoch live and then
+       released. No event claims the late hits, because any slot whose
+       window holds ``X - 1`` keeps the horizon at least that long itself.
+       The wait also decides for an epoch in mode off, whose horizon follows
+       the current tick, and no top-level test makes a mode-off epoch live.
+       The discard of a hit whose index is no longer live is covered by
+       ``monitor_service`` (an old-epoch hit that arrives long after the
+       release).
    * - R8
      - A VALIDATE lost to a CRC error or lock loss left a gap in the tags.
      - Broken invariant
@@ -186,18 +194,23 @@ First review
      - 24-bit saturating counters, cleared when reported, in frames of at
        most 19 words.
      - ``monitor_service`` checks counter sums over several rotations
-       against the model at moderate load, and ``monitor_fullload_1`` does
-       the same at the stated validated-mode load and passes since counter
-       0 follows the register map (C4). The testbench checks the length of
-       every service frame. ``mon_snapshot`` reads a counter well past 16
-       bits. No test drives a counter to its 24-bit saturation.
+       against the model at moderate load. ``monitor_fullload_1`` runs
+       several rotations at the stated validated-mode load, but there the
+       testbench checks the global counters at every frame and the
+       per-source counters only once, at the end of the test, within a
+       slack that the difference between the block's and the model's drops
+       allows. The testbench checks the length of every service frame.
+       ``mon_snapshot`` reads a counter well past 16 bits. No test drives a
+       counter to its 24-bit saturation.
        ``service_defer`` holds a frame behind a run of events past
        ``SVC_MAX_DEFER``.
    * - R13
      - The VALIDATE layout and the decode time were not fixed, so the
        latency budget could be worked with a two-frame VALIDATE.
      - Latency budget
-     - One 16-bit VALIDATE frame, decoded in 8 cycles after its last bit.
+     - One 16-bit VALIDATE frame. The decoder reports it 5 cycles after
+       the tick of its last bit, and the timebase hands ``V`` to the table
+       3 cycles later.
      - The latency figure of ``fullload_2`` is measured from the last bit of
        each VALIDATE frame, and the decoder asserts its fixed delay.
 
@@ -234,9 +247,9 @@ Second review
      - ``make synth`` (576 copy flops for 192 bits), and ``tmr_flip`` in
        ``make gls-test``, which flips one bit in each of the three copy flops
        of the 2 + 1 netlist in turn and checks the vote, the scrub and the
-       correction counter. Both were last run before the code-review fixes,
-       which changed ``mel_config`` but not its triplicated register.
-       ``tmr_scrub`` checks the vote and the scrub at RTL.
+       correction counter. The figures of both in the README come from runs
+       on the RTL as it is now. ``tmr_scrub`` checks the vote and the scrub
+       at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
@@ -336,12 +349,15 @@ same form.
        than the clusters it stored.
      - Wrong counter value
      - Counter 0 counts only hits and clusters written into the buffer.
-     - The counter comparison at the end of every top-level test, which
-       meets the failing cases in ``corner_full_buffer`` (hits that find a
-       double-column buffer full), ``corner_late`` (three strips stored as
-       one cluster) and ``open_clusters_counters`` (strips dropped on a full
-       cluster table, with the counters read back), and at the stated load
-       in ``monitor_fullload_1``.
+     - The counter comparison at the end of every top-level test but
+       ``hang_watchdog``, which meets the failing cases in
+       ``corner_full_buffer`` (hits that find a double-column buffer full),
+       ``corner_late`` (three strips stored as one cluster) and
+       ``open_clusters_counters`` (strips dropped on a full cluster table,
+       with the counters read back). ``monitor_fullload_1`` runs the same
+       comparison at the stated load, where a full buffer is rare, and there
+       a double column's counters 0 and 1 are compared with the model only
+       as a sum, each alone within the difference of the overflow counts.
    * - C5
      - A bank that is triggerless from reset got a first slice of one tick,
        which shifted the tiling of the whole epoch.

@@ -257,7 +257,7 @@ takes the oldest of these candidates:
   after a raise still finds its hits. The 32 covers the frame, decode and
   request pipeline. In self-validation mode it is ``L + W + 8``, with the
   delay taken as zero because a later epoch may use a shorter one. In
-  triggerless mode it is zero.
+  triggerless mode and in mode off it is zero.
 
 ``mel_vt_horizon`` turns every candidate into an age, keeps the largest age
 in a registered tree and subtracts it from the ``now`` of its first stage,
@@ -457,4 +457,5 @@ bank for ``L + W + 1,055`` ticks past ``X - 1``, which is longer than any
 ``D_fe + M_IN``, and in triggerless mode the last slice holds the horizon
 until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as well. The
 ``D_fe`` wait therefore decides the release only for a self-validation epoch
-whose ``L + W + 8`` is below ``D_fe + M_IN``.
+whose ``L + W + 8`` is below ``D_fe + M_IN``, and for an epoch in mode off,
+whose horizon follows ``now``.
