@@ -46,10 +46,11 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   active banks held three times with voting and scrub, and per-pixel and
   per-strip masks.
 - A command line with an inverted CRC and SYNC and IDLE codes that no slip
-  of 1 to 15 bits can pass, so the decoder finds a slipped line by itself.
+  of 1 to 15 bits can pass, so the decoder finds a slipped line by itself
+  while the host sends SYNC and IDLE.
 - 64b/66b blocks with a self-synchronizing scrambler per lane, striping over
   one to four lanes, alignment blocks and lane-count changes at the first
-  event of an epoch.
+  event whose epoch asks for another lane count.
 - A monitor with 24-bit per-source and global counters, periodic service
   frames, and a snapshot of the whole counter on every low-half read.
 
@@ -88,8 +89,9 @@ counts passed and failed tests. `JOBS` sets how many builds and simulations
 run at once (CI uses every core). The test plan is in `doc/test_plan.rst`.
 
 Outside CI, `make measure` runs the stated load on one and four lanes,
-`make mutants-all` runs every mutant, `make synth` synthesizes the full and
-the 8 + 2 builds and times every unit before placement, `make gls` checks
+`make mutants-all` runs every mutant, `make synth` synthesizes the 8 + 2
+top and four units at full size (the full-size total is composed unit by
+unit) and times every unit before placement, `make gls` checks
 the reset of the 8 + 2 netlist from X in Icarus, `make gls-test` runs
 top-level tests on a 2 + 1 netlist, and `make pnr-unit UNIT=name` (or
 `make pnr` for every unit) takes one unit through the OpenROAD flow at the
@@ -113,7 +115,7 @@ Cycle counts are 3 ns clock cycles.
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
 | Top-level tests against the reference model, full size | all pass | 64 of 64 | `make test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 33,970 in-window hits (0%) over 1,092 validations | `make test` (`fullload_2`, 3.5 million cycles) |
-| Latency, validation to last trailer bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
+| Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
 | Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 hits lost | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
@@ -252,8 +254,9 @@ weakness found by a test, a proof or by reading the design.
 - The builder pops a source at most every other cycle, so hit words leave at
   one every two cycles. That is above the four-lane rate of one word every
   three cycles.
-- The horizon of a self-validation epoch takes the delay as zero, so hits are
-  kept as long as in validated mode.
+- The horizon of a self-validation epoch takes the delay as zero, so its
+  hits are kept for a fixed age of `L + W + 8` ticks whatever the epoch's
+  own delay is, because a later epoch may use a shorter one.
 - Expiries caused by a release reach the monitor over up to 32 or 64 cycles.
 - The ports do not show when the block releases an old bank, only that it
   lies between the completeness of the last claiming validation and the
