@@ -162,6 +162,21 @@ when its watchdog fires.
        youngest slot collects a refused slice, then refused VALIDATEs with a
        tag lost on the line between two of them, then more refused slices,
        and must send its VALIDATE run ahead of its slice run
+   * - ``runs_three_kinds``
+     - Sixteen self-validations (``SELF_DELAY`` equal to ``L``, ``D_fe``
+       1,023) hold every slot. The youngest slot collects refused
+       self-validations, then two refused slices after a switch to
+       triggerless mode, and between them VALIDATEs refused with the
+       no-epoch reason and a tag lost on the line. It must send its
+       VALIDATE, self-validation and slice runs in that order, each with its
+       reasons and count. The test runs at both sizes and in the mutant
+       suite
+   * - ``runs_full_slices``
+     - A full table of VALIDATEs across a change from validated to
+       triggerless mode, with the switch placed after the release of
+       epoch 0. The youngest slot collects a refused slice, then refused,
+       lost and refused tags, then two more refused slices, so its VALIDATE
+       run goes out ahead of its slice run and both carry the full reason
    * - ``ts_reset_pending``
      - Two timestamp resets, each with validations waiting in the table for
        their windows, a VALIDATE in the decoder across the restart and

@@ -82,6 +82,8 @@ scripted hang_watchdog hang 1
 scripted order_compensation order 1
 scripted noepoch_runs noepoch 1
 scripted runs_two_kinds runs 1
+scripted runs_three_kinds runs_three 1
+scripted runs_full_slices runs_slices 1
 scripted ts_reset_pending ts_reset 1
 scripted pairs_full_queue pairs 1
 scripted service_defer defer 1

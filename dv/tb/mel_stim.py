@@ -520,6 +520,76 @@ def scenario_runs(stim):
     return 10000
 
 
+# Refusals of all three kinds on one slot. Sixteen strip-OR validations at
+# SELF_DELAY = L and D_fe 1,023 claim their own strips and hold every slot
+# for about 1,040 ticks. Two more strip pulses are refused, then a switch to
+# triggerless mode gives two refused slices, and VALIDATEs in between are
+# refused with no live validated epoch, one tag lost on the line between
+# two of them. The youngest slot opens its self-validation run first and
+# must send its runs in kind order.
+def scenario_runs_three(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 100), (WINDOW, 50), (DFE, 1023),
+                              (SELF_DELAY, 100), (SELF_HOLDOFF, 10)])
+    stim.switch(tick, 1200)
+
+    # Epoch 0 (L 4,095, W 332) is released about 5,500 ticks after the switch
+    self_at = 8000
+    triggerless_at = self_at + 380
+    tick = stim.writes(7000, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
+    stim.switch(tick, triggerless_at)
+
+    # Slots from self_at + 5 on, full table up to about self_at + 1,040
+    for index in range(18):
+        pulse = self_at + 20 * index
+        stim.strip(pulse, index % stim.num_sg, index, 10)
+        stim.pixel(pulse - 5, index % stim.num_dc, index, 4)
+
+    # Slices are placed at triggerless_at + 372 and + 628
+    tick = stim.validate(triggerless_at + 400)
+    tick = stim.command(tick, [validate_frame(stim.tag % 64) ^ 0x0001])
+    stim.tag += 1
+    stim.validate(tick, source=1)
+
+    # Slices stream hits once the table has room again
+    stim.traffic(triggerless_at + 1200, triggerless_at + 4000, 0.01, 0.002)
+    stim.read(triggerless_at + 4500, STATUS)
+    return 10000
+
+
+# Refusals of a VALIDATE run and a slice run on one slot across a change
+# from validated to triggerless mode. Sixteen VALIDATEs at latency 0 and
+# D_fe 1,023 hold every slot for about 1,040 ticks. The first slice is
+# refused before any VALIDATE, then refused, lost and refused tags, then
+# more slices, and the VALIDATE run must still come first.
+def scenario_runs_slices(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
+    stim.switch(tick, 800)
+
+    # Epoch 0 (L 4,095, W 332) is released about 5,500 ticks after the switch
+    triggerless_at = 8000
+    tick = stim.writes(6600, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
+    stim.switch(tick, triggerless_at)
+
+    # Full table from about triggerless_at + 215 to triggerless_at + 989
+    tick = triggerless_at - 50
+    for index in range(16):
+        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
+        tick = stim.validate(tick, source=index & 1)
+
+    # Slices are placed at triggerless_at + 372, + 628 and + 884
+    tick = stim.validate(triggerless_at + 400)
+    tick = stim.command(tick, [validate_frame(stim.tag % 64) ^ 0x0001])
+    stim.tag += 1
+    tick = stim.validate(tick, source=1)
+    stim.validate(triggerless_at + 700)
+
+    stim.traffic(triggerless_at + 1500, triggerless_at + 4000, 0.01, 0.002)
+    stim.read(triggerless_at + 4500, STATUS)
+    return 10000
+
+
 # Timestamp resets with validations waiting in the table, one VALIDATE in
 # the decoder across the restart and old-epoch windows still open. At
 # latency 300 and D_fe 1,023 a slot waits about 740 ticks for its windows.
@@ -1038,6 +1108,8 @@ SCENARIOS = {
     'order': scenario_order,
     'noepoch': scenario_noepoch,
     'runs': scenario_runs,
+    'runs_three': scenario_runs_three,
+    'runs_slices': scenario_runs_slices,
     'ts_reset': scenario_ts_reset,
     'triggerless_switch': scenario_triggerless_switch,
     'triggerless_ts_reset': scenario_triggerless_ts_reset,
