@@ -169,8 +169,7 @@ when its watchdog fires.
        triggerless mode, and between them VALIDATEs refused with the
        no-epoch reason and a tag lost on the line. It must send its
        VALIDATE, self-validation and slice runs in that order, each with its
-       reasons and count. The test runs at both sizes and in the mutant
-       suite
+       reasons and count
    * - ``runs_full_slices``
      - A full table of VALIDATEs across a change from validated to
        triggerless mode, with the switch placed after the release of
