@@ -551,9 +551,15 @@ def scenario_runs_three(stim):
     stim.tag += 1
     stim.validate(tick, source=1)
 
-    # Slices stream hits once the table has room again
+    # Slices stream hits once the table has room again. Back to validated
+    # mode at the end, because the test ends while slices would still be
+    # in flight otherwise.
     stim.traffic(triggerless_at + 1200, triggerless_at + 4000, 0.01, 0.002)
-    stim.read(triggerless_at + 4500, STATUS)
+    validated_at = triggerless_at + 5000
+    tick = stim.write(triggerless_at + 3000, MODE, 0)
+    stim.switch(tick, validated_at)
+    stim.read(validated_at + 100, STATUS)
+    stim.validate(validated_at + 600)
     return 10000
 
 
@@ -586,7 +592,11 @@ def scenario_runs_slices(stim):
     stim.validate(triggerless_at + 700)
 
     stim.traffic(triggerless_at + 1500, triggerless_at + 4000, 0.01, 0.002)
-    stim.read(triggerless_at + 4500, STATUS)
+    validated_at = triggerless_at + 5000
+    tick = stim.write(triggerless_at + 3000, MODE, 0)
+    stim.switch(tick, validated_at)
+    stim.read(validated_at + 100, STATUS)
+    stim.validate(validated_at + 600)
     return 10000
 
 
