@@ -174,8 +174,9 @@ when its watchdog fires.
      - A full table of VALIDATEs across a change from validated to
        triggerless mode, with the switch placed after the release of
        epoch 0. The youngest slot collects a refused slice, then refused,
-       lost and refused tags, then two more refused slices, so its VALIDATE
-       run goes out ahead of its slice run and both carry the full reason
+       lost and refused tags, then two more refused slices with one more
+       refused tag between them, so its VALIDATE run goes out ahead of its
+       slice run and both carry the full reason
    * - ``ts_reset_pending``
      - Two timestamp resets, each with validations waiting in the table for
        their windows, a VALIDATE in the decoder across the restart and
