@@ -539,7 +539,7 @@ def scenario_runs_three(stim):
     tick = stim.writes(7000, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
     stim.switch(tick, triggerless_at)
 
-    # Slots from self_at + 5 on, full table up to about self_at + 1,040
+    # Slots from self_at + 5 on, full table from about self_at + 305 to + 1,040
     for index in range(18):
         pulse = self_at + 20 * index
         stim.strip(pulse, index % stim.num_sg, index, 10)
