@@ -158,10 +158,11 @@ when its watchdog fires.
      - VALIDATEs while no live epoch is in validated mode, each refused
        with a no-epoch run
    * - ``runs_two_kinds``
-     - A full table across a change from validated to triggerless mode. The
-       youngest slot collects a refused slice, then refused VALIDATEs with a
-       tag lost on the line between two of them, then more refused slices,
-       and must send its VALIDATE run ahead of its slice run
+     - Meant to fill the table across a change from validated to triggerless
+       mode, but the mode writes meet a locked shadow bank (the old epoch is
+       released about 6,280 ticks in, after the writes), so every event
+       stays a VALIDATE and only VALIDATE runs are checked.
+       ``runs_full_slices`` covers the intended case
    * - ``runs_three_kinds``
      - Sixteen self-validations (``SELF_DELAY`` equal to ``L``, ``D_fe``
        1,023) hold every slot. The youngest slot collects refused
