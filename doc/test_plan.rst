@@ -49,6 +49,27 @@ differ from the model's only by that difference in overflow. Global counter
 ``hang_watchdog`` compares no counter, because it stops the strobes and ends
 when its watchdog fires.
 
+Tests that track register writes also check when service frames leave,
+as far as the ports show it. Neither the cycle in which the monitor builds
+a frame nor the boundary at which the framer picks it can be seen, so the
+testbench brackets both with a framer lead of 1,024 cycles, plus eight
+cycles per cycle of strobe stall, as the checker does for register
+replies. These checks run in exact mode only:
+
+- Every due time from the cycle before a frame's head arrived on makes a
+  next frame, built by one cycle after that due time or by the arrival of
+  the previous frame's last word, whichever is later. The sums after that
+  frame must not pass the model's counts in that cycle.
+- An event whose header the framer surely picked after a waiting frame
+  became overdue must not go ahead of that frame.
+
+The other direction, that a frame does not go ahead of an event before it
+is overdue, is not checked. Whether an event is offered at a boundary
+cannot be seen at the ports, and the framer may send a waiting frame at a
+boundary where no header is offered yet, even while validations wait in the
+table. So the exact cycle from which a frame is overdue is not checked
+either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -175,6 +196,21 @@ when its watchdog fires.
      - A service frame that falls due during a run of sixteen 240-hit events
        on one lane. A counter read in the middle of the run adds up only
        when the frame went out once ``SVC_MAX_DEFER`` had passed
+   * - ``service_overlap``
+     - Service frames every 100, 150 and 230 cycles on one lane while hits
+       on every source and late hits move every counter. A group frame takes
+       longer than the interval to leave, so the next frame falls due while
+       it is still out and must be built as soon as its last word has been
+       accepted, carrying only the counts up to then
+   * - ``service_defer_never``
+     - ``SVC_MAX_DEFER`` at 0xFFFF under randomly stalled strobes, which
+       stretch the run of sixteen 240-hit events past 2^16 cycles, with a
+       frame falling due early in the run. The stream and the counters are
+       checked, the place of the frame in the stream is not (see above)
+   * - ``service_defer_zero``
+     - ``SVC_MAX_DEFER`` at 0 with a frame falling due every 3,001 cycles
+       during the run of sixteen 240-hit events. Each frame is overdue before
+       the event it fell due in ends, and must go out ahead of the next one
    * - ``monitor_fullload_1``
      - Service frames every 1,500 cycles at the stated validated-mode load on
        two lanes, then every counter except the expiry counters read back

@@ -85,6 +85,9 @@ scripted runs_two_kinds runs 1
 scripted ts_reset_pending ts_reset 1
 scripted pairs_full_queue pairs 1
 scripted service_defer defer 1
+scripted service_overlap svc_overlap 1
+scripted service_defer_never defer_never 1
+scripted service_defer_zero defer_zero 1
 scripted cmd_slips slip 1
 scripted cmd_slips_2 slip 2
 scripted mon_snapshot mon_snapshot 1

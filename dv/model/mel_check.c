@@ -705,3 +705,28 @@ int mel_check_counters(int final_check) {
   if (bad && final_check) append_figures();
   return bad;
 }
+
+/*
+ * Bound on the sums after a service frame that the monitor must have built
+ * by a known tick, taken from the model's counts in that tick. Global
+ * counters 0, 1 and 11 are left out, because the checker adjusts them from
+ * runs and replies that can arrive after the bound is taken.
+ */
+static long long counter_bound[NUM_COUNTERS];
+
+void mel_check_counter_bound(void) {
+  for (int i = 0; i < NUM_COUNTERS; i++) counter_bound[i] = mel_model_counter(i) + mel_model_counter_ahead(i);
+}
+
+int mel_check_counter_bound_sums(long long built_by) {
+  char name[48];
+  if (!c.exact) return 0;
+  for (int i = 0; i < NUM_COUNTERS; i++) {
+    if (i == GLOBAL_BASE || i == GLOBAL_BASE + 1 || i == REFUSED_ACCESS_COUNTER || i == TMR_COUNTER) continue;
+    if (c.counter_sum[i] > counter_bound[i])
+      return fail("%s reported %lld in service frames, but the frame was due to be built by tick %lld, "
+                  "when the model counted %lld",
+                  counter_name(i, name, sizeof(name)), c.counter_sum[i], built_by, counter_bound[i]);
+  }
+  return 0;
+}

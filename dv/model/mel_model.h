@@ -51,6 +51,13 @@ void mel_check_counter_snapshot(void);
 int mel_check_counters(int final_check);
 
 /*
+ * Upper bound on the sums of the next service frame: the model's counts now,
+ * and the check of the sums against them once the frame has arrived
+ */
+void mel_check_counter_bound(void);
+int mel_check_counter_bound_sums(long long built_by);
+
+/*
  * Counters for mel_check_stat. A latency sample runs from the tick of the
  * last bit of a VALIDATE frame to the last tick given to mel_model_advance
  * when its trailer reaches mel_check_word, in cycles. Wrong-epoch hits are

@@ -57,7 +57,8 @@ TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:
 tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:truncation
 counter_select:counter_select runs_two_kinds:runs service_defer:defer
 ts_reset_pending:ts_reset pairs_full_queue:pairs compensation_writes:compensation
-cmd_slips:slip mon_snapshot:mon_snapshot"
+cmd_slips:slip mon_snapshot:mon_snapshot
+service_overlap:svc_overlap service_defer_never:defer_never service_defer_zero:defer_zero"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 

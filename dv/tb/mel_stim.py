@@ -823,6 +823,86 @@ def scenario_defer(stim):
         tick = stim.read_counter(tick, GLOBAL | counter)
     return 30000
 
+
+# Service frames that fall due while the previous frame is still leaving.
+# Hits on every source and late hits keep every group's counters moving,
+# and group frames of 19 words on one lane take longer than the interval,
+# so each frame must be built as soon as the last word of the one before it
+# has been accepted, and must carry only the counts up to then.
+def scenario_svc_overlap(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 100), (WINDOW, 50)])
+    stim.switch(tick, 1000)
+
+    start = 2000
+    phase = 9000
+    end = start + 3 * phase
+    for dc in range(stim.num_dc):
+        for index, hit in enumerate(range(start + dc % 40, end, 40)):
+            stim.pixel(hit, dc, (7 * index + dc) % 256, 8)
+    for group in range(stim.num_sg):
+        for index, hit in enumerate(range(start + 3 * group, end, 40)):
+            stim.strip(hit, group, (5 * index + group) % 32, 6)
+    for hit in range(start + 21, end, 50):
+        stim.pixel(hit, 0, 255, 4, 400)
+
+    for index, interval in enumerate((100, 150, 230)):
+        at = start + phase * index + 200
+        stim.write(at, SVC_INTERVAL, interval)
+        stim.write(at + phase - 1200, SVC_INTERVAL, 0)
+    return 20000
+
+
+# Sixteen VALIDATEs that claim the same 240 hits, one frame apart, as in
+# scenario_defer. Returns the tick of the first VALIDATE.
+def defer_run(stim, base):
+    tick = stim.sync(0)
+    tick = stim.write(tick, WINDOW, 1023)
+    stim.switch(tick, 700)
+    for dc in range(min(8, stim.num_dc)):
+        for index in range(30):
+            stim.pixel(base + 20 * index + dc, dc, 8 * index + dc, 6)
+    first = base + 4095 + 650
+    tick = first
+    for index in range(16):
+        tick = stim.validate(tick, source=index & 1)
+    return first
+
+
+# With SVC_MAX_DEFER at 0xFFFF a frame is never overdue, while its wait
+# count stops at 0xFFFF. Stalled strobes stretch the run of sixteen events
+# past 2^16 cycles, with the frame falling due early in the run.
+def scenario_defer_never(stim):
+    stim.settings.append('reg_track 1')
+    stim.settings.append('lanes_stall 200')
+    stim.write(1000, SVC_MAX_DEFER, 0xFFFF)
+    first = defer_run(stim, 21000)
+    due = first + 3000
+    stim.write(due - 2000 - 3 * FRAME, SVC_INTERVAL, 2000)
+    stim.write(due + 500, SVC_INTERVAL, 0)
+
+    # The run lasts about 120,000 cycles
+    tick = first + 140000
+    for dc in range(min(8, stim.num_dc)):
+        tick = stim.read_counter(tick, dc << 2)
+    return 30000
+
+
+# With SVC_MAX_DEFER at 0 a frame that falls due inside an event is overdue
+# before the event ends, so it must go out at that event's end, ahead of
+# the next one. Frames fall due every 3,001 cycles during the run.
+def scenario_defer_zero(stim):
+    stim.settings.append('reg_track 1')
+    stim.write(1000, SVC_MAX_DEFER, 0)
+    first = defer_run(stim, 21000)
+    stim.write(first + 1500 - 3001 - 3 * FRAME, SVC_INTERVAL, 3001)
+    tick = stim.write(first + 45000, SVC_INTERVAL, 0)
+    tick += 8000
+    for dc in range(min(8, stim.num_dc)):
+        tick = stim.read_counter(tick, dc << 2)
+    return 30000
+
 # Slips of 1 to 15 bits, dropped and repeated, while the host idles with
 # SYNC and IDLE frames. The decoder must lose lock and find the frames again
 # by itself. VALIDATEs sent while it hunts are lost and come back as a run
@@ -1046,6 +1126,9 @@ SCENARIOS = {
     'mon_service_clear': scenario_mon_service_clear,
     'pairs': scenario_pairs,
     'defer': scenario_defer,
+    'svc_overlap': scenario_svc_overlap,
+    'defer_never': scenario_defer_never,
+    'defer_zero': scenario_defer_zero,
     'slip': scenario_slip,
     'mon_snapshot': scenario_mon_snapshot,
     'compensation': scenario_compensation,

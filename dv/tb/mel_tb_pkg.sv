@@ -42,6 +42,8 @@ package mel_tb_pkg;
   );
   import "DPI-C" function void mel_check_counter_snapshot();
   import "DPI-C" function int mel_check_counters(input int final_check);
+  import "DPI-C" function void mel_check_counter_bound();
+  import "DPI-C" function int mel_check_counter_bound_sums(input longint built_by);
 
   // Lane count of an epoch as the model configured it, or -1
   import "DPI-C" function int mel_tb_epoch_lanes(input int epoch_num);

@@ -142,6 +142,20 @@ module mel_tb_top
   word_t                 replies               [          $];
   localparam longint DecodeDelay = 5;
 
+  // Service frames against events
+  // The ports show neither the cycle a frame is built or offered nor the
+  // boundary at which the framer picks it, so the checks bracket them with
+  // FramerLead, the same lead of the framer over the receiver that the
+  // checker allows.
+  localparam longint FramerLead = 1024;
+  localparam int DeferNever = 'hffff;
+  longint                defer_ticks           [          $];
+  int                    defer_values          [          $];
+  longint                unit_end = -1;
+  int                    svc_limit_frame = 0;
+  longint                svc_build_limit = -1;
+  bit                    svc_bound_taken = 0;
+
   // Counter readout at the end of the test
   localparam int DumpInterval = 256;
   localparam int DumpSyncs = 32;
@@ -407,6 +421,10 @@ module mel_tb_top
             if (open_addr == 'h0a) mon_sel = data & 'h3ff;
             if (open_addr == 'h04)
               svc_writes.push_back('{tick: tick + longint'(FRAME_W) - 1, interval: data});
+            if (open_addr == 'h05) begin
+              defer_ticks.push_back(tick + longint'(FRAME_W) - 1);
+              defer_values.push_back(data);
+            end
             if (open_addr < 256) write_ticks[open_addr].push_back(tick + longint'(FRAME_W) - 1);
             open_addr  = -1;
             data_count = 0;
@@ -645,6 +663,8 @@ module mel_tb_top
       units_expected  = 0;
       units_received  = 0;
       last_word_cycle = k;
+      unit_end = -1;
+      plan_service_build();
     end
 
     // Column and strip handshakes
@@ -716,6 +736,12 @@ module mel_tb_top
                units_expected - units_received
                ));
       end
+    end
+
+    // Model counts by the latest cycle the next service frame can be built
+    if (svc_build_limit >= 0 && !svc_bound_taken && k >= svc_build_limit) begin
+      mel_check_counter_bound();
+      svc_bound_taken = 1;
     end
 
     // End of the test
@@ -841,6 +867,10 @@ module mel_tb_top
       if (dump_frames > 2) dump_seen[svc_group] = 1;
     end
     check_counters(0);
+    if (!finished && svc_bound_taken && svc_limit_frame == svc_received.size() - 1 &&
+        mel_check_counter_bound_sums(svc_build_limit - seg_origin) != 0)
+      fail($sformatf("service frame %0d: %s", svc_limit_frame, mel_check_message()));
+    plan_service_build();
     check_replies(0);
   endfunction
 
@@ -894,6 +924,7 @@ module mel_tb_top
     insert_frame(tick + 2 * longint'(FRAME_W), command_frame(OP_DATA, 8'(DumpInterval)));
     svc_writes.push_back('{tick: tick + 3 * longint'(FRAME_W) - 1, interval: DumpInterval});
     dump_snapshot = tick + 3 * longint'(FRAME_W) + 8;
+    if (svc_build_limit < 0 && svc_limit_frame == svc_received.size()) plan_service_build();
     foreach (dump_seen[g]) dump_seen[g] = 0;
   endfunction
 
@@ -941,6 +972,87 @@ module mel_tb_top
       end
     end
     return -1;
+  endfunction
+
+  // First due time at or after a cycle
+  function automatic longint svc_due_from(longint from);
+    foreach (svc_writes[w]) begin
+      longint first;
+      longint stop;
+      longint interval;
+      longint due;
+      first = svc_writes[w].tick + DecodeDelay;
+      interval = longint'(svc_writes[w].interval);
+      if (first < seg_origin || interval == 0) continue;
+      stop = w + 1 < svc_writes.size() ? svc_writes[w+1].tick + DecodeDelay : Never;
+      due = first + interval;
+      if (due < from) due += (from - due + interval - 1) / interval * interval;
+      if (due < stop) return due;
+    end
+    return -1;
+  endfunction
+
+  // Latest cycle in which the next frame can be built
+  // A due time at or after the cycle before the previous head arrived came
+  // after that frame was built, so it makes the next frame, which is built
+  // one cycle after it or right after the previous last word was accepted.
+  // The receiver sees that word only after the framer took it.
+  function automatic void plan_service_build();
+    int j;
+    longint due;
+    j = svc_received.size();
+    svc_limit_frame = j;
+    svc_bound_taken = 0;
+    svc_build_limit = -1;
+    if (!reg_track) return;
+    if (j == 0) begin
+      due = svc_due(0);
+      if (due >= 0) svc_build_limit = due + 1;
+      return;
+    end
+    if (svc_received[j-1].last < 0) return;
+    due = svc_due_from(svc_received[j-1].head - 1);
+    if (due >= 0)
+      svc_build_limit = due + 1 > svc_received[j-1].last ? due + 1 : svc_received[j-1].last;
+  endfunction
+
+  // Largest SVC_MAX_DEFER in force between two cycles
+  function automatic int defer_bound(longint from, longint to);
+    int value;
+    value = 'h1000;
+    foreach (defer_ticks[i]) begin
+      longint effect;
+      effect = defer_ticks[i] + DecodeDelay + 1;
+      if (effect < seg_origin) continue;
+      if (effect > to) break;
+      if (effect <= from) value = defer_values[i];
+      else if (defer_values[i] > value) value = defer_values[i];
+    end
+    return value;
+  endfunction
+
+  function automatic longint framer_lead();
+    return FramerLead + 8 * longint'(lanes_stall);
+  endfunction
+
+  // An overdue frame wins the next boundary
+  // Called when a header arrives. The framer took the last word of the unit
+  // before it no earlier than a lead before the receiver saw that word, and
+  // the frame was offered no later than a lead after its latest build.
+  function automatic void check_frame_not_passed();
+    int defer;
+    if (!reg_track || exact == 0 || svc_build_limit < 0 || unit_end < 0 ||
+        svc_limit_frame != svc_received.size())
+      return;
+    defer = defer_bound(svc_build_limit, unit_end);
+    if (defer != DeferNever && unit_end - framer_lead() >= svc_build_limit + framer_lead() + longint'(defer) + 1)
+      fail($sformatf(
+           "service frame %0d, built by cycle %0d and overdue under SVC_MAX_DEFER %0d, waited behind an event that began after cycle %0d",
+           svc_limit_frame,
+           svc_build_limit - seg_origin,
+           defer,
+           unit_end - framer_lead() - seg_origin
+           ));
   endfunction
 
   function automatic void record_service_head();
@@ -1138,6 +1250,9 @@ module mel_tb_top
       fail($sformatf("word %h: %s", item.word, mel_check_message()));
       return;
     end
+
+    if (word_type == WT_HEADER) check_frame_not_passed();
+    if (word_type inside {WT_TRAILER, WT_RUN}) unit_end = k;
 
     case (word_type)
       WT_HEADER: begin
