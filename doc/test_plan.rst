@@ -52,9 +52,9 @@ when its watchdog fires.
 Tests that track register writes also check when service frames leave,
 as far as the ports show it. Neither the cycle in which the monitor builds
 a frame nor the boundary at which the framer picks it can be seen, so the
-testbench brackets both with a framer lead of 1,024 cycles, plus eight
-cycles per cycle of strobe stall, as the checker does for register
-replies. These checks run in exact mode only:
+testbench brackets both with a framer lead of 1,024 cycles plus eight times
+the largest random strobe stall (``lanes_stall``), as the checker does for
+register replies. These checks run in exact mode only:
 
 - Every due time from the cycle before a frame's head arrived on makes a
   next frame, built by one cycle after that due time or by the arrival of
