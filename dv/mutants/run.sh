@@ -58,7 +58,8 @@ tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:trunca
 counter_select:counter_select runs_two_kinds:runs service_defer:defer
 ts_reset_pending:ts_reset pairs_full_queue:pairs compensation_writes:compensation
 cmd_slips:slip mon_snapshot:mon_snapshot
-runs_three_kinds:runs_three runs_full_slices:runs_slices"
+runs_three_kinds:runs_three runs_full_slices:runs_slices
+service_overlap:svc_overlap service_defer_never:defer_never service_defer_zero:defer_zero"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
