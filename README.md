@@ -206,13 +206,34 @@ weakness found by a test, a proof or by reading the design.
   the testbench does not elaborate the 8 + 2 netlist in useful time. They use
   zero-delay cell models written from the Liberty functions, because
   Verilator cannot run the PDK's flop models.
-- `make mutants-all` has not run to the end on the current RTL (see the
-  results table for the counts): it was stopped when the working time ran
-  out, with 13 rows not run. M23, M30, M74 and M146 survive the whole
-  mutant suite and each needs a test: a slot that holds runs of two kinds
-  at 8 + 2, a self-validation or slice refused at a full table, a service
-  frame that falls due while the previous one is still out, and the exact
-  cycle at which a deferred service frame becomes overdue.
+- M146 (a service frame overdue one cycle early) survives every test,
+  because the ports show neither the cycle in which a frame is first
+  offered nor whether the builder offers a header at a boundary
+  (`dv/mutants/survivors.txt`).
+- A service frame can leave ahead of validated events that are waiting,
+  even at `SVC_MAX_DEFER` 0xFFFF, so the deferral rule of the architecture
+  (a frame yields to a waiting event until it has been deferred for the
+  programmed time) holds only for an event whose header is already offered.
+  The framer gives a frame the lane at any boundary where the builder
+  offers no header, and the builder offers none for a few cycles after
+  every event, because it drains its output queue before it starts the
+  next slot. In `service_defer_never` the frame goes out behind the first
+  of sixteen queued events. Found by that test and confirmed by reading the
+  framer and the builder. The fix (the framer also counts a slot that is
+  ready in the table or started in the builder as waiting) changes two
+  laid-out units and is not made. The testbench's check that an overdue
+  frame goes ahead of the next event uses a margin of 1,024 cycles plus
+  eight per stalled strobe, which is its own bound, not a specified figure.
+- The testbench restarts the count of service-frame due times at every
+  `SVC_INTERVAL` write, where the register map restarts it only when the
+  interval was zero. No test changes one nonzero interval to another.
+- The checker requires every expected reason in a run word but does not
+  fail a run word that carries an extra reason (for example a full flag
+  that no refusal of the run had).
+- A test that ends in triggerless mode can end while a slice header is
+  still arriving, and the testbench then reports the slice as never
+  received. The generators and the run tests switch back to validated
+  mode before the end to avoid it.
 - `dv/mutants/prove.sh` passes a partition that holds a register without
   checking it, so none of its passes counts as a proof. M40, M90, M91,
   M104, M118 and M129 are listed as equivalent by reading only.
