@@ -297,7 +297,7 @@ Code review
 A later read of the RTL against the specification found five faults that
 the plan reviews had not reached. The fixes changed the horizon bound of
 validated mode and the command-line codes, so they are listed here in the
-same form.
+same form. C6 was found later by a directed test and is not fixed yet.
 
 .. list-table::
    :header-rows: 1
@@ -373,3 +373,16 @@ same form.
        slicer before its first slice is offered, so it does not reach the
        assertion either, and the formal proofs read the RTL without its
        assertions.
+   * - C6
+     - Sixteen VALIDATEs queue behind a long event while a service frame
+       falls due, with SVC_MAX_DEFER at 0xFFFF. The frame goes out at the
+       end of the first event, ahead of the fifteen that wait, because the
+       builder drains its output queue before it starts the next slot and
+       so offers no header at that boundary.
+     - Service frames not deferred
+     - None yet. The framer should count a slot that is ready in the table
+       or started in the builder as a waiting event. The change touches the
+       framer and the builder, which are laid out, and is left open.
+     - ``service_defer_never`` reaches the case, but the testbench has no
+       check that fails on it, because the ports do not show whether a
+       header was offered at a boundary.
