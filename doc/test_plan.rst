@@ -261,6 +261,19 @@ when its watchdog fires.
        under the old epoch, a switch arriving before the ``D_fe + M_IN``
        wait has passed must be refused, and STATUS shows the old epoch live
        and then released
+   * - ``mode_off_switch``
+     - A switch from validated mode into an epoch in mode off while
+       old-epoch windows are open and hits flow, and back to validated mode.
+       VALIDATEs in the off epoch claim only the old epoch, with windows on
+       both edges of its last tick and one wholly past it, and their headers
+       carry the off epoch and its lane count. After the release they are
+       refused with no-epoch runs. Off-epoch hits are stored and expire,
+       masked, late and released-index hits are counted, and no off-epoch
+       hit appears in an event. Leaving the off epoch, whose horizon follows
+       the current tick, a hit and a strip accepted ``D_fe`` late are still
+       stored, a switch and a write that arrive before the ``D_fe + M_IN``
+       wait has passed are refused, and STATUS shows the old epoch live and
+       then released
    * - ``hang_watchdog``
      - The testbench's own hang check
 

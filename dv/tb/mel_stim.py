@@ -1014,6 +1014,114 @@ def scenario_open_clusters(stim):
     return capped_event(stim, 28, 32, 30, 30)
 
 
+# Validated mode into an off epoch and back. The off bank also masks pixel 32
+# of double column 5 and uses two lanes. VALIDATEs after the first switch
+# claim only the old validated epoch, with windows on both edges of its last
+# tick and one wholly inside the off epoch, until the old bank is released.
+# After that they are refused with the no-epoch reason. Around each switch,
+# hits stamped on the last old tick and the first new tick, one accepted
+# D_fe late and one a tick later, and old-index hits offered after the
+# release are placed on quiet sources. Leaving the off epoch, its horizon
+# follows the current tick, so only the D_fe wait holds the bank: a hit
+# accepted D_fe late is still stored, and a switch, a write and a STATUS read
+# land before the wait has passed.
+def scenario_mode_off(stim):
+    stim.settings.append('reg_track 1')
+    edge_pixels = (3, 4, 6, 7, 8)
+    edge_strips = (1, 2, 3)
+    comp_focal = 16
+
+    # VALIDATE placed so that V lands on a given tick
+    def validate_at(v, source=0):
+        comp = comp_focal if source else 0
+        sent = stim.slot(v + comp - 15)
+        phase = v + comp - sent
+        if not 0 <= phase < 16:
+            raise ValueError('no free frame for a VALIDATE at %d' % v)
+        return stim.validate(sent, source, phase)
+
+    # Epoch 1 is off, from 8,000 on
+    off_at = 8000
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(COMP_FOCAL, comp_focal), (MODE, 3), (LANES, 1),
+                              (MASK_ADDR, 5 << 8 | 2), (MASK_DATA, 1)])
+    stim.switch(tick, off_at)
+    back_at = 18000
+    stim.traffic(500, back_at + 5000, 0.02, 0.004)
+    for at in (off_at, back_at):
+        quiet(stim, at - 500, at + 1200, pixels=edge_pixels, strips=edge_strips)
+
+    # Last tick of epoch 0 and first of the off epoch
+    stim.pixel(off_at - 1, 3, 40, 10)
+    stim.pixel(off_at, 4, 41, 10)
+    stim.pixel(off_at - 1, 6, 42, 10, 308)
+    stim.pixel(off_at - 1, 7, 43, 10, 309)
+    stim.strip(off_at - 1, 1, 10, 8)
+    stim.strip(off_at, 1, 11, 8)
+    stim.strip(off_at - 1, 3, 7, 10, 308)
+
+    # Epoch 0 is released at about 13,500, and these arrive after it
+    stim.pixel(off_at - 2, 8, 44, 10, 7000)
+    stim.strip(off_at - 2, 2, 12, 8, 7000)
+
+    # Epoch 0 windows: open across the switch, then on the late edge, the
+    # early edge and past the old epoch's end (L 4,095, W 332)
+    stim.validations(4400, 11900, 300)
+    validate_at(off_at - 1 + 4095)
+    validate_at(off_at - 1 + 4095 + 332)
+    validate_at(off_at + 40 + 4095 + 332)
+
+    # Locked while epoch 0 is live
+    stim.read(off_at + 1000, STATUS)
+    stim.write(off_at + 1100, WINDOW, 100)
+    stim.switch(off_at + 1300, back_at + 2000)
+    stim.read(off_at + 7000, STATUS)
+
+    # Off epoch alone: late, masked and stored hits, and no-epoch refusals
+    stim.pixel(14000, 9, 50, 10, 400)
+    stim.pixel(14500, 5, 32, 10)
+    stim.pixel(14600, 5, 33, 10)
+    stim.validations(15100, 15900, 250)
+
+    # Back to validated mode at L 600, W 200 on one lane
+    tick = stim.writes(16000, [(MODE, 0), (LANES, 0), (LATENCY, 600), (WINDOW, 200)])
+    stim.switch(tick, back_at)
+
+    # Last off tick and first tick of epoch 2, with off-index hits after the release
+    stim.pixel(back_at - 1, 3, 60, 10)
+    stim.pixel(back_at, 4, 61, 10)
+    stim.pixel(back_at - 1, 6, 62, 10, 308)
+    stim.pixel(back_at - 1, 7, 63, 10, 309)
+    stim.pixel(back_at - 3, 8, 64, 10, 1000)
+    stim.strip(back_at - 1, 1, 20, 8)
+    stim.strip(back_at, 1, 21, 8)
+    stim.strip(back_at - 1, 3, 7, 10, 308)
+    stim.strip(back_at - 3, 2, 22, 8, 1000)
+
+    # The off epoch is released at about 18,335. A switch and a write reach
+    # the units before that, and STATUS is read on either side of it.
+    tick = stim.switch(back_at + 160, back_at + 5000)
+    stim.write(tick, WINDOW, 100)
+    stim.read(back_at + 272, STATUS)
+    stim.read(back_at + 400, STATUS)
+
+    # Epoch 2 windows: late edge on its first tick, one that ends on the
+    # last off tick, and the early edge on the last off tick
+    validate_at(back_at + 600)
+    validate_at(back_at + 599, source=1)
+    validate_at(back_at + 799)
+    stim.validations(back_at + 900, back_at + 5000, 300)
+
+    # The lock is clear again
+    tick = stim.write(back_at + 1500, WINDOW, 250)
+    for addr in (WINDOW, WINDOW + ACTIVE, MODE + ACTIVE, LANES + ACTIVE):
+        tick = stim.read(tick, addr)
+    tick = back_at + 6000
+    for mon_sel in (GLOBAL | 3, GLOBAL | 4, GLOBAL | 5, GLOBAL | 10, GLOBAL | 11, 4 << 2 | 2):
+        tick = stim.read_counter(tick, mon_sel)
+    return 20000
+
+
 # Global counter selects past the last counter read back as zero
 def scenario_counter_select(stim):
     stim.settings.append('reg_track 1')
@@ -1051,6 +1159,7 @@ SCENARIOS = {
     'compensation': scenario_compensation,
     'truncation': scenario_truncation,
     'open_clusters': scenario_open_clusters,
+    'mode_off': scenario_mode_off,
     'counter_select': scenario_counter_select,
 }
 
