@@ -39,7 +39,7 @@ $(MODEL_LIB): $(patsubst dv/model/%.c,$(TB_BUILD)/model/%.o,$(MODEL_C)) \
 	ar rcs $@ $^
 
 # Stimulus generators
-$(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h)
+$(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h) dv/model/mel_crc.h
 	@mkdir -p $(@D)
 	gcc $(TB_CFLAGS) -Idv/gen $< -o $@ -lm
 

@@ -5,13 +5,14 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mel_crc.h"
+
 #define NUM_DC 64
 #define NUM_SG 8
 #define STRIPS 32
 #define PIXELS 256
 #define SYNC_FRAME 0x173D
 #define IDLE_FRAME 0x0BC9
-#define CRC_XOR 0xF
 #define SLIP_IDLE_FRAMES 32
 #define PREAMBLE 24
 #define DFE_DEFAULT 320
@@ -52,15 +53,6 @@ static double uniform(void) { return (double)(rng() >> 11) / 9007199254740992.0;
 static int below(int n) { return (int)(rng() % (uint64_t)n); }
 
 static double exponential(double mean) { return -mean * log(1.0 - uniform()); }
-
-static int crc4(int data12) {
-  int c = 0;
-  for (int i = 11; i >= 0; i--) {
-    int feedback = ((c >> 3) ^ (data12 >> i)) & 1;
-    c = ((c << 1) & 0xF) ^ (feedback ? 0x3 : 0);
-  }
-  return c ^ CRC_XOR;
-}
 
 static int frame(int upper12) { return (upper12 << 4) | crc4(upper12); }
 

@@ -20,11 +20,11 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 	  $(BUILD)/mel_selftest $(BUILD)/$$name.stim || exit 1; \
 	done || fail=1; exit $$fail
 
-$(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_model.h mel_model_int.h | $(BUILD)
+$(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_model.h mel_model_int.h | $(BUILD)
 	$(CC) $(CFLAGS) -o $@ mel_selftest.c mel_model.c mel_check.c
 
-$(BUILD)/mel_gen: ../gen/mel_gen.c | $(BUILD)
-	$(CC) $(CFLAGS) -o $@ $< -lm
+$(BUILD)/mel_gen: ../gen/mel_gen.c mel_crc.h | $(BUILD)
+	$(CC) $(CFLAGS) -I. -o $@ $< -lm
 
 $(BUILD):
 	mkdir -p $@

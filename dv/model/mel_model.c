@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mel_crc.h"
 #include "mel_model_int.h"
 
 #define TS_MASK 0xFFFF
@@ -11,7 +12,6 @@
 #define IDLE_FRAME 0x0BC9
 #define SYNC_PAYLOAD 0x73
 #define IDLE_PAYLOAD 0xBC
-#define CRC_XOR 0xF
 #define LOCK_SYNCS 4
 #define UNLOCK_ERRORS 4
 #define DECODE_DELAY 5
@@ -185,15 +185,6 @@ static void *grow(void *ptr, int *cap, int need, size_t size) {
   if (!p) abort();
   *cap = next;
   return p;
-}
-
-static int crc4(int data12) {
-  int c = 0;
-  for (int i = 11; i >= 0; i--) {
-    int fb = ((c >> 3) ^ (data12 >> i)) & 1;
-    c = ((c << 1) & 0xF) ^ (fb ? 0x3 : 0);
-  }
-  return c ^ CRC_XOR;
 }
 
 static mel_epoch *epoch_at(int id) { return id >= 0 ? &mel_exp.epochs[id] : NULL; }

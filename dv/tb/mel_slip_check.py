@@ -6,6 +6,9 @@ import re
 import sys
 from pathlib import Path
 
+import mel_crc
+from mel_crc import crc4, with_crc
+
 FRAME = 16
 SIZES = range(1, FRAME)
 MIX_FRAMES = 8
@@ -46,34 +49,21 @@ if failures:
     sys.exit(1)
 
 
-def crc4(head):
-    crc = 0
-    for i in range(11, -1, -1):
-        feedback = ((crc >> 3) ^ (head >> i)) & 1
-        crc = ((crc << 1) & 0xF) ^ (0x3 if feedback else 0)
-    return crc ^ crc_xor
-
-
-def with_crc(head):
-    return head << 4 | crc4(head)
-
-
 def crc_ok(frame):
-    return crc4(frame >> 4) == frame & 0xF
+    return crc4(frame >> 4, crc_xor) == frame & 0xF
 
 
-SYNC = with_crc(1 << 8 | sync_payload)
-IDLE = with_crc(idle_payload)
+SYNC = with_crc(1 << 8 | sync_payload, crc_xor)
+IDLE = with_crc(idle_payload, crc_xor)
 ALIGN = (SYNC, IDLE)
 
 for path, pattern, value in (
         ('dv/model/mel_model.c', r'^#define SYNC_FRAME 0x([0-9A-Fa-f]+)', SYNC),
         ('dv/model/mel_model.c', r'^#define IDLE_FRAME 0x([0-9A-Fa-f]+)', IDLE),
-        ('dv/model/mel_model.c', r'^#define CRC_XOR 0x([0-9A-Fa-f]+)', crc_xor),
+        ('dv/model/mel_crc.h', r'^#define CRC_XOR 0x([0-9A-Fa-f]+)', crc_xor),
         ('dv/model/mel_selftest.c', r'^#define IDLE_FRAME 0x([0-9A-Fa-f]+)', IDLE),
         ('dv/gen/mel_gen.c', r'^#define SYNC_FRAME 0x([0-9A-Fa-f]+)', SYNC),
-        ('dv/gen/mel_gen.c', r'^#define IDLE_FRAME 0x([0-9A-Fa-f]+)', IDLE),
-        ('dv/gen/mel_gen.c', r'^#define CRC_XOR 0x([0-9A-Fa-f]+)', crc_xor)):
+        ('dv/gen/mel_gen.c', r'^#define IDLE_FRAME 0x([0-9A-Fa-f]+)', IDLE)):
     found = constant(path, pattern)
     if found is not None and found != value:
         fail('%s has %04x where the RTL package gives %04x' % (path, found, value))
@@ -81,9 +71,11 @@ for path, pattern, value in (
 sys.path.insert(0, str(root / 'dv/tb'))
 import mel_stim  # noqa: E402
 
-if (mel_stim.SYNC, mel_stim.IDLE, mel_stim.CRC_XOR) != (SYNC, IDLE, crc_xor):
-    fail('dv/tb/mel_stim.py has SYNC %04x, IDLE %04x and CRC_XOR %x, not the RTL values' %
-         (mel_stim.SYNC, mel_stim.IDLE, mel_stim.CRC_XOR))
+if mel_crc.CRC_XOR != crc_xor:
+    fail('dv/tb/mel_crc.py has CRC_XOR %x where the RTL package gives %x' % (mel_crc.CRC_XOR, crc_xor))
+if (mel_stim.SYNC, mel_stim.IDLE) != (SYNC, IDLE):
+    fail('dv/tb/mel_stim.py has SYNC %04x and IDLE %04x, not the RTL values' %
+         (mel_stim.SYNC, mel_stim.IDLE))
 
 # Every read across two idle frames at a wrong offset has a bad CRC
 reads = 0

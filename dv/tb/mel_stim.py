@@ -5,9 +5,11 @@ import argparse
 import random
 import sys
 
+from mel_crc import with_crc
+
 FRAME = 16
 OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
-SYNC_PAYLOAD, IDLE_PAYLOAD, CRC_XOR = 0x73, 0xBC, 0xF
+SYNC_PAYLOAD, IDLE_PAYLOAD = 0x73, 0xBC
 LOCK_SYNCS, DECODE_DELAY, TS_RESET_DELAY, MIN_SWITCH_LEAD = 4, 5, 8, 64
 
 # Register addresses
@@ -25,18 +27,6 @@ GLOBAL_LSB = 2 * EPOCH_CFG_W
 CFG_W = GLOBAL_LSB + 52
 COMP_FOCAL_LSB = GLOBAL_LSB + 32
 COMP_GAMMA_LSB = GLOBAL_LSB + 42
-
-
-def crc4(data):
-    crc = 0
-    for i in range(11, -1, -1):
-        feedback = ((crc >> 3) ^ (data >> i)) & 1
-        crc = ((crc << 1) & 0xF) ^ (0x3 if feedback else 0)
-    return crc ^ CRC_XOR
-
-
-def with_crc(upper):
-    return upper << 4 | crc4(upper)
 
 
 def opcode_frame(opcode, payload=0):
