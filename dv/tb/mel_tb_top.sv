@@ -1275,6 +1275,22 @@ module mel_tb_top
     return values[index];
   endfunction
 
+  // Percentiles and maximum of a sorted queue for the result line. The event
+  // sizes name only their first field, so the first prefix can differ.
+  function automatic string percentile_fields(longint sorted[$], int percents[$],
+                                              string first_prefix, string prefix);
+    string text;
+    text = "";
+    foreach (percents[i])
+    text = {
+      text,
+      $sformatf(
+          " %sp%0d=%0d", i == 0 ? first_prefix : prefix, percents[i], percentile(sorted, percents[i])
+      )
+    };
+    return {text, $sformatf(" %smax=%0d", prefix, sorted[sorted.size()-1])};
+  endfunction
+
   // Event sizes in bins of 16 hits, up to the cap
   function automatic string size_histogram(longint sorted_sizes[$]);
     int counts[17];
@@ -1334,51 +1350,18 @@ module mel_tb_top
     if (latency.size() > 0)
       stats = {
         stats,
-        $sformatf(
-            " latency_p50=%0d latency_p99=%0d latency_max=%0d samples=%0d",
-            percentile(
-                latency, 50
-            ),
-            percentile(
-                latency, 99
-            ),
-            latency[latency.size()-1],
-            latency.size()
-        )
+        percentile_fields(latency, '{50, 99}, "latency_", "latency_"),
+        $sformatf(" samples=%0d", latency.size())
       };
     // Slices count from the tick the table placed them
     if (slice_latency.size() > 0)
       stats = {
         stats,
-        $sformatf(
-            " slice_latency_p50=%0d slice_latency_p99=%0d slice_latency_max=%0d slices=%0d",
-            percentile(
-                slice_latency, 50
-            ),
-            percentile(
-                slice_latency, 99
-            ),
-            slice_latency[slice_latency.size()-1],
-            slice_latency.size()
-        )
+        percentile_fields(slice_latency, '{50, 99}, "slice_latency_", "slice_latency_"),
+        $sformatf(" slices=%0d", slice_latency.size())
       };
     if (sizes.size() > 0)
-      stats = {
-        stats,
-        $sformatf(
-            " event_hits_p50=%0d p90=%0d p99=%0d max=%0d",
-            percentile(
-                sizes, 50
-            ),
-            percentile(
-                sizes, 90
-            ),
-            percentile(
-                sizes, 99
-            ),
-            sizes[sizes.size()-1]
-        )
-      };
+      stats = {stats, percentile_fields(sizes, '{50, 90, 99}, "event_hits_", "")};
     if (loss_words > 0)
       stats = {
         stats,
