@@ -103,6 +103,7 @@ scripted reset_mid_traffic reset_traffic 1
 scripted ts_reset_first_tick ts_reset_edge 1
 scripted mon_service_clear mon_service_clear 1
 scripted mode_off_switch mode_off 1
+scripted status_before_switch status_edge 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

@@ -1286,6 +1286,16 @@ def scenario_counter_select(stim):
     return 20000
 
 
+
+def scenario_status_edge(stim):
+    # STATUS read in the ticks around a switch, the middle one in tick X - 1
+    tick = stim.sync(0)
+    stim.switch(tick, 1621)
+    for at in (1584, 1600, 1616):
+        stim.read(at, STATUS)
+    stim.read(1632, LATENCY)
+    return 3000
+
 SCENARIOS = {
     'tmr': scenario_tmr,
     'monitor': scenario_monitor,
@@ -1316,6 +1326,7 @@ SCENARIOS = {
     'open_clusters': scenario_open_clusters,
     'mode_off': scenario_mode_off,
     'counter_select': scenario_counter_select,
+    'status_edge': scenario_status_edge,
 }
 
 
