@@ -136,7 +136,7 @@ First review
        released. No event claims the late hits, because any slot whose
        window holds ``X - 1`` keeps the horizon at least that long itself.
        The wait also decides for an epoch in mode off, whose horizon follows
-       the current tick, and no top-level test makes a mode-off epoch live.
+       the current tick, which ``mode_off_switch`` covers the same way.
        The discard of a hit whose index is no longer live is covered by
        ``monitor_service`` (an old-epoch hit that arrives long after the
        release).

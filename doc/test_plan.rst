@@ -326,6 +326,11 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
        stored, a switch and a write that arrive before the ``D_fe + M_IN``
        wait has passed are refused, and STATUS shows the old epoch live and
        then released
+   * - ``status_before_switch``
+     - STATUS read in the ticks before a switch, one of them in tick
+       ``X - 1``, which must already show the new epoch. It fails against
+       the reference model, which answers with the state of tick ``X - 1``,
+       and is listed as a known failure
    * - ``hang_watchdog``
      - The testbench's own hang check
 
