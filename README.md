@@ -224,6 +224,15 @@ weakness found by a test, a proof or by reading the design.
   laid-out units and is not made. The testbench's check that an overdue
   frame goes ahead of the next event uses a margin of 1,024 cycles plus
   eight per stalled strobe, which is its own bound, not a specified figure.
+- The reference model answers a STATUS read in the tick before a switch
+  with the epoch state of that tick, where the register map gives the state
+  of the next tick, which the block follows. `status_before_switch` fails
+  on it and is listed in `dv/tests/known_failures.txt`. The bank read
+  through 0x10 to 0x1F in that tick very likely has the same offset in the
+  model, and no test reads it there.
+- The checker's window invariant does not look at the epoch's mode, so an
+  off-epoch hit inside the off bank's own window would pass it. Only the
+  word-for-word comparison with the model catches such a hit.
 - The testbench restarts the count of service-frame due times at every
   `SVC_INTERVAL` write, where the register map restarts it only when the
   interval was zero. No test changes one nonzero interval to another.
