@@ -155,7 +155,7 @@ routing in about four hours on this machine.
 | `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | `make pnr-unit UNIT=mel_cluster_table` |
 | `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not finished: stopped in detailed routing | `make pnr-unit UNIT=mel_sg_match_core` |
 | `mel_dc_buffer` | 33,835 after global routing | +933.1 ps after global routing | | not reached | Not finished: stopped in the third detailed-routing iteration (431 violations left) when the working time ran out | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_monitor` | 18,862 after global routing | +1,366.2 ps after global routing | | not reached | Not finished: stopped in the second detailed-routing iteration (620 violations left) when the working time ran out | `make pnr-unit UNIT=mel_monitor` |
+| `mel_monitor` | 16,509 | +1,377.2 ps | +5.3 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | `make pnr-unit UNIT=mel_monitor` |
 | `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | not reached | Not finished: stopped at the start of detailed routing | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
