@@ -1,66 +1,281 @@
 #!/usr/bin/env bash
-# Equivalence of one mutant with the unmutated design, by eqy
-# Usage: dv/mutants/prove.sh <id> [<user file> <net> ...]
-set -eu
-
-id=$1
-shift
-table=dv/mutants/mutants.tsv
-IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "${file:-}" ] || { echo "no row $id"; exit 1; }
-
-# A fault in a primitive is proved inside one of its users. The primitive is
-# flattened into the user, and the nets given after the user's file are left
-# out of the name matching, because the fault changes them on purpose.
-user=${1:-$file}
-[ $# -gt 0 ] && shift
-unmatched=("$@")
+# Sequential equivalence of one mutant with the unmutated design
+# Usage: dv/mutants/prove.sh [--depth N] [--minutes M] [-G NAME=VALUE ...] <id> [<user file>]
+#        dv/mutants/prove.sh --selftest
+# Exit status: 0 proved, 1 counterexample found, 2 not proved (bounded or
+# undecided), 3 the check could not run.
+set -u
 
 root=$PWD
+table=$root/dv/mutants/mutants.tsv
+depth=20
+minutes=30
+params=()
+selftest=0
+args=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --depth) depth=$2; shift 2 ;;
+    --minutes) minutes=$2; shift 2 ;;
+    -G) params+=("-G" "$2"); shift 2 ;;
+    --selftest) selftest=1; shift ;;
+    -*) echo "prove: unknown option $1"; exit 3 ;;
+    *) args+=("$1"); shift ;;
+  esac
+done
+
+# Self-test
+# Each case must end in a counterexample. M37 and M89 are killed by the
+# suite, and M129 changes the builder's own sop output on the second run word
+# of a slot, so a pass or an undecided run of any of them means the check is
+# broken.
+if [ $selftest -eq 1 ]; then
+  status=0
+  for case in "M37 rtl/prim/mel_fifo.sv" "M89 rtl/mel_source_readout.sv" \
+              "M129 rtl/mel_event_builder.sv"; do
+    read -r id user <<< "$case"
+    "$0" --depth "$depth" --minutes "$minutes" "$id" "$user"
+    rc=$?
+    if [ $rc -eq 1 ]; then
+      echo "prove selftest: $id disproved as expected"
+    else
+      echo "prove selftest: $id FAILED, exit status $rc where a counterexample was expected"
+      status=1
+    fi
+  done
+  [ $status -eq 0 ] && echo "prove selftest: PASS" || echo "prove selftest: FAIL"
+  exit $status
+fi
+
+[ ${#args[@]} -ge 1 ] && [ ${#args[@]} -le 2 ] || { sed -n '3,4p' "$0"; exit 3; }
+id=${args[0]}
+for tool in yosys sby yosys-abc python3; do
+  command -v $tool > /dev/null || { echo "prove: $tool not found"; exit 3; }
+done
+
+IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "${file:-}" ] || { echo "prove: no row $id"; exit 3; }
+
+# A fault in a primitive is proved inside one of its users, which is then the
+# top of both sides. Only the user's ports are compared.
+user=${args[1]:-$file}
+top=$(basename "$user" .sv)
+grep -qx "$user" rtl/mel.f || { echo "prove: $user is not in rtl/mel.f"; exit 3; }
+
 work=$root/build/prove/$id
-[ "$user" != "$file" ] && work=$work-$(basename "$user" .sv)
+[ "$user" != "$file" ] && work=$work-$top
 rm -rf "$work"
 mkdir -p "$work"
-cp "$file" "$work/gate.sv"
-python3 dv/mutants/apply.py "$work/gate.sv" "$line" "$old" "$new" --row "$id" --file "$file" > /dev/null
+cd "$work" || exit 3
+cp "$root/$file" gate.sv
+python3 "$root/dv/mutants/apply.py" gate.sv "$line" "$old" "$new" --row "$id" --file "$file" \
+  --table "$table" > /dev/null || { echo "prove: $id cannot be planted"; exit 3; }
+cmp -s gate.sv "$root/$file" && { echo "prove: $id leaves $file unchanged"; exit 3; }
 
-top=$(basename "$user" .sv)
-others=$(grep -vx "$file" rtl/mel.f | sed "s|^|$root/|" | tr '\n' ' ')
-below=$(grep -vx -e "$file" -e "$user" rtl/mel.f | grep -v mel_pkg | xargs -n1 basename | sed 's/\.sv$/*/' | tr '\n' ' ')
+deadline=$(( $(date +%s) + minutes * 60 ))
+left() { echo $(( deadline - $(date +%s) )); }
 
-# Modules other than the mutated one and its user are the same on both
-# sides, so they stay black boxes
+# Both sides
+# Every module under the top is flattened into it, so nothing is a black box.
+# Memories become flip-flops for ABC. Each side then gets every flip-flop
+# initialised to zero, which gives both the same power-up state, and the
+# wrapper below holds reset in the first cycle, so the registers with a reset
+# start from their reset values. A register without reset starts from zero on
+# both sides. That is one power-up state of many, so a difference that only a
+# nonzero power-up value could expose is outside the proof. The front end
+# makes no x constants from this RTL today, and setundef would turn any into
+# zero on both sides alike.
 for side in gold gate; do
-  source_file=$root/$file
-  [ $side = gate ] && source_file=$work/gate.sv
-  cat << EOF
-[$side]
-read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy --top $top $others $source_file
+  sources=$(sed "s|^|$root/|" "$root/rtl/mel.f")
+  [ $side = gate ] && sources=$(echo "$sources" | sed "s|^$root/$file\$|$work/gate.sv|")
+  cat > $side.ys << EOF
+read_slang -D SYNTHESIS --ignore-assertions ${params[*]} --top $top $(echo $sources)
 hierarchy -top $top
-blackbox $below
 prep -top $top
-$([ "$user" != "$file" ] && echo "flatten; opt_clean")
-
+flatten
+memory_map
+opt_clean
+chformal -remove
+setundef -zero -init
+select -assert-none t:\$assert t:\$assume t:\$cover t:\$mem* t:\$anyseq t:\$anyconst
+rename $top $side
+hierarchy -top $side
+select -assert-mod-count 1 *
+tee -q -o $side.ports portlist $side
+write_rtlil $side.il
 EOF
-done > "$work/$id.eqy"
-if [ ${#unmatched[@]} -gt 0 ]; then
-  echo "[match $top]"
-  for net in "${unmatched[@]}"; do
-    echo "gold-nomatch $net"
-    echo "gate-nomatch $net"
+  timeout -k 10 "$(left)" yosys -q -l $side.log $side.ys > /dev/null 2>&1 ||
+    { echo "prove: $id yosys failed on the $side side, see $work/$side.log"; exit 3; }
+done
+sed -i 's/^module .*//' gold.ports gate.ports
+cmp -s gold.ports gate.ports || { echo "prove: $id changes the ports of $top"; exit 3; }
+
+# Miter
+# Both sides share every input, and reset is forced low in the first cycle
+# and free afterwards. Every output of the top gets its own assertion.
+python3 - gold.ports > miter.sv << 'EOF' || { echo "prove: $id port list not understood"; exit 3; }
+import re, sys
+ports = []
+for text in open(sys.argv[1]).read().split("\n"):
+    if not text.strip():
+        continue
+    found = re.fullmatch(r"(input|output) \[(\d+):0\] ([A-Za-z_][A-Za-z0-9_]*)", text.strip())
+    if not found:
+        sys.exit(f"unparsed port line: {text}")
+    ports.append((found[1], int(found[2]) + 1, found[3]))
+names = [name for _, _, name in ports]
+inputs = [(width, name) for kind, width, name in ports if kind == "input"]
+outputs = [(width, name) for kind, width, name in ports if kind == "output"]
+if not outputs:
+    sys.exit("top has no outputs")
+if "clk" not in names or "rst_n" not in names:
+    sys.exit("top has no clk or rst_n, a fault in a combinational module is proved inside a user")
+print("module prove_miter (")
+print(",\n".join(f"  input [{width - 1}:0] {name}" for width, name in inputs))
+print(");")
+print("  reg started_q = 1'b0;")
+print("  reg [1:0] running_q = 2'b00;")
+print("  wire side_rst_n = rst_n && started_q;")
+print("  always @(posedge clk) begin")
+print("    started_q <= 1'b1;")
+print("    running_q <= {running_q[0], side_rst_n};")
+print("  end")
+for width, name in outputs:
+    print(f"  wire [{width - 1}:0] gold_{name}, gate_{name};")
+for side in ("gold", "gate"):
+    connections = [f".{name}({'side_rst_n' if name == 'rst_n' else name})" for _, name in inputs]
+    connections += [f".{name}({side}_{name})" for _, name in outputs]
+    print(f"  {side} u_{side} (" + ", ".join(connections) + ");")
+print("  always @* begin")
+for _, name in outputs:
+    print(f"    differs_{name}: assert (gold_{name} == gate_{name});")
+print("    out_of_reset: cover (running_q == 2'b11);")
+print("  end")
+print("endmodule")
+EOF
+
+write_sby() {
+  cat << EOF
+[options]
+mode $1
+depth $2
+$([ "$1" = bmc ] && echo "skip $3")
+
+[engines]
+smtbmc yices
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal miter.sv
+prep -top prove_miter
+chformal -$([ "$1" = bmc ] && echo cover || echo assert) -remove
+
+[files]
+$work/gold.il
+$work/gate.il
+$work/miter.sv
+EOF
+}
+
+status_of() {
+  for status in PASS FAIL UNKNOWN TIMEOUT ERROR; do
+    [ -f "$1/$status" ] && { echo $status; return; }
   done
-  echo
-fi >> "$work/$id.eqy"
-cat >> "$work/$id.eqy" << EOF
-[strategy sat]
-use sat
-depth 5
-EOF
+  echo none
+}
 
-cd "$work"
-if eqy -f "$id.eqy" > eqy.log 2>&1; then
-  echo "$id equivalent (eqy, sat strategy)"
-else
-  echo "$id not proven equivalent, see $work/eqy.log"
+# The miter must be able to leave reset at all, or every assertion after it
+# would hold for want of a trace
+write_sby cover 4 > reach.sby
+timeout -k 10 "$(left)" sby -f reach.sby > reach.out 2>&1
+if [ "$(status_of reach)" != PASS ]; then
+  echo "prove: $id reach check $(status_of reach), see $work/reach/logfile.txt"
+  exit 3
+fi
+
+# Sequential miter for ABC
+# Every flip-flop must be a rising-edge one on the shared clock, because
+# formalff then lets them all step together.
+cat > aig.ys << EOF
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal miter.sv
+prep -top prove_miter
+chformal -cover -remove
+flatten
+async2sync
+miter -assert -flatten prove_miter proof
+hierarchy -top proof
+techmap
+dffunmap
+opt_clean
+select -assert-none proof/t:\$_*DFF* proof/t:\$_DFF_P_ %d
+select -assert-none proof/t:\$_*LATCH* proof/t:\$_SR_* proof/t:\$_FF_
+select -assert-max 1 proof/t:\$_DFF_P_ %x:+[C] proof/t:\$_DFF_P_ %d
+formalff -clk2ff
+aigmap
+opt_clean
+select -assert-none proof/t:\$assert proof/t:\$assume proof/t:\$anyseq proof/t:\$anyconst
+select -assert-none proof/t:* proof/t:\$_AND_ proof/t:\$_NOT_ proof/t:\$_FF_ proof/t:\$scopeinfo %u %u %u %d
+write_aiger -zinit proof.aig
+EOF
+timeout -k 10 "$(left)" yosys -q -l aig.log aig.ys > /dev/null 2>&1 ||
+  { echo "prove: $id AIGER export failed, see $work/aig.log"; exit 3; }
+
+# A counterexample found by ABC on the merged miter is replayed step by step
+# with the per-output assertions, to name the output that differs
+report_difference() {
+  write_sby bmc $(($1 + 1)) "$1" > trace.sby
+  timeout -k 10 "$(left)" sby -f trace.sby > trace.out 2>&1
+  signal=$(grep -o 'failed assertion prove_miter.differs_[A-Za-z0-9_]*' trace/logfile.txt 2>/dev/null |
+    sed 's/.*differs_//' | sort -u | paste -sd ' ')
+  if [ "$(status_of trace)" != FAIL ] || [ -z "$signal" ]; then
+    echo "prove: $id ABC found a difference at step $1, and replaying it gave $(status_of trace)," \
+      "see $work/trace/logfile.txt"
+    exit 3
+  fi
+  echo "$id not equivalent in $top: $signal differs at step $1, where step 0 is the reset" \
+    "cycle (trace in $work/trace/engine_0)"
+  exit 1
+}
+
+# Unbounded proof
+# ABC's dprove merges equivalent registers by induction from the initial
+# state and tries interpolation and PDR on what is left. Only its verdict that
+# the networks are equivalent counts as a proof. It gets two thirds of the
+# time left, and a bounded search on the same miter gets the rest.
+budget=$(( $(left) * 2 / 3 ))
+if [ "$budget" -gt 30 ]; then
+  timeout -k 10 "$budget" yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v -T $((budget - 20))" \
+    > dprove.log 2>&1
+  if grep -qi "networks are equivalent" dprove.log; then
+    echo "$id equivalent in $top (proved by prove.sh: miter from reset, ABC dprove)"
+    exit 0
+  fi
+  frame=$(grep -o 'was asserted in frame [0-9]*' dprove.log | head -n 1 | grep -o '[0-9]*$')
+  [ -n "$frame" ] && report_difference "$frame"
+fi
+
+# Bounded search
+rest=$(left)
+[ "$rest" -gt 10 ] || rest=10
+timeout -k 10 "$rest" yosys-abc -c "read_aiger proof.aig; bmc3 -v -F $depth -T $((rest - 5))" \
+  > bmc.log 2>&1
+frame=$(grep -o 'was asserted in frame [0-9]*' bmc.log | head -n 1 | grep -o '[0-9]*$')
+[ -n "$frame" ] && report_difference "$frame"
+if grep -qi "networks are not equivalent" dprove.log 2>/dev/null; then
+  echo "$id not equivalent in $top: dprove found a difference that the bounded search did" \
+    "not reach, see $work/dprove.log"
   exit 1
 fi
+# ABC states the frames it finished, and a search stopped from outside leaves
+# only its progress lines
+bound=$(grep -o 'No output asserted in [0-9]* frames' bmc.log | grep -o '[0-9]*')
+if [ -z "$bound" ]; then
+  last=$(grep -oE '^ *[0-9]+ [+-] :' bmc.log | tail -n 1 | grep -oE '[0-9]+')
+  bound=$(( ${last:--1} + 1 ))
+fi
+echo "$id not proved in $top: bounded to $bound cycles, not proved (dprove" \
+  "undecided in $(( budget / 60 )) minutes), see $work/dprove.log and $work/bmc.log"
+exit 2
