@@ -87,7 +87,10 @@ left() { echo $(( deadline - $(date +%s) )); }
 # zero on both sides alike.
 for side in gold gate; do
   sources=$(sed "s|^|$root/|" "$root/rtl/mel.f")
-  [ $side = gate ] && sources=$(echo "$sources" | sed "s|^$root/$file\$|$work/gate.sv|")
+  if [ $side = gate ]; then
+    sources=$(echo "$sources" | sed "s|^$root/$file\$|$work/gate.sv|")
+    echo "$sources" | grep -qx "$work/gate.sv" || { echo "prove: $file is not in rtl/mel.f"; exit 3; }
+  fi
   cat > $side.ys << EOF
 read_slang -D SYNTHESIS --ignore-assertions ${params[*]} --top $top $(echo $sources)
 hierarchy -top $top
