@@ -2,11 +2,10 @@
 # Sequential equivalence of one mutant with the unmutated design
 # Usage: dv/mutants/prove.sh [--depth N] [--minutes M] [-G NAME=VALUE ...] <id> [<user file>]
 #        dv/mutants/prove.sh --selftest
-# Exit status: 0 proved, 1 counterexample found, 2 not proved (bounded or
-# undecided), 3 the check could not run.
 set -u
 
 root=$PWD
+[ -f rtl/mel.f ] || { echo "prove: run from the top of the repository"; exit 3; }
 table=$root/dv/mutants/mutants.tsv
 depth=20
 minutes=30
@@ -66,10 +65,10 @@ work=$root/build/prove/$id
 [ "$user" != "$file" ] && work=$work-$top
 rm -rf "$work"
 mkdir -p "$work"
+cp "$file" "$work/gate.sv"
+python3 dv/mutants/apply.py "$work/gate.sv" "$line" "$old" "$new" --row "$id" --file "$file" \
+  > /dev/null || { echo "prove: $id cannot be planted"; exit 3; }
 cd "$work" || exit 3
-cp "$root/$file" gate.sv
-python3 "$root/dv/mutants/apply.py" gate.sv "$line" "$old" "$new" --row "$id" --file "$file" \
-  --table "$table" > /dev/null || { echo "prove: $id cannot be planted"; exit 3; }
 cmp -s gate.sv "$root/$file" && { echo "prove: $id leaves $file unchanged"; exit 3; }
 
 deadline=$(( $(date +%s) + minutes * 60 ))
@@ -82,9 +81,8 @@ left() { echo $(( deadline - $(date +%s) )); }
 # wrapper below holds reset in the first cycle, so the registers with a reset
 # start from their reset values. A register without reset starts from zero on
 # both sides. That is one power-up state of many, so a difference that only a
-# nonzero power-up value could expose is outside the proof. The front end
-# makes no x constants from this RTL today, and setundef would turn any into
-# zero on both sides alike.
+# nonzero power-up value could expose is outside the proof. setundef also
+# reads any x constant as zero, on both sides alike.
 for side in gold gate; do
   sources=$(sed "s|^|$root/|" "$root/rtl/mel.f")
   if [ $side = gate ]; then
@@ -225,6 +223,16 @@ write_aiger -zinit proof.aig
 EOF
 timeout -k 10 "$(left)" yosys -q -l aig.log aig.ys > /dev/null 2>&1 ||
   { echo "prove: $id AIGER export failed, see $work/aig.log"; exit 3; }
+
+# write_aiger adds an input for every flip-flop bit without an initial value,
+# so any input beyond the ports means a register that did not start at zero
+port_bits=$(awk '$1 == "input" { sub(/^\[/, "", $2); split($2, range, ":"); bits += range[1] + 1 }
+  END { print bits }' gold.ports)
+aig_inputs=$(head -n 1 proof.aig | cut -d ' ' -f 3)
+if [ "$aig_inputs" != "$port_bits" ]; then
+  echo "prove: $id miter has $aig_inputs inputs for $port_bits port bits, see $work/aig.log"
+  exit 3
+fi
 
 # A counterexample found by ABC on the merged miter is replayed step by step
 # with the per-output assertions, to name the output that differs
