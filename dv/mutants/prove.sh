@@ -72,7 +72,11 @@ cd "$work" || exit 3
 cmp -s gate.sv "$root/$file" && { echo "prove: $id leaves $file unchanged"; exit 3; }
 
 deadline=$(( $(date +%s) + minutes * 60 ))
-left() { echo $(( deadline - $(date +%s) )); }
+# timeout takes 0 as no limit, so the last second stays 1
+left() {
+  local seconds=$(( deadline - $(date +%s) ))
+  echo $(( seconds > 0 ? seconds : 1 ))
+}
 
 # Both sides
 # Every module under the top is flattened into it, so nothing is a black box.
