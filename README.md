@@ -125,7 +125,7 @@ Cycle counts are 3 ns clock cycles.
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
-| Mutants, whole table of 154 rows | every one killed or listed | not run to the end: 141 rows run on the current RTL, 131 killed and 10 survived; of those, M133 and M134 are killed by the reserved-bit check added after, 8 are listed in `survivors.txt` (four need a test), and 13 rows have no result on the current RTL (`dv/mutants/README.rst`) | `make mutants-all` |
+| Mutants, whole table of 154 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | every row has a result on the current RTL, from four parts of the run (`dv/mutants/README.rst`): 145 killed, 6 survived and proved equivalent by `dv/mutants/prove.sh` (M02, M14, M90, M91, M104, M118), 3 survived and not proved (M40, M129, M146), one more than the two waivers allowed | `make mutants-all` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +926.5 ps (`mel_validation_table`, 8 + 2), +935.9 ps at full size, with the port delays taken from a flop of the unit | `make synth` |
@@ -243,9 +243,18 @@ weakness found by a test, a proof or by reading the design.
   still arriving, and the testbench then reports the slice as never
   received. The generators and the run tests switch back to validated
   mode before the end to avoid it.
-- `dv/mutants/prove.sh` passes a partition that holds a register without
-  checking it, so none of its passes counts as a proof. M40, M90, M91,
-  M104, M118 and M129 are listed as equivalent by reading only.
+- Three mutants are neither killed nor proved equivalent, one more than
+  the two waivers that the requirements allow. M40 is proved inside the
+  cluster table and the event builder but only bounded to 10 cycles inside
+  the match core, M129 differs at the builder's port and is equivalent at
+  the lanes by reading only, and M146 makes a service frame overdue one
+  cycle early, which the ports cannot show. `make mutants-all` did not run
+  the table in one go on the current RTL. Its rows come from four parts on
+  the same RTL (`dv/mutants/README.rst`).
+- `dv/mutants/prove.sh` starts every register at zero, one of the power-up
+  states, and drives the inputs freely, so a difference it finds may need
+  input the chip never produces. Each proof holds for the parameters it
+  ran with (the full size), not for the 8 + 2 build of the mutant suite.
 - The validation-table proof of the horizon is bounded (21 cycles from
   reset at four slots). Its invariants are written, but their induction
   (length 6) was undecided after 15 minutes, so it is kept out of `make
