@@ -18,11 +18,18 @@ formal: formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) formal-sva
 
 FORMAL_VT_SBY := formal/validation_table/validation_table.sby
 
+# Horizon induction: the base invariants first, then each group of the rest
+# against the others one cycle earlier, then the horizon checks themselves
+FORMAL_HZ_TASKS := hz_base hz_slicer hz_bound hz_steps hz_slot0 hz_slot1 hz_slot2 hz_slot3 \
+                   hz_slot4 hz_goals
+
 formal-vt:
 	formal/run_sby.sh $(FORMAL_VT_SBY) credit $(abspath $(FORMAL_BUILD))/vt_credit
 	formal/run_sby.sh $(FORMAL_VT_SBY) order $(abspath $(FORMAL_BUILD))/vt_order
 	formal/run_sby.sh $(FORMAL_VT_SBY) numbers $(abspath $(FORMAL_BUILD))/vt_numbers
-	formal/run_sby.sh $(FORMAL_VT_SBY) horizon $(abspath $(FORMAL_BUILD))/vt_horizon
+	for task in $(FORMAL_HZ_TASKS); do \
+	  formal/run_sby.sh $(FORMAL_VT_SBY) $$task $(abspath $(FORMAL_BUILD))/vt_$$task || exit 1; \
+	done
 
 formal-handover:
 	formal/run_sby.sh formal/handover/handover.sby prove $(abspath $(FORMAL_BUILD))/ho_prove

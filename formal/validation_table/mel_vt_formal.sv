@@ -87,6 +87,29 @@ module mel_vt_formal
       self_holdoff: HOLDOFF_W'(0)
   };
 
+  localparam int unsigned COMP_GAMMA_SET = 0;
+  localparam int unsigned COMP_FOCAL_SET = 6;
+
+  // Largest compensation and latency plus window that the banks allow
+  function automatic int unsigned bank_lw(epoch_cfg_t bank);
+    return int'(bank.latency) + int'(bank.window);
+  endfunction
+
+  function automatic int unsigned max_of(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+`ifdef MEL_VT_BANK_SET
+  localparam int unsigned COMP_MAX = max_of(COMP_GAMMA_SET, COMP_FOCAL_SET);
+  localparam int unsigned LW_MAX = max_of(
+      max_of(bank_lw(BANK_LONG), bank_lw(BANK_SHORT)),
+      max_of(max_of(bank_lw(BANK_SELF), bank_lw(BANK_SELF_LATE)), bank_lw(BANK_SLICE))
+  );
+`else
+  localparam int unsigned COMP_MAX = 2 ** COMP_W - 1;
+  localparam int unsigned LW_MAX = (2 ** LAT_W - 1) + (2 ** WIN_W - 1);
+`endif
+
   // Prompt bits reach the table two ticks after the pins
   localparam int unsigned PROMPT_DELAY = 2;
 
@@ -223,7 +246,8 @@ module mel_vt_formal
 `ifdef MEL_VT_BANK_SET
     // The horizon checks need concrete banks, since a free latency, window
     // and compensation leave the solver adders it cannot cancel
-    assume (cfg_i.glb.comp_gamma == COMP_W'(0) && cfg_i.glb.comp_focal == COMP_W'(6));
+    assume (cfg_i.glb.comp_gamma == COMP_W'(COMP_GAMMA_SET) &&
+            cfg_i.glb.comp_focal == COMP_W'(COMP_FOCAL_SET));
     for (int e = 0; e < 2; e++) begin
       assume (cfg_i.bank[e] inside {BANK_LONG, BANK_SHORT, BANK_SELF, BANK_SELF_LATE, BANK_SLICE});
     end
@@ -306,6 +330,12 @@ module mel_vt_formal
     ((!dut.val_pend_q || ((request_age_q <= 5'd4) &&
                           (!dut.val_lost_pend_q || (request_age_q <= 5'd2)))) &&
      ((val_gap_q > 5'd4) || (request_age_q > val_gap_q))));
+
+  // A VALIDATE or lost run on its last allowed cycle meets no self-validation
+  a_hz_inv_val_decide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(dut.val_pend_q && (request_age_q == (dut.val_lost_pend_q ? 5'd2 : 5'd4))) ||
+     !dut.self_valid));
 
   a_inv_self_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -398,6 +428,19 @@ module mel_vt_formal
   assert property (@(posedge clk) disable iff (!rst_n)
     ((dut.tinfo_q.now == time_info.now - 1'b1) && (!dut.u_vt_props.settled || tree_time_ok)));
 
+  // Each tree stage holds its tick from the cycle it was first loaded, and
+  // the table's live bits trail time_info by one cycle
+  for (genvar d = 0; d < TREE_DEPTH; d++) begin : g_hz_stage_time
+    a_hz_inv_stage_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q < 5'(d + 1)) ||
+       (dut.u_horizon.now_q[d] == time_info.now - tsx_t'(d + 2))));
+  end
+
+  a_hz_inv_live_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((dut.u_vt_props.since_reset_q == '0) || (dut.tinfo_q.live == dut.u_vt_props.live_prev_q)));
+
   // Fixed age of a bank as the table forms it, with its VALIDATE margin of
   // 32 ticks and its self-validation margin of 8
   function automatic tsx_t fixed_age_of(epoch_cfg_t bank);
@@ -438,6 +481,28 @@ module mel_vt_formal
     a_hz_inv_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
       (!bank_settled[e] || ((dut.lw_q[e] == bank_lw) && (dut.fixed_age_q[e] == bank_fixed_age))));
+
+    // The constants follow the bank one and two cycles later
+    a_hz_inv_bank_lag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (((dut.u_vt_props.since_reset_q == '0) ||
+        ((dut.lw_q[e] == tsx_t'(cfg_prev_q.bank[e].latency) + tsx_t'(cfg_prev_q.bank[e].window)) &&
+         (dut.dfe_m_q[e] == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN)) &&
+         (dut.u_self.delay_adj_q[e] == tsx_t'(cfg_prev_q.bank[e].self_delay) - tsx_t'(3)) &&
+         (dut.g_slicer[e].u_slicer.dfe_m_q == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN)) &&
+         (dut.g_slicer[e].u_slicer.len_m1_q == tsx_t'(cfg_prev_q.bank[e].slice_len) - tsx_t'(1)))) &&
+       ((dut.u_vt_props.since_reset_q < 5'd2) || (bank_age_q[e] == '0) ||
+        (dut.fixed_age_q[e] == fixed_age_of(cfg_prev_q.bank[e])))));
+
+    // A live bank has not changed since reset or for two cycles, and one
+    // that comes live was locked in the cycle before
+    a_hz_inv_bank_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q == '0) ||
+       ((!(time_info.live[e] && !dut.tinfo_q.live[e]) || (bank_age_q[e] != '0)) &&
+        (!dut.live_now[e] ||
+         (3'(bank_age_q[e]) + 3'd1 >= ((dut.u_vt_props.since_reset_q >= 5'd3) ? 3'd3 :
+                                       3'(dut.u_vt_props.since_reset_q)))))));
 
     a_hz_inv_bank_live :
     assert property (@(posedge clk) disable iff (!rst_n) (!dut.horizon_live[e] || bank_settled[e]));
@@ -491,6 +556,100 @@ module mel_vt_formal
       (!(draining && (since_reset == 5'd12) && (drain_cycles_q >= DRAIN_COUNT_W'(DRAIN_VALID))) ||
        horizon.valid[u_reconfig.old_idx_q]))));
 
+  // Cycles the horizon of each index has been live without a break, which
+  // the tree's live bits follow
+  logic [1:0][2:0] live_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_run_q <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (!dut.horizon_live[e]) begin
+          live_run_q[e] <= '0;
+        end else if (live_run_q[e] != 3'd7) begin
+          live_run_q[e] <= live_run_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The first tree stage holds the table's live bits of the previous cycle
+  logic [1:0] tinfo_live_prev_q;
+
+  always_ff @(posedge clk) begin
+    tinfo_live_prev_q <= dut.tinfo_q.live;
+  end
+
+  a_hz_inv_live_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((since_reset < 5'd4) ||
+     (dut.u_horizon.live_q[0] == (dut.tinfo_q.live & tinfo_live_prev_q))));
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_table_rise
+    a_hz_inv_table_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(dut.tinfo_q.live[e] && !tinfo_live_prev_q[e] && (since_reset >= 5'd2)) ||
+       (dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e)))));
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_live_run
+    logic [TREE_DEPTH:0] run_live;
+
+    always_comb begin
+      for (int d = 0; d < TREE_DEPTH; d++) begin
+        run_live[d] = (live_run_q[e] < 3'(d + 1)) || dut.u_horizon.live_q[d][e];
+      end
+      run_live[TREE_DEPTH] = (live_run_q[e] < 3'(TREE_DEPTH + 1)) || horizon.valid[e];
+    end
+
+    a_hz_inv_live_run :
+    assert property (@(posedge clk) disable iff (!rst_n) (&run_live));
+  end
+
+  // The old index stays live through the handover, so its run is at least as
+  // long as the handover, or as the time since the horizon settled
+  logic [2:0] old_run_floor;
+
+  always_comb begin
+    old_run_floor = 3'd7;
+    if (drain_cycles_q < DRAIN_COUNT_W'(old_run_floor)) begin
+      old_run_floor = 3'(drain_cycles_q);
+    end
+    if (since_reset - 5'd3 < 5'(old_run_floor)) begin
+      old_run_floor = 3'(since_reset - 5'd3);
+    end
+  end
+
+  a_hz_inv_old_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(handing_over && (since_reset >= 5'd3)) ||
+     (dut.horizon_live[u_reconfig.old_idx_q] &&
+      (live_run_q[u_reconfig.old_idx_q] >= old_run_floor))));
+
+  // The table sees a toggle as an epoch switch two cycles later, one cycle
+  // after time_info shows the new index
+  a_hz_inv_switch_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((since_reset == '0) ||
+     ((dut.epoch_switch == (draining && (drain_cycles_q == DRAIN_COUNT_W'(2)))) &&
+      ((time_info.cur_idx != dut.tinfo_q.cur_idx) == (u_reconfig.state_q == 2'd2)) &&
+      ((u_reconfig.state_q != 2'd2) ||
+       ((drain_cycles_q == DRAIN_COUNT_W'(1)) && !dut.tinfo_q.live[time_info.cur_idx])) &&
+      (!draining || (drain_cycles_q >= DRAIN_COUNT_W'(2))))));
+
+  // No release, nor the bank copy after it, before the drain has run
+  a_hz_inv_release_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((since_reset == 5'd12) || (!u_reconfig.release_q && !release_prev_q)));
+
+  // The bank copy comes in the cycle after the release, when the
+  // reconfiguration unit is idle again
+  a_hz_inv_release_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((cmd_gap_q != '0) && (cmd_gap_q <= 5'(FRAME_CYCLES)) &&
+     (!release_prev_q || ((u_reconfig.state_q == 2'd0) && !u_reconfig.toggle_q))));
+
   // An old slicer with slices left keeps the drain within the age rule,
   // because its next start lies between the age limit and the last old tick
   for (genvar e = 0; e < 2; e++) begin : g_hz_limit
@@ -533,21 +692,31 @@ module mel_vt_formal
 
   assign val_time_ok[0] = !u_timebase.add_valid_q || age_between(u_timebase.add_sum_q, 7, 22);
   assign val_time_ok[1] = !u_timebase.sub_valid_q || age_between(
-      u_timebase.sub_v_q, 8, 23 + COMP_LIMIT
+      u_timebase.sub_v_q, 8, 23 + COMP_MAX
   );
-  assign val_time_ok[2] = !val_req.valid || age_between(val_req.v, 9, 24 + COMP_LIMIT);
-  assign val_time_ok[3] = !dut.val_in_q.valid || age_between(dut.val_in_q.v, 10, 25 + COMP_LIMIT);
+  assign val_time_ok[2] = !val_req.valid || age_between(val_req.v, 9, 24 + COMP_MAX);
+  assign val_time_ok[3] = !dut.val_in_q.valid || age_between(dut.val_in_q.v, 10, 25 + COMP_MAX);
 
   a_hz_inv_val_times :
   assert property (@(posedge clk) disable iff (!rst_n) (&val_time_ok));
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_starts
+    // The window start of a pending VALIDATE was formed with the latency and
+    // window of its capture cycle, which may differ from the bank it is
+    // allocated under when the index came live in between. Its age is
+    // therefore bounded with the largest latency and window of any bank.
     a_hz_inv_val_start :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(dut.val_pend_q && dut.mode_validated[e]) ||
-       age_between(
-        dut.val_start_q[e] + dut.lw_q[e], 11, 29 + COMP_LIMIT
-    )));
+      (!dut.val_pend_q ||
+       (age_between(dut.val_start_q[e], 11, 29 + COMP_MAX + LW_MAX) &&
+        (tsx_t'(time_info.now - dut.val_start_q[e]) <=
+         tsx_t'(25 + COMP_MAX + LW_MAX) + tsx_t'(request_age_q)))));
+
+    a_hz_inv_lw_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.lw_q[e] <= tsx_t'(LW_MAX)) && (u_timebase.add_comp_q <= COMP_W'(COMP_MAX)) &&
+       ((dut.u_vt_props.since_reset_q == '0) ||
+        (dut.fixed_age_q[e] <= tsx_t'(LW_MAX + COMP_LIMIT + 32)))));
 
     a_hz_inv_self_start :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -571,6 +740,8 @@ module mel_vt_formal
   // hierarchical name.
   localparam logic [2:0] SLICER_READY = 3'd0;
   localparam logic [2:0] SLICER_LOAD = 3'd1;
+  localparam logic [2:0] SLICER_END = 3'd2;
+  localparam logic [2:0] SLICER_CLAMP = 3'd3;
   localparam logic [2:0] SLICER_LAST = 3'd4;
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_slicer
@@ -579,6 +750,7 @@ module mel_vt_formal
       ((dut.g_slicer[e].u_slicer.step_q <= SLICER_LAST) &&
        ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) == (dut.u_vt_props.since_reset_q == '0)) &&
        (!dut.g_slicer[e].u_slicer.final_q || dut.g_slicer[e].u_slicer.limit_valid_q) &&
+       (!(dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e))) || !dut.g_slicer[e].u_slicer.ready_q) &&
        (!dut.g_slicer[e].u_slicer.ready_q ||
         ((dut.g_slicer[e].u_slicer.step_q == SLICER_READY) &&
          (dut.slice_next_valid[e] || !in_age_rule)))));
@@ -596,6 +768,7 @@ module mel_vt_formal
     assert property (@(posedge clk) disable iff (!rst_n)
       ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) ||
        ((dut.g_slicer[e].u_slicer.dfe_m_q >= tsx_t'(M_IN)) &&
+        (dut.g_slicer[e].u_slicer.dfe_m_q <= tsx_t'(M_IN + DFE_MAX)) &&
         (dut.g_slicer[e].u_slicer.len_m1_q < tsx_t'(2 ** WIN_W)) &&
         (!(slicer_live && (dut.g_slicer[e].u_slicer.step_q == SLICER_READY)) ||
          ((tsx_t'(dut.g_slicer[e].u_slicer.end_q - dut.g_slicer[e].u_slicer.start_q) <=
@@ -612,9 +785,40 @@ module mel_vt_formal
         dut.tinfo_q.now - 1'b1, dut.g_slicer[e].u_slicer.due_q
     )))))));
 
+    // The settle steps after a take or a switch, as the slicer walks them
+    a_hz_inv_slice_steps :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!slicer_live ||
+       (((dut.g_slicer[e].u_slicer.step_q != SLICER_END) &&
+         (dut.g_slicer[e].u_slicer.step_q != SLICER_CLAMP)) ||
+        !dut.g_slicer[e].u_slicer.final_q) &&
+       ((dut.g_slicer[e].u_slicer.step_q != SLICER_CLAMP) ||
+        (dut.g_slicer[e].u_slicer.end_q ==
+         dut.g_slicer[e].u_slicer.start_q + dut.g_slicer[e].u_slicer.len_m1_q)) &&
+       ((dut.g_slicer[e].u_slicer.step_q != SLICER_LAST) ||
+        ((tsx_t'(dut.g_slicer[e].u_slicer.end_q - dut.g_slicer[e].u_slicer.start_q) <=
+          dut.g_slicer[e].u_slicer.len_m1_q) &&
+         (dut.g_slicer[e].u_slicer.final_q ==
+          (dut.g_slicer[e].u_slicer.limit_valid_q &&
+           (dut.g_slicer[e].u_slicer.end_q == dut.g_slicer[e].u_slicer.limit_q))) &&
+         (!dut.g_slicer[e].u_slicer.limit_valid_q ||
+          !tsx_before(dut.g_slicer[e].u_slicer.limit_q, dut.g_slicer[e].u_slicer.end_q))))));
+
+    // A slicer with a limit and slices left is the old index of the
+    // handover in progress, since the release waits for its last slice
+    a_hz_inv_old_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(slicer_live && dut.g_slicer[e].u_slicer.limit_valid_q) ||
+       (draining && (u_reconfig.old_idx_q == 1'(e)))));
+
+    a_hz_inv_release_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(u_reconfig.release_q && (u_reconfig.old_idx_q == 1'(e)) && in_age_rule) ||
+       !dut.slice_next_valid[e]));
+
     a_hz_inv_cur_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!((dut.tinfo_q.cur_idx == 1'(e)) && !dut.epoch_switch) ||
+      ((dut.cur_prev_q != 1'(e)) ||
        !dut.g_slicer[e].u_slicer.limit_valid_q));
 
     // The horizon never passes the next slice of an enabled slicer, which
@@ -633,17 +837,272 @@ module mel_vt_formal
         (tsx_t'(time_info.now - horizon.time_x[e]) <= tsx_t'(2 ** 15 + 16)))));
 
     a_hz_inv_slice_start :
-    assert property (@(posedge clk) disable iff (!rst_n) (!slicer_live || (!tsx_before(
-        dut.tinfo_q.now, dut.g_slicer[e].u_slicer.start_q
+    assert property (@(posedge clk) disable iff (!rst_n) (!slicer_live || (tsx_before(
+        dut.g_slicer[e].u_slicer.start_q, dut.tinfo_q.now
     ) && (!dut.g_slicer[e].u_slicer.limit_valid_q ||
           (tsx_t'(dut.g_slicer[e].u_slicer.limit_q - dut.g_slicer[e].u_slicer.start_q) <
            tsx_t'(2 ** 15))))));
+  end
+
+  // An index comes live only by the toggle that makes it current, which the
+  // table sees as an epoch switch one cycle later
+  for (genvar e = 0; e < 2; e++) begin : g_hz_live_rise
+    a_hz_inv_live_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(time_info.live[e] && !dut.tinfo_q.live[e] && (dut.u_vt_props.since_reset_q != '0)) ||
+       ((time_info.cur_idx == 1'(e)) && (dut.tinfo_q.cur_idx != 1'(e)) &&
+        (dut.cur_prev_q == dut.tinfo_q.cur_idx))));
   end
 
   a_hz_inv_self_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!dut.u_self.v_valid_q ||
      (tsx_t'(dut.u_self.v_q + tsx_t'(5) - time_info.now) < tsx_t'(SELF_DELAY_LIMIT))));
+
+  // Horizon tree
+  // The tree keeps, level by level, the largest age among the candidates of
+  // one cycle. Level k holds a sample taken k + 1 cycles ago, and the output
+  // register (level OUT_LEVEL here) one taken TREE_DEPTH + 1 cycles ago. The
+  // checks below state that every sample still covers each slot that waits
+  // for its ne vector, and that no sample is more than one tick younger than
+  // the one behind it, which is what makes the horizon monotone. A slot taken
+  // after a sample is covered through the fixed-age or the slice leaf, so
+  // those checks need the bank, and with it the fixed age, to be unchanged
+  // since the sample. We track that with the cycles since the horizon of the
+  // index last came live.
+  localparam int unsigned TREE_LEVELS = TREE_DEPTH - 1;
+  localparam int unsigned TREE_LEAVES = 2 ** TREE_LEVELS;
+  localparam int unsigned OUT_LEVEL = TREE_LEVELS + 1;
+  localparam int unsigned AGE_W = TSX_W - 1;
+  localparam int unsigned RISE_SAT = 7;
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  function automatic age_t age_of(tsx_t now, tsx_t start);
+    tsx_t diff;
+    diff = now - start;
+    return diff[TSX_W-1] ? '0 : diff[AGE_W-1:0];
+  endfunction
+
+  logic [1:0][2:0] rise_age_q;
+  logic [1:0][2:0] rise_age;
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_rise
+    assign rise_age[e] = (dut.horizon_live[e] && !dut.u_horizon.live_q[0][e]) ? 3'd0 : rise_age_q[e];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_age_q <= {2{3'(RISE_SAT)}};
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        rise_age_q[e] <= (rise_age[e] == 3'(RISE_SAT)) ? 3'(RISE_SAT) : rise_age[e] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_tree
+    localparam int unsigned SLICE_LEAF = NUM_SLOTS;
+    localparam int unsigned FIXED_LEAF = NUM_SLOTS + 1;
+
+    tsx_t [OUT_LEVEL:0][TREE_LEAVES-1:0] node_age;
+    tsx_t [  OUT_LEVEL:0]                fixed_node;
+    tsx_t [  OUT_LEVEL:0]                spare_node;
+    tsx_t [  OUT_LEVEL:0]                level_now;
+    logic [  OUT_LEVEL:0]                level_live;
+    logic [  OUT_LEVEL:0]                level_kept;
+    tsx_t [NUM_SLOTS+1:0]                leaf_age;
+    logic                                age_rule;
+    tsx_t                                now_out;
+    tsx_t                                fixed_age;
+
+    function automatic tsx_t max_age(tsx_t a, tsx_t b);
+      return (a > b) ? a : b;
+    endfunction
+
+    assign age_rule  = in_age_rule;
+    assign now_out   = dut.u_horizon.now_q[TREE_LEVELS] - 1'b1;
+    assign fixed_age = tsx_t'(dut.fixed_age_q[e][AGE_W-1:0]);
+
+    // Node ages of each level, with the output as the one node of a level
+    // of its own. Nodes past the width of a level are never driven.
+    always_comb begin
+      node_age = '0;
+      for (int k = 0; k <= TREE_LEVELS; k++) begin
+        for (int n = 0; n < TREE_LEAVES; n++) begin
+          if (n < (TREE_LEAVES >> k)) begin
+            node_age[k][n] = tsx_t'(dut.u_horizon.tree_q[e][k][n]);
+          end
+        end
+        level_now[k]  = dut.u_horizon.now_q[k];
+        level_live[k] = dut.u_horizon.live_q[k][e];
+      end
+      node_age[OUT_LEVEL][0] = now_out - horizon.time_x[e];
+      level_now[OUT_LEVEL]   = now_out;
+      level_live[OUT_LEVEL]  = horizon.valid[e];
+      for (int k = 0; k <= OUT_LEVEL; k++) begin
+        fixed_node[k] = node_age[k][FIXED_LEAF>>k];
+        spare_node[k] = max_age(fixed_node[k], node_age[k][SLICE_LEAF>>k]);
+        // The sample was taken live, and the index has not come live again since
+        level_kept[k] = level_live[k] && (rise_age[e] >= 3'(k + 1));
+      end
+    end
+
+    // Ages the leaves take in the next cycle
+    always_comb begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        leaf_age[i] = dut.hz_valid[i][e] ? tsx_t'(age_of(dut.tinfo_q.now, dut.hz_start[i][e])) : '0;
+      end
+      leaf_age[SLICE_LEAF] = dut.slice_next_valid[e] ?
+          tsx_t'(age_of(dut.tinfo_q.now, dut.slice_next_start[e])) : '0;
+      leaf_age[FIXED_LEAF] = fixed_age;
+    end
+
+    for (genvar k = 0; k <= OUT_LEVEL; k++) begin : g_level
+      localparam int unsigned NODES = (k <= TREE_LEVELS) ? (TREE_LEAVES >> k) : 1;
+
+      // Inside the age rule no candidate was ever 2^15 ticks old. The fixed
+      // age leaves reset at the oldest age, which takes k + 2 cycles to pass.
+      for (genvar n = 0; n < NODES; n++) begin : g_node
+        a_hz_inv_level_bound :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (!(age_rule && (dut.u_vt_props.since_reset_q >= 5'((k < OUT_LEVEL) ? k + 2 : k + 3))) ||
+           (node_age[k][n] < tsx_t'(2 ** 15))));
+      end
+
+      a_hz_inv_level_reset :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!level_live[k] || (dut.u_vt_props.since_reset_q >= 5'(k + 4))));
+
+      // Every waiting slot is covered by every sample taken since it came,
+      // in its own node or, if it came later, in the node of the fixed age or
+      // of the slice it was taken from
+      for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
+        a_hz_inv_level_slot :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (!(age_rule && dut.hz_valid[i][e] && ((k == 0) || level_kept[k])) ||
+           (tsx_t'(age_of(level_now[k], dut.hz_start[i][e])) <=
+            max_age(node_age[k][i>>k], spare_node[k]))));
+      end
+
+      a_hz_inv_level_slice :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!(age_rule && dut.slice_next_valid[e] &&
+           !(dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e))) &&
+           ((k == 0) || level_kept[k])) ||
+         (tsx_t'(age_of(level_now[k], dut.slice_next_start[e])) <= node_age[k][SLICE_LEAF>>k])));
+    end
+
+    for (genvar k = 0; k <= TREE_LEVELS; k++) begin : g_fixed
+      a_hz_inv_level_fixed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!(level_kept[k] && dut.horizon_live[e]) || (fixed_node[k] >= fixed_age)));
+
+      // A node is at most one tick younger than its parent a cycle later,
+      // or than the nodes that cover slots taken in between
+      for (genvar n = 0; n < (TREE_LEAVES >> k); n++) begin : g_node
+        a_hz_inv_level_step :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (!(age_rule && level_live[k] && level_live[k+1]) ||
+           (node_age[k][n] <= max_age(node_age[k+1][n>>1], spare_node[k+1]) + 1'b1)));
+      end
+    end
+
+    for (genvar n = 0; n < NUM_SLOTS + 2; n++) begin : g_leaf
+      a_hz_inv_leaf_step :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!(age_rule && dut.horizon_live[e] && level_live[0]) ||
+         (leaf_age[n] <= max_age(node_age[0][n], spare_node[0]) + 1'b1)));
+    end
+
+    a_hz_inv_out_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q < 5'd6) ||
+       (node_age[OUT_LEVEL][0] < tsx_t'(2 ** AGE_W))));
+
+    a_hz_inv_out_prev :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q < 5'd7) ||
+       ((tsx_t'(now_out - dut.u_vt_props.horizon_prev_q.time_x[e]) != '0) &&
+        (tsx_t'(now_out - dut.u_vt_props.horizon_prev_q.time_x[e]) <= tsx_t'(2 ** AGE_W)))));
+
+    a_hz_inv_out_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(age_rule && horizon.valid[e] && dut.u_vt_props.horizon_prev_q.valid[e] &&
+         (dut.u_vt_props.since_reset_q >= 5'd7)) ||
+       (node_age[OUT_LEVEL][0] <= tsx_t'(now_out - dut.u_vt_props.horizon_prev_q.time_x[e]))));
+
+    // While live, the run since the last rise is the live run
+    a_hz_inv_rise_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((rise_age_q[e] != '0) &&
+       (!dut.horizon_live[e] || (dut.u_vt_props.since_reset_q == '0) ||
+        (live_run_q[e] == rise_age[e]))));
+
+    // A new lifetime starts with the switch that restarts the slicer
+    a_hz_inv_slice_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(age_rule && dut.slice_next_valid[e] && (rise_age[e] != 3'd0) && (rise_age[e] <= 3'd4) &&
+         (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd4)) ||
+       !tsx_before(dut.g_slicer[e].u_slicer.start_q, dut.tinfo_q.now - tsx_t'(rise_age[e]))));
+
+    // Shortly after the index came live again the props take its first tick
+    // as the horizon, so a sample of the previous lifetime does no harm. The
+    // rise that ends the reset settling is not a new lifetime.
+    a_hz_inv_first_tick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!((rise_age[e] <= 3'd4) && (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd4)) ||
+       (dut.u_vt_props.young_q[e] &&
+        (dut.u_vt_props.first_tick_q[e] == time_info.now - tsx_t'(rise_age[e]) - 1'b1))));
+  end
+
+  // In the cycle after reset every register still holds its reset value
+  logic [5:0] reset_state;
+
+  assign reset_state[0] = (time_info.now == tsx_t'(TIME_LEAD)) && (time_info.live == 2'b01) &&
+      !time_info.cur_idx && (time_info.epoch_num == '0) && (time_info.base == '0) &&
+      !u_timebase.add_valid_q && !u_timebase.sub_valid_q && !val_req.valid;
+  assign reset_state[1] = (u_reconfig.state_q == 2'd0) && !u_reconfig.toggle_q &&
+      !u_reconfig.ts_reset_q && !u_reconfig.release_q && !u_reconfig.fe_done_q;
+  assign reset_state[2] = (dut.tinfo_q == '0) && !dut.cur_prev_q && (dut.lw_q == '0) &&
+      (dut.dfe_m_q == '0) && (dut.fixed_age_q == {2{tsx_t'(2 ** (TSX_W - 1) - 1)}}) &&
+      (dut.settle_q == '0);
+  assign reset_state[3] = !dut.val_in_q.valid && !dut.val_pend_q && !dut.val_lost_pend_q &&
+      !dut.u_self.strip_or_q && (dut.u_self.holdoff_q == '0) && !dut.u_self.v_valid_q &&
+      !dut.u_self.req_valid_o && (dut.used_q == '0) && (dut.head_q == '0) &&
+      (dut.tail_q == '0) && (dut.bptr_q == '0);
+  // Only the nodes that the tree drives, the others are undefined
+  always_comb begin
+    reset_state[4] = (dut.u_horizon.now_q == '0) && (dut.u_horizon.live_q == '0) &&
+        (horizon == '0);
+    for (int e = 0; e < 2; e++) begin
+      for (int k = 0; k < TREE_DEPTH; k++) begin
+        for (int n = 0; n < (2 ** (TREE_DEPTH - 1) >> k); n++) begin
+          reset_state[4] = reset_state[4] && (dut.u_horizon.tree_q[e][k][n] == '0);
+        end
+      end
+    end
+  end
+  assign reset_state[5] = (bank_age_q == '0) && (drain_cycles_q == '0) &&
+      (live_run_q == '0) && (val_gap_q == 5'(VAL_AGE_MAX)) &&
+      (request_age_q == 5'(VAL_AGE_MAX)) && (cmd_gap_q == 5'(FRAME_CYCLES));
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_reset_slicer
+    a_hz_inv_reset_slicer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q != '0) ||
+       ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) &&
+        (dut.g_slicer[e].u_slicer.start_q == '0) && !dut.g_slicer[e].u_slicer.limit_valid_q &&
+        !dut.g_slicer[e].u_slicer.final_q && !dut.g_slicer[e].u_slicer.done_q &&
+        !dut.g_slicer[e].u_slicer.ready_q && (dut.g_slicer[e].u_slicer.len_m1_q == '0) &&
+        (dut.g_slicer[e].u_slicer.dfe_m_q == '0) && (rise_age_q[e] == 3'(RISE_SAT)))));
+  end
+
+  for (genvar g = 0; g < 6; g++) begin : g_hz_reset
+    a_hz_inv_reset_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q != '0) || reset_state[g]));
+  end
 
   // Reach of the bounded runs
   c_release :

@@ -1,10 +1,19 @@
-# Validation table at four slots: induction where it converges, bounded runs and their reach
+# Validation table at four slots: induction proofs, a bounded run and the reach of the runs
 [tasks]
 credit prove free
 order prove free cut
 numbers prove layered cut
 horizon banks
-hz_prove prove layered banks
+hz_base prove layered banks hz
+hz_slicer prove layered banks hz hz_group
+hz_bound prove layered banks hz hz_group
+hz_steps prove layered banks hz hz_group
+hz_slot0 prove layered banks hz hz_group
+hz_slot1 prove layered banks hz hz_group
+hz_slot2 prove layered banks hz hz_group
+hz_slot3 prove layered banks hz hz_group
+hz_slot4 prove layered banks hz hz_group
+hz_goals prove layered banks hz
 cover banks
 
 [options]
@@ -12,7 +21,7 @@ prove: mode prove
 credit: depth 3
 order: depth 6
 numbers: depth 3
-hz_prove: depth 6
+hz: depth 1
 horizon: mode bmc
 horizon: depth 21
 cover: mode cover
@@ -21,7 +30,7 @@ credit: timeout 120
 order: timeout 300
 numbers: timeout 900
 horizon: timeout 400
-hz_prove: timeout 1200
+hz: timeout 600
 cover: timeout 1200
 
 [engines]
@@ -44,10 +53,27 @@ layered: select -set order mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_
 layered: chformal -assert -assert2assume @order
 numbers: select -set keep mel_vt_formal/dut.u_vt_props.a_run_only_has_run mel_vt_formal/dut.u_vt_props.a_enter_number mel_vt_formal/dut.u_vt_props.a_event_number mel_vt_formal/dut.u_vt_props.g_run* mel_vt_formal/dut.u_vt_props.a_inv_offer mel_vt_formal/dut.u_vt_props.a_inv_numbers mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %%
 horizon: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
-hz_prove: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
+hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
 credit: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/dut.stage_d_q
 cut: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
 prove: chformal -assert -remove mel_vt_formal/* @keep %d
+hz: select -set base mel_vt_formal/*a_hz_inv_time mel_vt_formal/*a_hz_inv_stage_time mel_vt_formal/*a_hz_inv_live_lag mel_vt_formal/*a_hz_inv_reset_state mel_vt_formal/*a_hz_inv_reset_slicer mel_vt_formal/*a_hz_inv_settle mel_vt_formal/*a_hz_inv_bank mel_vt_formal/*a_hz_inv_bank_lag mel_vt_formal/*a_hz_inv_bank_age mel_vt_formal/*a_hz_inv_bank_live mel_vt_formal/*a_hz_inv_lw_range mel_vt_formal/*a_hz_inv_val_decide mel_vt_formal/*a_hz_inv_val_times mel_vt_formal/*a_hz_inv_val_start mel_vt_formal/*a_hz_inv_self_start mel_vt_formal/*a_hz_inv_self_time mel_vt_formal/*a_hz_inv_alloc mel_vt_formal/*a_hz_inv_epochs mel_vt_formal/*a_hz_inv_switch_time mel_vt_formal/*a_hz_inv_release_late mel_vt_formal/*a_hz_inv_release_idle mel_vt_formal/*a_hz_inv_drain mel_vt_formal/*a_hz_inv_live_rise mel_vt_formal/*a_hz_inv_table_rise mel_vt_formal/*a_hz_inv_live_stage mel_vt_formal/*a_hz_inv_live_run mel_vt_formal/*a_hz_inv_old_run mel_vt_formal/*a_hz_inv_rise_run mel_vt_formal/*a_hz_inv_first_tick mel_vt_formal/*a_hz_inv_level_reset mel_vt_formal/*a_hz_inv_out_range mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
+hz: select -set goals mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
+hz_base: chformal -assert -remove mel_vt_formal/* @base %d
+hz_group: chformal -assert -assert2assume @base
+hz_group: chformal -assert -remove @goals
+hz_slicer: select -set target mel_vt_formal/*a_hz_inv_slicer mel_vt_formal/*a_hz_inv_slice_end mel_vt_formal/*a_hz_inv_slice_steps mel_vt_formal/*a_hz_inv_slice_start mel_vt_formal/*a_hz_inv_cur_limit mel_vt_formal/*a_hz_inv_old_limit mel_vt_formal/*a_hz_inv_old_enabled mel_vt_formal/*a_hz_inv_release_done mel_vt_formal/*a_hz_inv_slice_fresh mel_vt_formal/*a_hz_inv_slice_covered mel_vt_formal/*a_hz_inv_horizon_age %%
+hz_bound: select -set target mel_vt_formal/*a_hz_inv_level_bound mel_vt_formal/*a_hz_inv_level_fixed %%
+hz_steps: select -set target mel_vt_formal/*a_hz_inv_level_slice mel_vt_formal/*a_hz_inv_level_step mel_vt_formal/*a_hz_inv_leaf_step mel_vt_formal/*a_hz_inv_out_prev mel_vt_formal/*a_hz_inv_out_step %%
+hz_slot0: select -set target mel_vt_formal/g_hz_tree?*?.g_level?0?.g_slot?*?.a_hz_inv_level_slot %%
+hz_slot1: select -set target mel_vt_formal/g_hz_tree?*?.g_level?1?.g_slot?*?.a_hz_inv_level_slot %%
+hz_slot2: select -set target mel_vt_formal/g_hz_tree?*?.g_level?2?.g_slot?*?.a_hz_inv_level_slot %%
+hz_slot3: select -set target mel_vt_formal/g_hz_tree?*?.g_level?3?.g_slot?*?.a_hz_inv_level_slot %%
+hz_slot4: select -set target mel_vt_formal/g_hz_tree?*?.g_level?4?.g_slot?*?.a_hz_inv_level_slot %%
+hz_group: select -set later t:$check mel_vt_formal/* @target %d %i
+hz_group: chformal -assert -delay 1 @later
+hz_group: chformal -assert -assert2assume @later
+hz_goals: chformal -assert -assert2assume mel_vt_formal/* @goals %d
 horizon: chformal -assert -remove mel_vt_formal/* @keep %d
 
 [files]
