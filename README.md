@@ -123,7 +123,7 @@ Cycle counts are 3 ns clock cycles.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.2% of branches | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon bounded at 21 cycles from reset, handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
+| SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
 | Mutants, whole table of 154 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | every row has a result on the current RTL, from four parts of the run (`dv/mutants/README.rst`): 145 killed, 6 survived and proved equivalent by `dv/mutants/prove.sh` (M02, M14, M90, M91, M104, M118), 3 survived and not proved (M40, M129, M146), one more than the two waivers allowed | `make mutants-all` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
@@ -255,12 +255,13 @@ weakness found by a test, a proof or by reading the design.
   states, and drives the inputs freely, so a difference it finds may need
   input the chip never produces. Each proof holds for the parameters it
   ran with (the full size), not for the 8 + 2 build of the mutant suite.
-- The validation-table proof of the horizon is bounded (21 cycles from
-  reset at four slots). Its invariants are written, but their induction
-  (length 6) was undecided after 15 minutes, so it is kept out of `make
-  formal` and the invariants that only it uses are not proved. The horizon
-  checks hold only while every horizon candidate lies less than 2^15 ticks
-  behind the tick count, a state that the bounded run cannot leave.
+- The validation-table horizon is proved by induction only at small
+  sizes (five banks with compensations of 0 and 6 ticks, four slots, `D_fe`
+  up to 7, slices from 4 ticks) and only while every horizon candidate lies
+  less than 2^15 ticks behind the tick count, the architecture's age rule,
+  which the table keeps only while the builder and the sources drain it.
+  The induction is split into ten tasks that assume each other one cycle
+  late, because the whole set in one query was undecided after 25 minutes.
 - `make formal` takes about 22 minutes, 11.5 of them in the table's
   numbering induction.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
