@@ -61,7 +61,7 @@ First review
      - A slot stays in the horizon until its nonempty vector is back, and
        the horizon reaches the sources through the same register depth as
        the broadcast.
-     - The table's ``horizon`` task, which is bounded from reset, the
+     - The table's horizon induction (the ``hz_*`` tasks), the
        match-core proof (pending-window and hold checks, unbounded), the
        core's assertion in every source and every top-level test that no
        broadcast window starts before the horizon, and the random unit
