@@ -142,7 +142,11 @@ without fill and tap cells. The port delays refer to the clock at one flop
 of the unit, because on a balanced chip tree a neighbour's flops see the
 clock when this unit's own flops do. The strip group is laid out as its
 match core and its cluster table, because the whole unit did not finish
-routing in about four hours on this machine.
+routing in an earlier `make pnr-unit UNIT=mel_strip_group` run of about
+four hours on this machine. A run of `make pnr-unit` that is stopped keeps
+its stage results in the build folder, and the same command in the same
+folder goes on from the last finished stage, which is how the DC buffer
+and the monitor were completed.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -153,10 +157,10 @@ routing in about four hours on this machine.
 | `mel_event_builder` | 4,196 | +1,524.2 ps | +16.3 ps | 0 | Met | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 7,156 | +1,222.9 ps | +6.4 ps | 0 | Met | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | `make pnr-unit UNIT=mel_cluster_table` |
-| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not finished: stopped in detailed routing | `make pnr-unit UNIT=mel_sg_match_core` |
-| `mel_dc_buffer` | 33,835 after global routing | +933.1 ps after global routing | | not reached | Not finished: stopped in the third detailed-routing iteration (431 violations left) when the working time ran out | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not routed after two attempts (the whole strip group, then its match core). The second was resumed from global routing and stopped at 10% of the first detailed-routing iteration, because it could not finish in the working time and the machine ran out of memory | `make pnr-unit UNIT=mel_sg_match_core` |
+| `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | `make pnr-unit UNIT=mel_dc_buffer` |
 | `mel_monitor` | 16,509 | +1,377.2 ps | +5.3 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | `make pnr-unit UNIT=mel_monitor` |
-| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | not reached | Not finished: stopped at the start of detailed routing | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -179,26 +183,23 @@ weakness found by a test, a proof or by reading the design.
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
-- `make pnr` at 8 + 2 does not pass yet. Seven units meet every check
-  after routing (the timebase, command decoder, reconfiguration unit,
-  configuration unit, event builder, output framer and the strip group's
-  cluster table). The DC buffer (33,835 cells) and the monitor (18,862
-  cells) were stopped in detailed routing when the working time ran out,
-  with 431 and 620 routing violations left.
-  The strip group's match core (45,001 cells, +918 ps of setup slack after
-  global routing) was stopped in detailed routing, at 7.5 GB with about
-  1 GB of the machine left, and the whole strip group did not finish
-  routing in about four hours in an earlier run, so the strip group has
-  no routed layout after two attempts. The validation table (52,067 cells,
-  +464.7 ps after global routing) was stopped at the start of detailed
-  routing in its first attempt. The split strip group leaves its input
-  checks, drop FIFO, mask banks, prompt OR and readout queue out of both
-  parts.
+- `make pnr` at 8 + 2 does not pass. Nine units meet every check after
+  routing. The validation table (52,067 cells and +464.7 ps of setup slack
+  after global routing) and the strip group's match core (45,001 cells,
+  +918.1 ps) have no routed layout after two attempts each, and are listed
+  as misses with those figures. Their detailed routing needs about 10 GB
+  and several hours each on this machine, more than a session gives when
+  other layouts run beside them. The validation table's second attempt
+  ended its first detailed-routing iteration with 10,679 violations, which
+  the DC buffer and the monitor took four more iterations to clear. The
+  split strip group also leaves its input checks, drop FIFO, mask banks,
+  prompt OR and readout queue out of both parts.
 - The SDC's clock uncertainty of 50 ps applies to hold as well, which is
   more than a flop's clock-to-output delay plus one gate at the fast
   corner, so the large units need thousands of hold buffers (3,396 in the
-  DC buffer, 6,377 in the validation table) and the command decoder needs
-  a resizer buffer limit of 40%.
+  DC buffer and 6,377 in the validation table, from the resizer lines of
+  their `make pnr-unit` logs) and the command decoder needs a resizer
+  buffer limit of 40%.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
