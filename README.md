@@ -190,8 +190,9 @@ weakness found by a test, a proof or by reading the design.
   as misses with those figures. Their detailed routing needs about 10 GB
   and several hours each on this machine, more than a session gives when
   other layouts run beside them. The validation table's second attempt
-  ended its first detailed-routing iteration with 10,679 violations, which
-  the DC buffer and the monitor took four more iterations to clear. The
+  ended its first detailed-routing iteration with 10,679 violations. The
+  DC buffer (7,104) and the monitor (5,048) needed six and four more
+  iterations from there. The
   split strip group also leaves its input checks, drop FIFO, mask banks,
   prompt OR and readout queue out of both parts.
 - The SDC's clock uncertainty of 50 ps applies to hold as well, which is
