@@ -113,7 +113,7 @@ Cycle counts are 3 ns clock cycles.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, full size | all pass | 64 of 64 | `make test` |
+| Top-level tests against the reference model, full size | all pass | 70 of 71; `status_before_switch` fails on a fault of the reference model and is listed in `dv/tests/known_failures.txt` | `make test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 33,970 in-window hits (0%) over 1,092 validations | `make test` (`fullload_2`, 3.5 million cycles) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
