@@ -447,7 +447,7 @@ stream and from the model's placement of the event that the checker matched.
 Each row of ``dv/mutants/mutants.tsv`` is planted in its own copy of the
 tree. A row runs its named test alone, and a row without one, or a listed
 survivor, runs the whole mutant suite, the unit tests first for the match
-core. The suite holds 12 directed cases, 6 seeded tests and 15 scripted
+core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
 tests at the 8 + 2 size. ``make mutants`` runs the CI subset, which is the
 first three rows of every RTL file in table order without the listed
 survivors, and ``make mutants-all`` runs the whole table. A survivor must be
