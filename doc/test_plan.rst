@@ -403,7 +403,7 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` builds the top-level testbench at the 8 + 2 size with line
-and branch coverage and runs the sixteen stimulus files of the directed
+and branch coverage and runs the 21 stimulus files of the directed
 cases, the tests of the seed list and ``registers_map`` on it. The other
 scripted tests and the three extra generated tests of the runner are not part
 of it. It reports lines and branches per file and fails when the total of
