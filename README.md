@@ -264,8 +264,8 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` takes about 22 minutes, 11.5 of them in the table's
-  numbering induction.
+- `make formal` takes about 22 minutes on three cores, 12 of them in the
+  ten horizon tasks and 4 in the table's numbering induction.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
