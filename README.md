@@ -125,7 +125,7 @@ Cycle counts are 3 ns clock cycles.
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
 | Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
-| Mutants, whole table of 154 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | every row has a result on the current RTL, from four parts of the run (`dv/mutants/README.rst`): 145 killed, 6 survived and proved equivalent by `dv/mutants/prove.sh` (M02, M14, M90, M91, M104, M118), 3 survived and not proved (M40, M129, M146), one more than the two waivers allowed | `make mutants-all` |
+| Mutants, whole table of 154 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | every row has a result on the current RTL, from four parts of the run (`dv/mutants/README.rst`): 145 killed, 6 survived and proved equivalent by `dv/mutants/prove.sh` with a Yosys miter and ABC `dprove`, not eqy or mcy (M02, M14, M90, M91, M104, M118), 3 survived and not proved (M40, M129, M146), one more than the two waivers allowed | `make mutants-all` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +926.5 ps (`mel_validation_table`, 8 + 2), +935.9 ps at full size, with the port delays taken from a flop of the unit | `make synth` |
@@ -253,6 +253,10 @@ weakness found by a test, a proof or by reading the design.
   cycle early, which the ports cannot show. `make mutants-all` did not run
   the table in one go on the current RTL. Its rows come from four parts on
   the same RTL (`dv/mutants/README.rst`).
+- The equivalence proofs of surviving mutants use a Yosys miter from reset
+  and ABC `dprove` instead of eqy or mcy, which the requirements name,
+  because eqy's sat strategy passed partitions that hold a register
+  without checking them.
 - `dv/mutants/prove.sh` starts every register at zero, one of the power-up
   states, and drives the inputs freely, so a difference it finds may need
   input the chip never produces. Each proof holds for the parameters it
