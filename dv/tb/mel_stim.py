@@ -536,15 +536,24 @@ def scenario_runs_three(stim):
         stim.pixel(pulse - 5, index % stim.num_dc, index, 4)
 
     # Slices are placed at triggerless_at + 372 and + 628
-    tick = stim.validate(triggerless_at + 400)
+    refused_lost_refused(stim, triggerless_at + 400)
+
+    # Slices stream hits once the table has room again
+    stim.traffic(triggerless_at + 1200, triggerless_at + 4000, 0.01, 0.002)
+    return back_to_validated(stim, triggerless_at)
+
+
+# A refused tag, a tag lost on the line and another refused tag
+def refused_lost_refused(stim, at):
+    tick = stim.validate(at)
     tick = stim.command(tick, [validate_frame(stim.tag % 64) ^ 0x0001])
     stim.tag += 1
-    stim.validate(tick, source=1)
+    return stim.validate(tick, source=1)
 
-    # Slices stream hits once the table has room again. Back to validated
-    # mode at the end, because the test ends while slices would still be
-    # in flight otherwise.
-    stim.traffic(triggerless_at + 1200, triggerless_at + 4000, 0.01, 0.002)
+
+# Back to validated mode at the end, because the test would otherwise end
+# while slices are still in flight
+def back_to_validated(stim, triggerless_at):
     validated_at = triggerless_at + 5000
     tick = stim.write(triggerless_at + 3000, MODE, 0)
     stim.switch(tick, validated_at)
@@ -575,19 +584,11 @@ def scenario_runs_slices(stim):
         tick = stim.validate(tick, source=index & 1)
 
     # Slices are placed at triggerless_at + 372, + 628 and + 884
-    tick = stim.validate(triggerless_at + 400)
-    tick = stim.command(tick, [validate_frame(stim.tag % 64) ^ 0x0001])
-    stim.tag += 1
-    tick = stim.validate(tick, source=1)
+    refused_lost_refused(stim, triggerless_at + 400)
     stim.validate(triggerless_at + 700)
 
     stim.traffic(triggerless_at + 1500, triggerless_at + 4000, 0.01, 0.002)
-    validated_at = triggerless_at + 5000
-    tick = stim.write(triggerless_at + 3000, MODE, 0)
-    stim.switch(tick, validated_at)
-    stim.read(validated_at + 100, STATUS)
-    stim.validate(validated_at + 600)
-    return 10000
+    return back_to_validated(stim, triggerless_at)
 
 
 # Timestamp resets with validations waiting in the table, one VALIDATE in
