@@ -1202,14 +1202,19 @@ def scenario_mode_off(stim):
     for at in (off_at, back_at):
         quiet(stim, at - 500, at + 1200, pixels=edge_pixels, strips=edge_strips)
 
+    # Last old tick and first new tick, and hits accepted D_fe late and one
+    # tick later, on the quiet sources
+    def switch_edge_hits(at, pixel, strip):
+        stim.pixel(at - 1, 3, pixel, 10)
+        stim.pixel(at, 4, pixel + 1, 10)
+        stim.pixel(at - 1, 6, pixel + 2, 10, 308)
+        stim.pixel(at - 1, 7, pixel + 3, 10, 309)
+        stim.strip(at - 1, 1, strip, 8)
+        stim.strip(at, 1, strip + 1, 8)
+        stim.strip(at - 1, 3, 7, 10, 308)
+
     # Last tick of epoch 0 and first of the off epoch
-    stim.pixel(off_at - 1, 3, 40, 10)
-    stim.pixel(off_at, 4, 41, 10)
-    stim.pixel(off_at - 1, 6, 42, 10, 308)
-    stim.pixel(off_at - 1, 7, 43, 10, 309)
-    stim.strip(off_at - 1, 1, 10, 8)
-    stim.strip(off_at, 1, 11, 8)
-    stim.strip(off_at - 1, 3, 7, 10, 308)
+    switch_edge_hits(off_at, 40, 10)
 
     # Epoch 0 is released at about 13,500, and these arrive after it
     stim.pixel(off_at - 2, 8, 44, 10, 7000)
@@ -1239,14 +1244,8 @@ def scenario_mode_off(stim):
     stim.switch(tick, back_at)
 
     # Last off tick and first tick of epoch 2, with off-index hits after the release
-    stim.pixel(back_at - 1, 3, 60, 10)
-    stim.pixel(back_at, 4, 61, 10)
-    stim.pixel(back_at - 1, 6, 62, 10, 308)
-    stim.pixel(back_at - 1, 7, 63, 10, 309)
+    switch_edge_hits(back_at, 60, 20)
     stim.pixel(back_at - 3, 8, 64, 10, 1000)
-    stim.strip(back_at - 1, 1, 20, 8)
-    stim.strip(back_at, 1, 21, 8)
-    stim.strip(back_at - 1, 3, 7, 10, 308)
     stim.strip(back_at - 3, 2, 22, 8, 1000)
 
     # The off epoch is released at about 18,335. A switch and a write reach
