@@ -62,13 +62,10 @@ export HOLD_SLACK_MARGIN = 20
 endif
 export SKIP_LAST_GASP = 1
 
-# The 50 ps clock uncertainty applies to hold as well, and at BC a flop's
-# clock-to-Q (about 35 ps) plus one gate is shorter than that plus the hold
-# time. In the command decoder 104 short flop-to-flop paths and 19 paths from
-# ports (whose minimum delay only equals the uncertainty) are 20 ps short
-# before the clock tree and need about two buffers each. Hold repair reached
-# +8.5 ps after 213 buffers and then stopped at the resizer's limit of 20 %
-# of instances (RSZ-0060), so we raise that limit for this unit.
+# The command decoder needed a resizer buffer limit above the default 20 %
+# of instances when hold carried the full 50 ps uncertainty (213 buffers for
+# 104 short flop-to-flop paths and 19 port paths). The limit stays raised for
+# it under the split uncertainty as well.
 ifeq ($(UNIT),mel_cmd_decoder)
 export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/pnr/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/pnr/hold_buffers.tcl

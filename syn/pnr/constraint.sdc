@@ -1,6 +1,7 @@
 # 333 MHz system clock, ASAP7 units are picoseconds
 set clk_period 3000
-set clk_uncertainty 50
+set clk_setup_uncertainty 50
+set clk_hold_uncertainty 20
 set io_max 600
 set io_min 50
 
@@ -8,7 +9,11 @@ set io_min 50
 set reset_tree 150
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty $clk_uncertainty [get_clocks clk]
+# A hold check compares one clock edge with itself, so cycle-to-cycle jitter
+# does not enter it. Hold keeps 20 ps for skew and on-chip variation, and
+# setup keeps the full 50 ps.
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks clk]
 
 # Port clock
 # A unit's ports face flops of other units. The chip's clock tree is balanced
