@@ -218,20 +218,84 @@ Word sources and priority
 The framer takes words from three sources: the event builder, the monitor's
 service frames and register-read responses. It switches source only at a
 boundary, which is outside an event (after the trailer or last run word)
-and outside a service frame. At a boundary it picks, in this order:
+and outside a service frame. The framer is at a boundary from the cycle
+after it takes the last word of an event or a frame, or a register-read
+word. It takes at most one word per cycle, and only when its group has a
+free position and no alignment round holds it back. In every cycle in which
+it is at a boundary and can take a word, it takes the first of these that
+applies:
 
 1. a register-read word, if one is offered;
 2. a service frame that is overdue;
-3. an event, if one is offered;
-4. a service frame, if one is offered.
+3. an event, if its first word is offered;
+4. a service frame, if no event is waiting.
+
+Once picked, an event or service frame is sent to its end before anything
+else, and a register-read word is a source of its own, one word long.
+
+An event counts as waiting from the time its slot is ready in the validation
+table, well before the builder offers its first word. We say a slot with an
+event is ready from tick ``r = max(c, p + 4)``, where ``p`` is the tick at
+which it is placed and ``c`` the first tick at which it is complete (see
+Validations and events, Broadcast and completeness). A run-only slot is
+ready from the tick after the refusal that opens it is decided,
+``r = p + 1``. The event of a slot (the run words of a run-only slot) is
+then waiting from tick ``R + 2`` up to and including tick ``e + 3``, where
+``R`` is the latest ready tick of that slot and of every older slot, and
+``e`` is the tick in which the framer takes the slot's last word (its
+trailer or last run word). Ticks here are clock cycles. Because ``R`` takes
+in the older slots, a slot that is complete behind an older one that is not
+starts to wait only when the older one is ready, just as its broadcast waits
+for the older broadcast. A slot waits whether or not it has been broadcast,
+so a broadcast held back by match-queue credits, or one whose nonempty bits
+are still on their way, holds a frame back all the same.
+
+The rule covers every kind of slot in the same way: VALIDATE events,
+self-validation events, triggerless slices (placed on the tick after they
+are complete, so ready at ``p + 4``) and run-only slots. A refused or lost
+validation makes nothing wait by itself. Its number goes into a run of the
+youngest slot and leaves with that slot's event, or into a run-only slot,
+which waits like any other slot.
+
+For example, take a VALIDATE placed at tick 5,000 whose windows are
+complete at tick 5,100, with no older slot left. Its event is waiting from
+tick 5,102. When the framer takes its trailer in cycle 5,900 and no younger
+slot is ready, a service frame that is not overdue can be taken from cycle
+5,904 on.
 
 A service frame whose head word is first offered in cycle ``n`` is overdue
-from cycle ``n + SVC_MAX_DEFER + 1`` on. The wait is counted in 16 bits that
-stop at 0xFFFF, so with SVC_MAX_DEFER at 0xFFFF a frame is never overdue and
-always waits for a boundary at which no event or register-read word is
-offered. Once picked, an event or service frame is sent to its end before
-anything else, and a register-read word is a source of its own, one word
-long.
+from cycle ``n + SVC_MAX_DEFER + 1`` on, where ``n`` is the cycle after the
+frame is built (see Registers, masks and monitor, Service frames). The wait
+is counted in every cycle in which the head is offered, whatever the framer
+is doing, in 16 bits that stop at 0xFFFF. A frame that is not overdue
+therefore goes in the first cycle at a boundary in which the framer can take
+a word and no event is waiting and no register-read word is offered. Once
+overdue it goes in the next cycle at a boundary in which the framer can take
+a word and no register-read word is offered, ahead of any waiting event, and
+never inside one. With SVC_MAX_DEFER at 0 a frame is overdue from the cycle
+after its head is offered. With SVC_MAX_DEFER at 0xFFFF a frame is never
+overdue and waits for a boundary at which no event is waiting, however long
+the events keep coming.
+
+Words at the lanes
+~~~~~~~~~~~~~~~~~~
+
+The ports show when a strobe takes a block, not when the framer takes a
+word. Number the blocks of the striped stream (data and alignment blocks,
+not idle blocks) in the order in which they are sent, and let ``s_j`` be the
+cycle of the strobe that takes block ``j``. When the framer takes a word in
+cycle ``w`` and block ``k`` carries the word's last bit, then
+
+::
+
+    s_(k - 2U - 3) < w <= s_k - 3
+
+where ``U`` is the number of lanes that hold blocks of the striped stream
+in cycle ``w``. ``U`` is the lane count while every lane above it has sent
+its last block, and never more than four, so ``s_(k - 11) < w`` holds in
+every case. The right side is the formation and holding-register delay of an
+empty lane. The left side counts two blocks held per lane and at most two
+blocks of the group ahead of block ``k`` that are still being filled.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -240,9 +304,18 @@ Requests that meet
 the frame is overdue. An overdue frame goes before the event, and the event
 follows it.
 
+**Service frame between two events.** The builder offers the first word of
+an event some cycles after the framer took the last word of the one before,
+and a frame that falls due meanwhile still waits if the next slot is ready.
+For example, with SVC_MAX_DEFER at 0xFFFF and sixteen slots ready, the frame
+leaves only after the last of the sixteen events, or later if more slots
+become ready first.
+
 **Register-read response and event.** At a boundary the register-read word
 goes first, also ahead of an overdue service frame. A response that arrives
-during an event waits for the event's last word.
+during an event waits for the event's last word. A register-read word never
+counts as an event, so a frame that waits behind events still waits after
+it.
 
 **Strobe in the cycle of a lane-count change.** A strobe is never affected
 by the change. It takes what its lane shows, which is a block of the old

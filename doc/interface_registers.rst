@@ -390,12 +390,14 @@ another does not restart the count, and the next frame falls due once the
 cycles since the last due time reach the new interval, at once if they
 already have. The monitor builds the next frame in rotation one cycle after
 it falls due, or in the cycle after the last word of the previous frame has
-been accepted if that is later. In that cycle it captures the reported
-counters and clears them, and events arriving at the counters in that same
-cycle count toward the next report. A due time that comes while a frame is
-still waiting is merged with it, so at most one frame is pending. A due time
-in the very cycle that a frame is built counts for the next frame. Writing
-zero stops further frames, and a frame that is already due is still sent.
+been accepted if that is later. The head word of a frame built in cycle
+``b`` is offered to the framer from cycle ``b + 1`` until the framer takes
+it. In the build cycle the monitor captures the reported counters and clears
+them, and events arriving at the counters in that same cycle count toward
+the next report. A due time that comes while a frame is still waiting is
+merged with it, so at most one frame is pending. A due time in the very
+cycle that a frame is built counts for the next frame. Writing zero stops
+further frames, and a frame that is already due is still sent.
 
 The rotation runs through the source groups and then the global frame. Group
 ``g`` holds the sources at internal positions ``8 g`` to ``8 g + 7``, where the
@@ -447,9 +449,15 @@ count of the source at position 2 is counter 9 at stream bits 239 to 216, so
 its four low bits are bits 43:40 of data word 4 and its upper twenty bits
 are bits 19:0 of data word 5.
 
-The framer sends a frame only between events. It holds a frame back while an
-event is waiting, for at most SVC_MAX_DEFER cycles, and then sends it ahead
-of the next event (see Output lanes, Word sources and priority).
+The framer sends a frame only between events. A frame yields to every event
+whose slot is ready in the validation table, also while the builder has not
+yet offered the event's first word, until it has waited SVC_MAX_DEFER
+cycles. It then goes at the next boundary, ahead of the next event. For
+example, with SVC_MAX_DEFER at 100, a frame that falls due in cycle 2,000 is
+built in cycle 2,001, offered from cycle 2,002 and overdue from cycle 2,103.
+SVC_MAX_DEFER at 0 sends a frame at the first boundary from the cycle after
+its head is offered, and 0xFFFF lets it wait as long as events are waiting.
+The exact rule is given under Output lanes, Word sources and priority.
 
 Epoch switches and the shadow lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
