@@ -23,6 +23,7 @@ module mel_output_framer
     input  evt_t                               evt_i,
     input  logic                               evt_valid_i,
     output logic                               evt_ready_o,
+    input  logic                               slot_ready_i,
     input  svc_t                               svc_i,
     input  logic                               svc_valid_i,
     output logic                               svc_ready_o,
@@ -126,7 +127,7 @@ module mel_output_framer
         pick_svc = 1'b1;
       end else if (evt_valid_i) begin
         pick_evt = 1'b1;
-      end else if (svc_valid_i) begin
+      end else if (svc_valid_i && !slot_ready_i) begin
         pick_svc = 1'b1;
       end
     end
@@ -342,6 +343,10 @@ module mel_output_framer
 
   a_event_starts_with_sop :
   assert property (@(posedge clk) disable iff (!rst_n) (at_boundary && evt_take) |-> evt_i.sop);
+
+  a_frame_yields_to_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (at_boundary && svc_take && !svc_overdue) |-> !evt_valid_i && !slot_ready_i);
 
   a_frame_starts_with_sof :
   assert property (@(posedge clk) disable iff (!rst_n) (at_boundary && svc_take) |-> svc_i.sof);

@@ -143,6 +143,7 @@ module mel_top
   logic [NUM_SRC-1:0]     src_credit;
   logic [NUM_SG-1:0]      sg_prompt;
   slot_info_t             slot_info;
+  logic                   slot_ready;
   logic                   slot_start;
   logic                   slot_done;
   glb_evt_t               glb_evt;
@@ -164,6 +165,7 @@ module mel_top
     .ne_i             (src_ne),
     .horizon_o        (horizon),
     .slot_o           (slot_info),
+    .slot_ready_o     (slot_ready),
     .slot_start_i     (slot_start),
     .slot_done_i      (slot_done),
     .glb_evt_o        (glb_evt)
@@ -295,6 +297,7 @@ module mel_top
     .evt_i         (evt_word),
     .evt_valid_i   (evt_valid),
     .evt_ready_o   (evt_ready),
+    .slot_ready_i  (slot_ready),
     .svc_i         (svc_word),
     .svc_valid_i   (svc_valid),
     .svc_ready_o   (svc_ready),

@@ -32,6 +32,7 @@ module mel_validation_table
     input  logic       [NUM_SRC-1:0] ne_i,
     output horizon_t                 horizon_o,
     output slot_t                    slot_o,
+    output logic                     slot_ready_o,
     input  logic                     slot_start_i,
     input  logic                     slot_done_i,
     output glb_evt_t                 glb_evt_o
@@ -731,6 +732,25 @@ module mel_validation_table
   end
 
   assign slot_o = slot_q;
+
+  // Ready slot for the framer
+  //
+  // The oldest unbroadcast slot counts once it is seen complete, and a slot
+  // that is broadcast or skipped counts until the builder is done with it. The
+  // framer holds service frames back on this, because the builder offers no
+  // header while it drains between slots.
+  logic slot_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ready_q <= 1'b0;
+    end else begin
+      slot_ready_q <= (bptr_q != head_q) ||
+                       (stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx));
+    end
+  end
+
+  assign slot_ready_o = slot_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

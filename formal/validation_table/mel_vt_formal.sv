@@ -157,6 +157,7 @@ module mel_vt_formal
   bcast_t     bcast;
   slot_info_t slot_info;
   glb_evt_t   glb_evt;
+  logic       slot_ready;
 
   mel_validation_table #(
       .NUM_SRC  (NUM_SRC),
@@ -174,6 +175,7 @@ module mel_vt_formal
       .ne_i        (ne_i),
       .horizon_o   (horizon),
       .slot_o      (slot_info),
+      .slot_ready_o(slot_ready),
       .slot_start_i(slot_start_i),
       .slot_done_i (slot_done_i),
       .glb_evt_o   (glb_evt)

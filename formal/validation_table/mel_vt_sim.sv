@@ -26,6 +26,7 @@ module mel_vt_sim
   logic                     refused_switch;
   logic       [     TS_W:0] time_bus;
   glb_evt_t                 glb_evt;
+  logic                     slot_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   cfg_t                     cfg;
   epoch_ctl_t               epoch_ctl;
@@ -82,6 +83,7 @@ module mel_vt_sim
       .ne_i        (ne),
       .horizon_o   (horizon),
       .slot_o      (slot_info),
+      .slot_ready_o(slot_ready),
       .slot_start_i(slot_start),
       .slot_done_i (slot_done),
       .glb_evt_o   (glb_evt)
