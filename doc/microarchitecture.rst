@@ -352,13 +352,20 @@ Framer inputs
 -------------
 
 The framer takes three valid/ready word streams: builder words
-(``evt_word_t``), service frames from the monitor (``svc_word_t``, ``sof`` on
-the service header, ``eof`` on the last word) and register-read responses
+(``evt_word_t``), service frames from the monitor (``svc_word_t``, ``sof``
+on the service header, ``eof`` on the last word) and register-read responses
 (one ``word_t`` each). It switches between streams only between a builder
-``eop`` and the next ``sop``, or between service frames. At such a boundary a
-register-read response goes first, then a service frame that has waited
-longer than SVC_MAX_DEFER, then an event, then any other service frame.
-Ready may depend on valid. Valid and data are held until accepted.
+``eop`` and the next ``sop``, or between service frames. At such a boundary
+a register-read response goes first, then a service frame that has waited
+longer than SVC_MAX_DEFER, then an event, then any other service frame while
+``slot_ready`` from the table is low. Ready may depend on valid. Valid and
+data are held until accepted.
+
+The table sets ``slot_ready``, a register, while the oldest slot not yet
+broadcast is complete, and while any slot has been broadcast or skipped and
+is not yet done. The builder offers no header while it drains between two
+slots, and without the flag a frame would slip in there ahead of events that
+are already queued.
 
 Output framer and lanes
 -----------------------
