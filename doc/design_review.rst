@@ -297,7 +297,7 @@ Code review
 A later read of the RTL against the specification found five faults that
 the plan reviews had not reached. The fixes changed the horizon bound of
 validated mode and the command-line codes, so they are listed here in the
-same form. C6 was found later by a directed test and is not fixed yet.
+same form. C6 was found later by a directed test.
 
 .. list-table::
    :header-rows: 1
@@ -380,9 +380,14 @@ same form. C6 was found later by a directed test and is not fixed yet.
        builder drains its output queue before it starts the next slot and
        so offers no header at that boundary.
      - Service frames not deferred
-     - None yet. The framer should count a slot that is ready in the table
-       or started in the builder as a waiting event. The change touches the
-       framer and the builder, which are laid out, and is left open.
-     - ``service_defer_never`` reaches the case, but the testbench has no
-       check that fails on it, because the ports do not show whether a
-       header was offered at a boundary.
+     - The table tells the framer, through one register, while a slot is
+       ready: the oldest slot not yet broadcast once it is seen complete,
+       and every broadcast or run-only slot until the builder is done with
+       it. A frame that is not overdue waits on that as well as on an
+       offered header. The specification gives the cycles from which an
+       event counts as waiting and a bound between a word and the strobe
+       that takes it (Output lanes, Word sources and priority).
+     - ``service_defer_never`` (the frame leaves behind all sixteen queued
+       events), ``service_defer`` and ``service_defer_zero``, and the
+       framer's assertion that a frame that is not overdue never goes while
+       a slot is ready.
