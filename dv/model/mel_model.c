@@ -338,17 +338,37 @@ static long long counter_value(int sel) {
   return m.src_count[src][sel & 3];
 }
 
+/* Epoch index, number and old-epoch flag of tick n + 1, as STATUS and the bank choice show them */
+typedef struct {
+  int idx;
+  int num;
+  int old_live;
+} mel_epoch_view;
+
+static mel_epoch_view epoch_next_tick(int64_t n) {
+  mel_epoch_view view;
+  view.idx = m.cur_idx;
+  view.num = epoch_at(cur_epoch())->num;
+  view.old_live = live_at(m.epoch_of_idx[!m.cur_idx], n + 1);
+  for (int i = 0; i < m.num_actions; i++)
+    if (m.actions[i].what == ACT_TOGGLE && m.actions[i].tick == n + 1) {
+      view.idx = !view.idx;
+      view.num = (view.num + 1) & 0xFF;
+      view.old_live = 1;
+    }
+  return view;
+}
+
 static void reg_read(int64_t n, int addr, int64_t line_tick) {
   int data = 0;
   int invalid = 0;
-  mel_epoch *cur = epoch_at(cur_epoch());
+  mel_epoch_view next = epoch_next_tick(n);
   if (!reg_mapped(addr)) {
     invalid = 1;
   } else if (addr == 0x00) {
     data = 0x4D52;
   } else if (addr == 0x01) {
-    int old = m.epoch_of_idx[!m.cur_idx];
-    data = 1 | (m.cur_idx << 1) | (m.lock << 2) | (live_at(old, n) << 3) | (cur->num << 8);
+    data = 1 | (next.idx << 1) | (m.lock << 2) | (next.old_live << 3) | (next.num << 8);
   } else if (addr == 0x02) {
     data = m.comp_gamma;
   } else if (addr == 0x03) {
@@ -374,9 +394,9 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   } else if (addr == 0x0C) {
     data = (int)((m.mon_snapshot >> 16) & 0xFF);
   } else if (addr >= 0x10 && addr <= 0x17) {
-    data = bank_field(&m.bank[!m.cur_idx], addr - 0x10);
+    data = bank_field(&m.bank[!next.idx], addr - 0x10);
   } else {
-    data = bank_field(&m.bank[m.cur_idx], addr - 0x18);
+    data = bank_field(&m.bank[next.idx], addr - 0x18);
   }
   mel_item *it = new_item(ITEM_REG);
   it->reg_word = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) |

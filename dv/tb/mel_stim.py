@@ -1287,13 +1287,40 @@ def scenario_counter_select(stim):
 
 
 
+# STATUS and the bank registers read in the ticks around a switch, the middle
+# read in tick X - 1, where the register map gives the state of tick X. Every
+# bank register gets a switch of its own that changes its field, so the two
+# banks differ there. The epochs from 8,000 on are off or self-validating at
+# short latency and D_fe, so each old bank is released within 300 ticks.
 def scenario_status_edge(stim):
-    # STATUS read in the ticks around a switch, the middle one in tick X - 1
     tick = stim.sync(0)
     stim.switch(tick, 1621)
     for at in (1584, 1600, 1616):
         stim.read(at, STATUS)
     stim.read(1632, LATENCY)
+
+    # Epoch 0 is released at about 7,100 and epoch 1 at about 13,500
+    tick = stim.writes(7500, [(MODE, 3), (DFE, 40), (LATENCY, 100), (WINDOW, 50)])
+    stim.switch(tick, 8000)
+
+    first = {LATENCY: 100, WINDOW: 50, MODE: 3, LANES: 0, DFE: 40,
+             SLICE_LEN: 512, SELF_DELAY: 4200, SELF_HOLDOFF: 64}
+    other = {LATENCY: 200, WINDOW: 60, MODE: 2, LANES: 1, DFE: 60,
+             SLICE_LEN: 300, SELF_DELAY: 100, SELF_HOLDOFF: 10}
+    active = dict(first)
+    start = 14000
+    for step in range(16):
+        field = LATENCY + step % 8
+        register = field + (ACTIVE if step >= 8 else 0)
+        value = other[field] if active[field] == first[field] else first[field]
+        stim.write(start, field, value)
+        frame = stim.slot(start + 200, 3)
+        switch_at = frame + FRAME + 21
+        stim.switch(start + 64, switch_at)
+        for index in range(3):
+            stim.read(frame + FRAME * index, register)
+        active[field] = value
+        start += 800
     return 3000
 
 SCENARIOS = {
