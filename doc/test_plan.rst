@@ -289,8 +289,9 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
      - Twelve VALIDATEs on one lane claim the same 250 old-epoch hits after
        a switch and again after a timestamp reset. A switch and a timestamp
        reset placed after the old bank's own bounds, but before those events
-       have left, are refused, and STATUS shows the old epoch live. A switch
-       after the backlog is accepted
+       have left, fall in the release gap, so the model follows the outcome
+       on ``time_bus`` and STATUS must agree with it. A switch after the
+       backlog is accepted
    * - ``self_mask_switch``
      - Prompts of one strip that is masked in one of two epochs, three
        ticks and one tick before two switches in self-validation mode. The
@@ -328,9 +329,29 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
        then released
    * - ``status_before_switch``
      - STATUS read in the ticks before a switch, one of them in tick
-       ``X - 1``, which must already show the new epoch. It fails against
-       the reference model, which answers with the state of tick ``X - 1``,
-       and is listed as a known failure
+       ``X - 1``, which must already show the new epoch. Then sixteen
+       switches at short latency, each changing one bank field, with that
+       field read through 0x10 to 0x1F in ticks ``X - 17``, ``X - 1`` and
+       ``X + 15``, so the read in tick ``X - 1`` must already see the bank
+       choice of tick ``X``
+   * - ``release_gap``, ``release_gap_ts_reset``
+     - A switch, or a timestamp reset, that reaches the reconfiguration
+       unit inside the release gap, about 80 ticks after the old epoch's own
+       bounds allow the release and several hundred ticks before the
+       trailer of the last claiming event (40 hits on one lane) has left.
+       The model follows the outcome that ``time_bus`` shows, and STATUS
+       reads, a later event with its header epoch and counter 10 must agree
+       with it. A switch before the gap must be refused
+   * - ``release_gap_backlog``
+     - The switch inside the release gap while six 250-hit events wait on
+       one lane with stalled strobes, with STATUS read while they drain and
+       after them
+   * - ``release_edge_hits``
+     - Eleven old-epoch pixels stamped on ``X - 1`` and accepted one per
+       tick from six ticks before to four ticks after the release of an off
+       epoch with ``D_fe`` 40, which the ``D_fe + M_IN`` wait fixes. Global
+       counters 3 and 5 must count the hits before the release as late and
+       the rest as no-epoch discards
    * - ``hang_watchdog``
      - The testbench's own hang check
 

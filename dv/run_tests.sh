@@ -104,6 +104,10 @@ scripted ts_reset_first_tick ts_reset_edge 1
 scripted mon_service_clear mon_service_clear 1
 scripted mode_off_switch mode_off 1
 scripted status_before_switch status_edge 1
+scripted release_gap release_gap 1
+scripted release_gap_ts_reset release_gap_ts_reset 1
+scripted release_gap_backlog release_gap_backlog 1
+scripted release_edge_hits release_edge 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if [[ reset_alone =~ $pattern ]]; then

@@ -1486,5 +1486,95 @@ SCENARIOS['reply_queue_full'] = scenario_reply_queue_full
 SCENARIOS['self_mask_switch'] = scenario_self_mask_switch
 
 
+# Requests near a release. Epoch 0 (latency 4,095, window 332) ends at the
+# switch to X = 1,200, so its own bounds allow the release from tick 6,683.
+# Forty old-epoch pixels stamped in the last ten ticks before X are claimed
+# by a focal-plane VALIDATE with the largest compensation, framed at 6,624,
+# which is complete when it is placed. The request reaches the
+# reconfiguration unit about 80 ticks after the release is allowed and
+# several hundred ticks before the event's trailer has left the lane, so the
+# block may take or refuse it. The outcome shows on time_bus, and STATUS,
+# counter 10 and the headers after it must follow.
+def release_gap_setup(stim):
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_FOCAL, 1023)
+    stim.switch(tick, 1200)
+    for index in range(40):
+        stim.pixel(1190 + index % 10, index, 3 * index, stim.rng.randint(5, 40))
+
+    # Surely refused, because the old bank's bounds have not passed
+    stim.switch(3000, 3500)
+    stim.validate(6624, source=1)
+
+
+# Hits after the request, and a VALIDATE that claims them under the epoch
+# that time_bus shows
+def release_gap_after(stim, start):
+    stim.read(start + 1500, STATUS)
+    for index in range(8):
+        stim.pixel(start + 100 + 7 * index, 2 * index, index, 20)
+    stim.validate(start + 4300)
+    stim.read(start + 4600, STATUS)
+
+
+def scenario_release_gap(stim):
+    release_gap_setup(stim)
+    stim.switch(6720, 7000)
+    release_gap_after(stim, 7000)
+    return 6000
+
+
+def scenario_release_gap_ts_reset(stim):
+    release_gap_setup(stim)
+    stim.command(6720, [opcode_frame(OP_TS_RESET)])
+    release_gap_after(stim, 7000)
+    return 6000
+
+
+# The same request under an output backlog. Six VALIDATEs claim 250
+# old-epoch hits, so one lane with stalled strobes needs about 3,500
+# cycles per event and the last trailer leaves near 26,000. The switch
+# reaches the reconfiguration unit at about 7,010, after every claiming
+# slot is complete.
+def scenario_release_gap_backlog(stim):
+    stim.settings.append('lanes_stall 40')
+    tick = stim.sync(0)
+    stim.switch(tick, 1200)
+    backlog_burst(stim, 1000)
+    tick = 5200
+    for _ in range(6):
+        tick = stim.validate(tick)
+    stim.switch(6950, 7300)
+    stim.read(7500, STATUS)
+    release_gap_after(stim, 30000)
+    return 8000
+
+
+# Old-epoch hits accepted in the ticks around a release that the ports fix.
+# Epoch 1 is off with D_fe 40, so after the switch at X = 8,011 its bank is
+# released once D_fe + M_IN ticks have passed since X - 1, at 8,067 by the
+# model's count. Eleven pixels stamped on X - 1 are accepted one per tick
+# from 8,061 to 8,071 on their own double columns. Each is late while its
+# epoch is live and a no-epoch discard from the release on, and global
+# counters 3 and 5 are read once they have settled.
+def scenario_release_edge(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 3), (DFE, 40)])
+    stim.switch(tick, 1000)
+    stim.switch(7000, 8011)
+    for index in range(11):
+        tot = 5
+        stim.pixel(8010, 10 + index, index, tot, 8061 + index - 8010 - tot - 2)
+    tick = stim.read_counter(9000, GLOBAL | 3)
+    stim.read_counter(tick, GLOBAL | 5)
+    return 3000
+
+
+SCENARIOS['release_edge'] = scenario_release_edge
+SCENARIOS['release_gap'] = scenario_release_gap
+SCENARIOS['release_gap_ts_reset'] = scenario_release_gap_ts_reset
+SCENARIOS['release_gap_backlog'] = scenario_release_gap_backlog
+
+
 if __name__ == '__main__':
     main()
