@@ -18,7 +18,29 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 	grep -v '^#' $(SEEDS) | while read name profile seed options; do \
 	  $(BUILD)/mel_gen --profile $$profile --seed $$seed $$options > $(BUILD)/$$name.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$name.stim || exit 1; \
-	done || fail=1; exit $$fail
+	done || fail=1; \
+	$(MAKE) --no-print-directory release-gap || fail=1; exit $$fail
+
+# Requests near a release. Behind a 5,000-tick lane both outcomes must pass.
+# A toggle at X = 3,500 of the surely refused switch of release_gap must
+# fail, and so must a missing toggle at X = 7,000 of its request, which
+# without the lag comes after the trailer and is surely accepted.
+GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
+
+.PHONY: release-gap
+release-gap: $(BUILD)/mel_selftest
+	@fail=0; for s in $(GAP_SCENARIOS); do \
+	  python3 ../tb/mel_stim.py $$s 1 > $(BUILD)/$$s.stim && \
+	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 && \
+	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 --accept || fail=1; \
+	done; \
+	for flip in 3500 7000; do \
+	  if $(BUILD)/mel_selftest $(BUILD)/release_gap.stim --flip $$flip > /dev/null 2>&1; then \
+	    echo "FAIL selftest release_gap passes with the epoch index inverted at tick $$flip"; fail=1; \
+	  else \
+	    echo "PASS selftest release_gap fails with the epoch index inverted at tick $$flip"; \
+	  fi; \
+	done; exit $$fail
 
 $(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_model.h mel_model_int.h | $(BUILD)
 	$(CC) $(CFLAGS) -o $@ mel_selftest.c mel_model.c mel_check.c

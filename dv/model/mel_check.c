@@ -579,6 +579,8 @@ int mel_check_end(void) {
     fail("kind %d number %d never received", u.kind, u.number);
     consume_unit();
   }
+  if (mel_exp.undecided_unseen)
+    fail("%d switch or timestamp reset outcomes decided without time_bus from the testbench", mel_exp.undecided_unseen);
   unanswered_drops(1);
   while (c.reg_cursor < mel_exp.num_items) {
     mel_item *it = &mel_exp.items[c.reg_cursor];
@@ -699,7 +701,8 @@ int mel_check_counters(int final_check) {
   for (int k = 0; k < NUM_GLOBAL; k++) {
     int index = GLOBAL_BASE + k;
     if (index == TMR_COUNTER) continue;
-    long long high = model_counter(index) + (index == REFUSED_ACCESS_COUNTER && !final_check ? unanswered : 0);
+    long long high = model_counter(index) + mel_model_counter_ahead(index) +
+                     (index == REFUSED_ACCESS_COUNTER && !final_check ? unanswered : 0);
     bad |= counter_range(index, c.counter_sum[index], final_check ? c.counter_low[index] : 0, high);
   }
   if (bad && final_check) append_figures();

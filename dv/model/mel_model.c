@@ -174,7 +174,20 @@ static struct {
   /* export cursor for mel_model_next_word */
   int export_item;
   int export_word;
+
+  /* A switch or timestamp reset that time_bus decides */
+  struct {
+    int active;
+    int ts_reset;
+    int64_t request;
+    int64_t decide;
+    int old;
+    int outcome;
+    long long late;
+  } undecided;
 } m;
+
+enum { OUTCOME_UNSEEN, OUTCOME_ACCEPTED, OUTCOME_REFUSED };
 
 /* Helpers */
 static void *grow(void *ptr, int *cap, int need, size_t size) {
@@ -475,6 +488,29 @@ static int claims_pending(int id) {
   return 0;
 }
 
+/*
+ * A request in tick n may find the old bank released or not when its own
+ * bounds allow a release before n and every slot that claims it was
+ * complete before n, while the trailer of one of them is still on its way.
+ */
+static int release_unknown(int64_t n) {
+  int old = m.epoch_of_idx[!m.cur_idx];
+  mel_epoch *e = epoch_at(old);
+  if (!e || !e->live || e->release_earliest > n - 1) return 0;
+  int first = mel_check_last_event_item();
+  int on_its_way = 0;
+  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_EVENT) continue;
+    for (int c = 0; c < it->num_claims; c++) {
+      if (it->claim[c].epoch != old || it->claim[c].start >= e->end_tick) continue;
+      if (!it->final || it->ready_tick >= n) return 0;
+      if (!it->received) on_its_way = 1;
+    }
+  }
+  return on_its_way;
+}
+
 static void start_epoch(int64_t tick, int ts_reset) {
   int old = cur_epoch();
   int idx = !m.cur_idx;
@@ -683,6 +719,7 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
   int age = (ts_of(id, tick) - t) & TS_MASK;
   if (age > e->cfg.dfe) {
     mel_exp.global_count[3]++;
+    if (m.undecided.active && id == m.undecided.old) m.undecided.late++;
     return;
   }
   int64_t tx = tick - age;
@@ -1209,11 +1246,53 @@ static void line_bit(int64_t k, int bit) {
   frame_done(k, frame);
 }
 
+/*
+ * The block may take or refuse such a request, and time_bus shows which in
+ * the tick the new epoch would start. Until then the model keeps the lock
+ * set and counts nothing, and then follows what the testbench saw.
+ */
+static void undecided(int64_t n, int64_t decide, int ts_reset) {
+  m.undecided.active = 1;
+  m.undecided.ts_reset = ts_reset;
+  m.undecided.request = n;
+  m.undecided.decide = decide;
+  m.undecided.old = m.epoch_of_idx[!m.cur_idx];
+  m.undecided.outcome = OUTCOME_UNSEEN;
+  m.undecided.late = 0;
+}
+
+/* An accepted request found the old bank released, so the release is moved to the request's tick */
+static void decide_request(int64_t tick) {
+  int outcome = m.undecided.outcome;
+  int old = m.undecided.old;
+  mel_epoch *e = epoch_at(old);
+  m.undecided.active = 0;
+  if (outcome == OUTCOME_UNSEEN) {
+    mel_exp.undecided_unseen++;
+    outcome = OUTCOME_REFUSED;
+  }
+  if (outcome == OUTCOME_REFUSED) {
+    mel_exp.global_count[10]++;
+    if (!e->live) m.lock = 0;
+    return;
+  }
+  if (e->live) release_epoch(old, m.undecided.request);
+  e->release_tick = m.undecided.request;
+  mel_exp.global_count[3] -= m.undecided.late;
+  mel_exp.global_count[5] += m.undecided.late;
+  m.lock = 1;
+  start_epoch(tick, m.undecided.ts_reset);
+}
+
 static void command(int64_t n, const mel_action *act) {
   int64_t k = act->line_tick;
   switch (act->a) {
     case CMD_VALIDATE: schedule(n + TIMEBASE_DELAY, ACT_VALREQ, act->b, 0, 0, k); break;
     case CMD_TS_RESET:
+      if (m.lock && !m.undecided.active && release_unknown(n)) {
+        undecided(n, n + 3, 1);
+        break;
+      }
       if (m.lock) {
         mel_exp.global_count[10]++;
         break;
@@ -1223,7 +1302,12 @@ static void command(int64_t n, const mel_action *act) {
       break;
     case CMD_SWITCH: {
       int lead = (act->b - ts_of(cur_epoch(), n)) & TS_MASK;
-      if (m.lock || lead < 64 || lead > 32767) {
+      int lead_ok = lead >= 64 && lead <= 32767;
+      if (lead_ok && m.lock && !m.undecided.active && release_unknown(n)) {
+        undecided(n, n + lead, 0);
+        break;
+      }
+      if (m.lock || !lead_ok) {
         mel_exp.global_count[10]++;
         break;
       }
@@ -1292,8 +1376,20 @@ static void step(int64_t tick) {
   mel_epoch *o = epoch_at(old);
   if (o && o->live && o->release_earliest <= tick && !claims_pending(old)) {
     release_epoch(old, tick);
-    schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
+
+    /*
+     * Held by a trailer, the block released well before it arrived, so the
+     * lock clears at once. While a request waits for time_bus the lock
+     * stays, because an accepted one holds it.
+     */
+    if (!m.undecided.active) {
+      if (o->release_earliest < tick)
+        m.lock = 0;
+      else
+        schedule(tick + 1, ACT_UNLOCK, 0, 0, 0, 0);
+    }
   }
+  if (m.undecided.active && m.undecided.decide == tick) decide_request(tick);
   run_actions(tick);
 
   for (int i = 0; i < m.num_hits;) {
@@ -1399,13 +1495,14 @@ long long mel_model_counter(int index) {
  */
 long long mel_model_counter_ahead(int index) {
   int src = index / 4;
+  if (m.undecided.active && index == 4 * MEL_NUM_SRC + 10) return 1;
+  if (m.undecided.active && index == 4 * MEL_NUM_SRC + 5) return m.undecided.late;
   if (index < 0 || index >= 4 * MEL_NUM_SRC || index % 4 != 0 || src < 64 || !src_present(src)) return 0;
   return m.num_clusters[src - 64];
 }
 
-int mel_model_time_bus(long long tick) {
-  int64_t k = local_tick(tick);
-  advance_to(k - 1);
+/* An undecided request counts as refused here unless the outcome says otherwise */
+static int expected_bus(int64_t k, int outcome) {
   int idx = m.cur_idx;
   int64_t base = epoch_at(cur_epoch())->base;
   for (int i = 0; i < m.num_actions; i++)
@@ -1413,7 +1510,34 @@ int mel_model_time_bus(long long tick) {
       idx = !idx;
       if (m.actions[i].a) base = k;
     }
+  if (m.undecided.active && m.undecided.decide == k && outcome == OUTCOME_ACCEPTED) {
+    idx = !idx;
+    if (m.undecided.ts_reset) base = k;
+  }
   return (idx << 16) | (int)((k - base) & TS_MASK);
+}
+
+int mel_model_time_bus(long long tick) {
+  int64_t k = local_tick(tick);
+  advance_to(k - 1);
+  return expected_bus(k, OUTCOME_REFUSED);
+}
+
+int mel_model_time_bus_if_accepted(long long tick) {
+  int64_t k = local_tick(tick);
+  advance_to(k - 1);
+  if (!m.undecided.active || m.undecided.decide != k) return -1;
+  return expected_bus(k, OUTCOME_ACCEPTED);
+}
+
+int mel_model_time_bus_seen(long long tick, int bus) {
+  int64_t k = local_tick(tick);
+  advance_to(k - 1);
+  if (m.undecided.active && m.undecided.decide == k) {
+    int accepted = expected_bus(k, OUTCOME_ACCEPTED);
+    m.undecided.outcome = ((bus ^ accepted) >> 16) & 1 ? OUTCOME_REFUSED : OUTCOME_ACCEPTED;
+  }
+  return expected_bus(k, m.undecided.outcome);
 }
 
 void mel_model_finish(void) {

@@ -32,6 +32,18 @@ long long mel_model_counter_ahead(int index);
 /* Expected time_bus of a tick, and the export cursor is separate from the checker's */
 int mel_model_time_bus(long long tick);
 
+/*
+ * time_bus as the testbench saw it in a tick, handed over before
+ * mel_model_advance of that tick, and the value the model expects there.
+ * A switch or timestamp reset that may have met the old bank released or
+ * not is decided by the epoch index in the tick its epoch would start.
+ * mel_model_time_bus gives such a request as refused, and
+ * mel_model_time_bus_if_accepted gives the value if it is accepted, or -1
+ * when no such request is decided in that tick.
+ */
+int mel_model_time_bus_seen(long long tick, int bus);
+int mel_model_time_bus_if_accepted(long long tick);
+
 /* Stream checker */
 void mel_check_config(int exact);
 int mel_check_word(long long word);

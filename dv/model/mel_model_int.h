@@ -108,6 +108,7 @@ typedef struct {
   int num_epochs;
   int64_t now;
   long long global_count[13];
+  int undecided_unseen;
 } mel_expect;
 
 extern mel_expect mel_exp;

@@ -43,20 +43,58 @@ static int by_offer(const void *x, const void *y) {
 
 static int verbose;
 
-static void drain_words(long tick) {
-  long long word;
-  while (mel_model_next_word(&word)) {
+/* Words wait lag ticks before the checker sees them, as behind a slow lane */
+static long lag;
+static long long *queue_word;
+static long *queue_tick;
+static long queue_head;
+static long queue_num;
+static long queue_cap;
+
+static void deliver(long tick, int all) {
+  while (queue_head < queue_num && (all || queue_tick[queue_head] + lag <= tick)) {
+    long long word = queue_word[queue_head++];
     if (verbose) printf("%ld %012llx\n", tick, word);
     if (mel_check_word(word)) fprintf(stderr, "selftest: %s\n", mel_check_message());
   }
 }
 
+static void drain_words(long tick) {
+  long long word;
+  while (mel_model_next_word(&word)) {
+    if (queue_num == queue_cap) {
+      queue_cap = queue_cap ? 2 * queue_cap : 4096;
+      queue_word = realloc(queue_word, sizeof(long long) * (size_t)queue_cap);
+      queue_tick = realloc(queue_tick, sizeof(long) * (size_t)queue_cap);
+      if (!queue_word || !queue_tick) abort();
+    }
+    queue_word[queue_num] = word;
+    queue_tick[queue_num++] = tick;
+  }
+  deliver(tick, 0);
+}
+
 int main(int argc, char **argv) {
+  int accept = 0;
+  long flip = -1;
   if (argc < 2) {
-    fprintf(stderr, "usage: mel_selftest <stimulus> [-v]\n");
+    fprintf(stderr, "usage: mel_selftest <stimulus> [-v] [--lag ticks] [--accept] [--flip tick]\n");
     return 2;
   }
-  verbose = argc > 2 && !strcmp(argv[2], "-v");
+  for (int i = 2; i < argc; i++) {
+    if (!strcmp(argv[i], "-v"))
+      verbose = 1;
+    else if (!strcmp(argv[i], "--accept"))
+      accept = 1;
+    else if (!strcmp(argv[i], "--lag") && i + 1 < argc)
+      lag = atol(argv[++i]);
+    else if (!strcmp(argv[i], "--flip") && i + 1 < argc)
+      flip = atol(argv[++i]);
+    else {
+      fprintf(stderr, "mel_selftest: unknown option %s\n", argv[i]);
+      return 2;
+    }
+  }
   FILE *in = fopen(argv[1], "r");
   if (!in) {
     perror(argv[1]);
@@ -123,6 +161,7 @@ int main(int argc, char **argv) {
   long prompt_tick = -1;
   long reset_from = -1;
   long origin = 0;
+  int bus_errors = 0;
   for (long tick = 0; tick <= last; tick++) {
     /* A reset shows time_bus zero and accepts nothing until the release, two cycles after rst_n rises */
     for (long i = next_rec; i < num && recs[i].tick == tick; i++)
@@ -137,7 +176,19 @@ int main(int argc, char **argv) {
       mel_model_reset(64, 8);
       reset_from = -1;
     }
+    /*
+     * The self-test stands in for the block: it takes or refuses a request
+     * near a release as told, and --flip inverts the epoch index of one tick
+     */
     int bus = in_reset ? 0 : mel_model_time_bus(tick);
+    int taken = in_reset ? -1 : mel_model_time_bus_if_accepted(tick);
+    if (accept && taken >= 0) bus = taken;
+    if (tick == flip) bus ^= 1 << 16;
+    if (!in_reset && mel_model_time_bus_seen(tick, bus) != bus) {
+      fprintf(stderr, "selftest: time_bus %05x at tick %ld, model expects %05x\n", bus, tick,
+              mel_model_time_bus_seen(tick, bus));
+      bus_errors++;
+    }
     int bit = 0;
     int raw = -1;
 
@@ -208,7 +259,8 @@ int main(int argc, char **argv) {
   }
   mel_model_finish();
   drain_words(last);
-  int errors = mel_check_end();
+  deliver(last, 1);
+  int errors = mel_check_end() + bus_errors;
   if (verbose)
     printf("epochs %d refused switches %lld refused writes %lld busy %lld lost %lld\n", mel_exp.num_epochs,
            mel_exp.global_count[10], mel_exp.global_count[11], mel_exp.global_count[1], mel_exp.global_count[2]);
@@ -219,5 +271,7 @@ int main(int argc, char **argv) {
          mel_check_stat(MEL_STAT_EXPECTED_HITS), errors ? ": " : "", errors ? mel_check_message() : "");
   free(offers);
   free(recs);
+  free(queue_word);
+  free(queue_tick);
   return errors ? 1 : 0;
 }

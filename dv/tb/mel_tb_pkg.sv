@@ -24,6 +24,10 @@ package mel_tb_pkg;
     input int group,
     input int bits
   );
+  import "DPI-C" function int mel_model_time_bus_seen(
+    input longint tick,
+    input int bus
+  );
   import "DPI-C" function void mel_model_advance(input longint tick);
   import "DPI-C" function int mel_model_next_word(output longint word);
   import "DPI-C" function void mel_model_finish();

@@ -691,8 +691,14 @@ module mel_tb_top
       end
     end
 
-    // Command line and prompt bits
+    // Command line and prompt bits, and time_bus against the model, which
+    // also learns from it whether a request near a release was taken
     if (running) begin
+      int bus_expected;
+      bus_expected = mel_model_time_bus_seen(k, int'(time_bus));
+      if (bus_expected != int'(time_bus))
+        fail($sformatf("time_bus %h at tick %0d, model expects %h", time_bus, k - seg_origin,
+                       bus_expected[TS_W:0]));
       mel_model_cmd_bit(k, int'(cmd_serial));
       for (int g = 0; g < NUM_SG; g++)
       if (strip_prompt[g] != '0) mel_model_prompt(k, g, int'(strip_prompt[g]));
