@@ -196,6 +196,9 @@ old-epoch hit any more. At release the sources drop whatever old-epoch hits
 and drop records remain (counting unclaimed hits as expired), the active
 bank is copied into the shadow, and the lock clears. A hit that still
 arrives with the released index later is discarded as a no-epoch discard.
+The ports do not always show the release cycle, and what a switch or
+timestamp reset near it may do is given under Epoch switches and the shadow
+lock.
 
 While the shadow is locked, a second EPOCH_SWITCH, a TS_RESET, and every
 write to an epoch field or a mask are refused and counted. An EPOCH_SWITCH

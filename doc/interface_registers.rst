@@ -471,6 +471,41 @@ clears in the cycle after it. The release copies the active configuration
 bank into the shadow bank, so software starts every new set of epoch writes
 from the configuration in force.
 
+The release cycle is fixed at the ports only when the ``D_fe + M_IN`` wait
+or the mode's bound in the Expiry horizon table is the last condition to
+hold. When a slot that claims an old-epoch window starting before ``X``
+holds the horizon instead, the release comes after that slot is complete
+and before its trailer has left the lanes, at a cycle that depends on
+broadcast credits and queues inside the block. We call that interval the
+release gap. It opens at the later of the tick at which the last such slot
+is complete and the first tick at which the old epoch's own bounds allow
+the release, and it closes with the lane strobe that takes the block
+holding that slot's trailer. An EPOCH_SWITCH or TS_RESET that reaches the
+reconfiguration unit inside the gap has exactly two allowed outcomes:
+
+- It is accepted, because the old bank was released before it. The epoch
+  index on ``time_bus`` toggles at ``X`` (for a timestamp reset, three
+  ticks after the request, with timestamp 0), the epoch number goes up by
+  one, and global counter 10 does not count it. Old-epoch hits accepted
+  from the request on are no-epoch discards.
+- It is refused and counted in global counter 10, and ``time_bus`` runs on
+  without a toggle.
+
+Software tells the two apart from ``time_bus`` at ``X``, from the epoch
+number in a STATUS read after ``X``, or from counter 10. STATUS bits 2 and
+3 read before ``X`` do not tell, because after a refusal the old bank can
+still be released before the trailer leaves. A request before the gap is
+refused, and one after it is decided by the lock as usual. A write to an
+epoch field or a mask inside the gap can likewise be carried out or
+refused, and a VALIDATE inside it gets an event or a no-epoch run when the
+old epoch is the only live one in validated mode. For example, after a
+switch at ``X`` = 1,200 out of an epoch with ``L`` = 4,095 and ``W`` = 332,
+the epoch's own bounds allow the release from tick 6,683. A focal-plane
+VALIDATE with compensation 1,023, framed at tick 6,624, still claims hits
+stamped up to 1,199, and its 40-hit event leaves one lane several hundred
+ticks later, so a switch that reaches the unit at tick 6,772 may be taken
+or refused.
+
 Refusals
 ~~~~~~~~
 
