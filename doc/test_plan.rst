@@ -344,8 +344,8 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
        with it. A switch before the gap must be refused
    * - ``release_gap_backlog``
      - The switch inside the release gap while six 250-hit events wait on
-       one lane with stalled strobes, with STATUS read while they drain and
-       after them
+       one lane with stalled strobes, then new-epoch hits, an event and
+       STATUS reads after the backlog
    * - ``release_edge_hits``
      - Eleven old-epoch pixels stamped on ``X - 1`` and accepted one per
        tick from six ticks before to four ticks after the release of an off

@@ -1535,7 +1535,8 @@ def scenario_release_gap_ts_reset(stim):
 # old-epoch hits, so one lane with stalled strobes needs about 3,500
 # cycles per event and the last trailer leaves near 26,000. The switch
 # reaches the reconfiguration unit at about 7,010, after every claiming
-# slot is complete.
+# slot is complete. STATUS is read only after the backlog, because while it
+# drains the old bank may be released at any time after a refusal.
 def scenario_release_gap_backlog(stim):
     stim.settings.append('lanes_stall 40')
     tick = stim.sync(0)
@@ -1545,7 +1546,6 @@ def scenario_release_gap_backlog(stim):
     for _ in range(6):
         tick = stim.validate(tick)
     stim.switch(6950, 7300)
-    stim.read(7500, STATUS)
     release_gap_after(stim, 30000)
     return 8000
 
