@@ -334,6 +334,15 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
    * - ``hang_watchdog``
      - The testbench's own hang check
 
+The checker is itself checked by ``make checker-test``, which runs before
+the top-level tests. It plays scripted stimulus through the model alone,
+changes one word of the model's stream and requires the checker to fail on
+it with the expected message: a pixel of an off epoch inside that epoch's
+own window, in an event whose header names the off epoch and in one of the
+validated epoch after it, and a run word with a reason that none of its
+refusals had. The changed pixel is also written into the model's event, so
+only the window invariant can catch it.
+
 The command-line codes are checked apart from simulation by ``make
 slip-check``, which runs before the top-level tests. It reads the SYNC and
 IDLE codes and the CRC inversion from ``mel_pkg``, checks that the model, the

@@ -17,7 +17,7 @@ TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
               -CFLAGS -I$(CURDIR)/dv/model $(VLT) dv/tb/mel_tb.vlt
 
-.PHONY: test measure tb-full tb-small tb-gen slip-check
+.PHONY: test measure tb-full tb-small tb-gen slip-check checker-test
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
@@ -60,7 +60,24 @@ $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 slip-check:
 	python3 dv/tb/mel_slip_check.py
 
-test: slip-check tb-full tb-gen
+# The checker against model streams with one word changed, scenario:change
+CHECKER_TEST  := $(TB_BUILD)/model/mel_selftest
+CHECKER_CASES := mode_off:mode_header mode_off:mode_before noepoch:extra_reason runs:extra_reason
+
+$(CHECKER_TEST): dv/model/mel_selftest.c $(MODEL_C) $(MODEL_H)
+	@mkdir -p $(@D)
+	gcc $(TB_CFLAGS) -o $@ dv/model/mel_selftest.c $(MODEL_C)
+
+checker-test: $(CHECKER_TEST)
+	@status=0; \
+	for item in $(CHECKER_CASES); do \
+	  scenario=$${item%%:*}; stim=$(TB_BUILD)/model/$$scenario.stim; \
+	  python3 dv/tb/mel_stim.py $$scenario 1 > $$stim && \
+	  $(CHECKER_TEST) $$stim --corrupt $${item#*:} || status=1; \
+	done; \
+	exit $$status
+
+test: slip-check checker-test tb-full tb-gen
 	dv/run_tests.sh $(TB_BUILD)
 
 # The stated load on one and on four lanes, outside CI

@@ -187,23 +187,33 @@ static int in_epoch_window(int kind, const mel_epoch *he, const mel_epoch *e, in
   return ((ve - e->cfg.latency - t) & 0xFFFF) <= e->cfg.window;
 }
 
+/* Only epochs whose mode uses the validation's kind are claimed */
+static int claimed_mode(int kind, const mel_epoch *e) {
+  static const int mode_of_kind[3] = {MODE_VALIDATED, MODE_SELF, MODE_TRIGGERLESS};
+  return e->cfg.mode == mode_of_kind[kind];
+}
+
 /*
  * A hit of the other index belongs to the epoch before the header's, or to
- * the one after it when a self-validation is placed across a switch.
+ * the one after it when a self-validation is placed across a switch. The
+ * header's own epoch need not be claimed, for example when a VALIDATE
+ * arrives in an off epoch while the validated one before it is still live.
  */
 static int in_window(uint64_t head, uint64_t hit) {
   int kind = field(head, 43, 42);
   const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
-  if (!he) return 0;
+  if (!he || kind > KIND_SLICE) return 0;
   int type = field(hit, 47, 44);
   int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
   int t = field(hit, 15, 0);
   int v = field(head, 15, 0);
-  if (he->idx == idx) return in_epoch_window(kind, he, he, v, t);
+  if (he->idx == idx) return claimed_mode(kind, he) && in_epoch_window(kind, he, he, v, t);
   const mel_epoch *before = epoch_prev(he);
-  if (before && before->idx == idx && in_epoch_window(kind, he, before, v, t)) return 1;
+  if (before && before->idx == idx && claimed_mode(kind, before) && in_epoch_window(kind, he, before, v, t))
+    return 1;
   const mel_epoch *after = he + 1 < mel_exp.epochs + mel_exp.num_epochs ? he + 1 : NULL;
-  return kind == KIND_SELF && after && after->idx == idx && in_epoch_window(kind, he, after, v, t);
+  return kind == KIND_SELF && after && after->idx == idx && claimed_mode(kind, after) &&
+         in_epoch_window(kind, he, after, v, t);
 }
 
 static uint64_t hit_key(uint64_t w) { return w & ~(0xFFULL << 16); }
@@ -392,6 +402,9 @@ static int check_run(uint64_t w) {
   if (field(w, 38, 32)) return fail("run %012llx with reserved bits", (unsigned long long)w);
   if (!flags) return fail("run %d+%d without a reason", first, count);
   if (!count) return fail("run %d of length zero", first);
+
+  /* Reasons of the refusals in the run */
+  int reasons = 0;
   for (int i = 0; i < count; i++) {
     int number = (first + i) % number_mod(kind);
     if (check_number(kind, number)) return 1;
@@ -402,13 +415,17 @@ static int check_run(uint64_t w) {
     if (u.run_flags) {
       if ((u.run_flags & flags) != u.run_flags)
         return fail("run number %d reasons %x, expected %x", number, flags, u.run_flags);
+      reasons |= u.run_flags;
     } else if (!(flags & RUN_FULL) || (c.exact && !mel_exp.items[u.item].may_refuse)) {
       return fail("number %d arrived in a run with reasons %x, an event was expected", number, flags);
     } else {
       c.refused_events++;
+      reasons |= RUN_FULL;
     }
     consume_unit();
   }
+  if (flags & ~reasons)
+    return fail("run %d+%d with reasons %x, but its numbers were refused for %x", first, count, flags, reasons);
   if (c.no_loss) return fail("run %d+%d with reasons %x in a test that must refuse nothing", first, count, flags);
   return 0;
 }

@@ -1,4 +1,5 @@
 /* Runs a stimulus file through the model alone and checks its own output stream */
+#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -43,20 +44,146 @@ static int by_offer(const void *x, const void *y) {
 
 static int verbose;
 
+/*
+ * A corruption changes one word of the model's stream, and the checker must
+ * fail on it with the given message. A changed hit is changed in the model's
+ * event as well, so only the invariants can catch it, as they must when the
+ * model shares a fault with the block.
+ */
+typedef struct {
+  const char *name;
+  const char *message;
+} corruption_t;
+
+static const corruption_t corruptions[] = {
+    {"mode_header", "outside its window"},
+    {"mode_before", "outside its window"},
+    {"extra_reason", "but its numbers were refused for"},
+};
+
+static const corruption_t *corruption;
+static int corrupted;
+static int first_error_after;
+static char first_error[640];
+static uint64_t open_head;
+
+static uint64_t set_field(uint64_t w, int hi, int lo, uint64_t value) {
+  uint64_t mask = ((1ULL << (hi - lo + 1)) - 1) << lo;
+  return (w & ~mask) | ((value << lo) & mask);
+}
+
+static int get_field(uint64_t w, int hi, int lo) { return (int)((w >> lo) & ((1ULL << (hi - lo + 1)) - 1)); }
+
+/* Event of the open header that the checker has not received yet */
+static mel_item *open_event(void) {
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_EVENT && !it->received && it->kind == get_field(open_head, 43, 42) &&
+        it->evt_num == get_field(open_head, 31, 16))
+      return it;
+  }
+  return NULL;
+}
+
+/*
+ * A pixel of an epoch that the VALIDATE does not claim, on the late edge of
+ * that epoch's own window: the header's epoch, or the one before it
+ */
+static uint64_t unclaimed_pixel(uint64_t w) {
+  const mel_epoch *he = mel_model_epoch_by_num(get_field(open_head, 39, 32));
+  if (!he || get_field(open_head, 43, 42) != KIND_VALIDATE) return w;
+  const mel_epoch *target = he;
+  if (!strcmp(corruption->name, "mode_before")) target = he > mel_exp.epochs ? he - 1 : NULL;
+  if (!target || target->cfg.mode == MODE_VALIDATED || target->idx == get_field(w, 28, 28)) return w;
+  int v = get_field(open_head, 15, 0);
+  int t = (int)((v + he->base - target->base - target->cfg.latency) & 0xFFFF);
+  return set_field(set_field(w, 28, 28, (uint64_t)target->idx), 15, 0, (uint64_t)t);
+}
+
+static uint64_t corrupt(uint64_t w) {
+  int type = get_field(w, 47, 44);
+  if (type == 1) open_head = w;
+  if (corrupted || !corruption) return w;
+  if (!strcmp(corruption->name, "extra_reason")) {
+    int flags = get_field(w, 41, 39);
+    int extra = RUN_FULL;
+    while (flags & extra) extra <<= 1;
+    if (type != 6 || extra > RUN_NO_EPOCH) return w;
+    corrupted = 1;
+    return set_field(w, 41, 39, (uint64_t)(flags | extra));
+  }
+  if (type != 2) return w;
+  uint64_t changed = unclaimed_pixel(w);
+  mel_item *it = open_event();
+  if (changed == w || !it) return w;
+  for (int i = 0; i < it->num_hits; i++)
+    if (it->hits[i].word == w) {
+      it->hits[i].word = changed;
+      corrupted = 1;
+      if (verbose) printf("hit %012llx changed to %012llx\n", (unsigned long long)w, (unsigned long long)changed);
+      return changed;
+    }
+  return w;
+}
+
 static void drain_words(long tick) {
   long long word;
   while (mel_model_next_word(&word)) {
+    word = (long long)corrupt((uint64_t)word);
     if (verbose) printf("%ld %012llx\n", tick, word);
-    if (mel_check_word(word)) fprintf(stderr, "selftest: %s\n", mel_check_message());
+    if (mel_check_word(word)) {
+      if (!first_error[0]) {
+        snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
+        first_error_after = corrupted;
+      }
+      if (!corruption) fprintf(stderr, "selftest: %s\n", mel_check_message());
+    }
   }
+}
+
+/* Result of a corruption run */
+static int corruption_result(const char *stim) {
+  const char *verdict = "PASS";
+  const char *reason = "the checker failed the changed word";
+  if (!corrupted) {
+    verdict = "FAIL";
+    reason = "no word to change";
+  } else if (!first_error[0]) {
+    verdict = "FAIL";
+    reason = "the checker passed the changed stream";
+  } else if (!first_error_after) {
+    verdict = "FAIL";
+    reason = "the checker failed before the change";
+  } else if (!strstr(first_error, corruption->message)) {
+    verdict = "FAIL";
+    reason = "the checker failed for another reason";
+  }
+  printf("%s checker %s %s: %s%s%s\n", verdict, corruption->name, stim, reason, first_error[0] ? ": " : "",
+         first_error);
+  return strcmp(verdict, "PASS") != 0;
 }
 
 int main(int argc, char **argv) {
   if (argc < 2) {
-    fprintf(stderr, "usage: mel_selftest <stimulus> [-v]\n");
+    fprintf(stderr, "usage: mel_selftest <stimulus> [-v] [--corrupt name]\n");
     return 2;
   }
-  verbose = argc > 2 && !strcmp(argv[2], "-v");
+  for (int i = 2; i < argc; i++) {
+    if (!strcmp(argv[i], "-v")) {
+      verbose = 1;
+    } else if (!strcmp(argv[i], "--corrupt") && i + 1 < argc) {
+      i++;
+      for (size_t k = 0; k < sizeof(corruptions) / sizeof(corruptions[0]); k++)
+        if (!strcmp(argv[i], corruptions[k].name)) corruption = &corruptions[k];
+      if (!corruption) {
+        fprintf(stderr, "mel_selftest: no corruption named %s\n", argv[i]);
+        return 2;
+      }
+    } else {
+      fprintf(stderr, "mel_selftest: unknown option %s\n", argv[i]);
+      return 2;
+    }
+  }
   FILE *in = fopen(argv[1], "r");
   if (!in) {
     perror(argv[1]);
@@ -209,6 +336,15 @@ int main(int argc, char **argv) {
   mel_model_finish();
   drain_words(last);
   int errors = mel_check_end();
+  if (errors && !first_error[0]) {
+    snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
+    first_error_after = corrupted;
+  }
+  if (corruption) {
+    free(offers);
+    free(recs);
+    return corruption_result(argv[1]);
+  }
   if (verbose)
     printf("epochs %d refused switches %lld refused writes %lld busy %lld lost %lld\n", mel_exp.num_epochs,
            mel_exp.global_count[10], mel_exp.global_count[11], mel_exp.global_count[1], mel_exp.global_count[2]);
