@@ -50,7 +50,9 @@ differ from the model's only by that difference in overflow. Global counter
 when its watchdog fires.
 
 Tests that track register writes also check when service frames leave,
-as far as the ports show it. Neither the cycle in which the monitor builds
+as far as the ports show it. The testbench follows the due times that the
+SVC_INTERVAL writes give, including a change from one nonzero interval to
+another, which keeps the count. Neither the cycle in which the monitor builds
 a frame nor the boundary at which the framer picks it can be seen, so the
 testbench brackets both with a framer lead of 1,024 cycles plus eight times
 the largest random strobe stall (``lanes_stall``), as the checker does for
@@ -227,6 +229,15 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
      - ``SVC_MAX_DEFER`` at 0 with a frame falling due every 3,001 cycles
        during the run of sixteen 240-hit events. Each frame is overdue before
        the event it fell due in ends, and must go out ahead of the next one
+   * - ``service_interval_change``
+     - SVC_INTERVAL changed from 700 to a shorter, a longer, a shorter and
+       a longer nonzero value, the third change after the new interval has
+       already passed since the last due time, so the next frame falls due
+       in the following cycle. Late hits move a global counter every cycle,
+       and the global frame after each change is met by a MON_DATA_LO read,
+       which fails in the frame's build cycle when the frame was built a
+       cycle early (first and third change) and one cycle later when it was
+       built a cycle late (second and fourth)
    * - ``monitor_fullload_1``
      - Service frames every 1,500 cycles at the stated validated-mode load on
        two lanes, then every counter except the expiry counters read back

@@ -90,6 +90,7 @@ scripted service_defer defer 1
 scripted service_overlap svc_overlap 1
 scripted service_defer_never defer_never 1
 scripted service_defer_zero defer_zero 1
+scripted service_interval_change svc_interval 1
 scripted cmd_slips slip 1
 scripted cmd_slips_2 slip 2
 scripted mon_snapshot mon_snapshot 1

@@ -822,9 +822,9 @@ def scenario_mon_service_clear(stim):
 
 # Late hits on every double column every other cycle, offered 400 ticks
 # after their stamp against a D_fe of 320, with acceptances from start on
-def flood_late_hits(stim, start, end):
+def flood_late_hits(stim, start, end, columns=None):
     offer = 4 + 2 + 400
-    for dc in range(stim.num_dc):
+    for dc in range(columns or stim.num_dc):
         for index, hit in enumerate(range(start - offer + dc % 2, end - offer, 2)):
             stim.pixel(hit, dc, index % 256, 4, 400)
 
@@ -973,6 +973,88 @@ def scenario_defer_zero(stim):
     for dc in range(min(8, stim.num_dc)):
         tick = stim.read_counter(tick, dc << 2)
     return 30000
+
+# SVC_INTERVAL changed from one nonzero value to another, which keeps the
+# count of due times: shorter, longer, shorter once the new interval has
+# already passed since the last due time (due in the next cycle), and longer
+# again. The global frame after each change is pinned by a MON_DATA_LO read
+# of the late-hit counter, which moves every cycle, in the frame's build
+# cycle (a frame built early has cleared what the read expects) or one cycle
+# after it (a frame built late still holds it).
+def scenario_svc_interval(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, MON_SEL, GLOBAL | 3)
+    rotation = -(-(stim.num_dc + stim.num_sg) // 8) + 1
+    dues = []
+    state = {'last': 0, 'interval': 0}
+
+    # Cycle in which a command whose last frame ends at `end` is carried out
+    def carried(end):
+        return end - 1 + DECODE_DELAY
+
+    # The old interval holds through the write's own cycle
+    def set_interval(start, interval):
+        n = carried(stim.write(start, SVC_INTERVAL, interval))
+        while state['interval'] and state['last'] + state['interval'] <= n:
+            state['last'] += state['interval']
+            dues.append(state['last'])
+        if not state['interval']:
+            state['last'] = n
+        elif interval and state['last'] + interval <= n:
+            state['last'] = n + 1 - interval
+        state['interval'] = interval
+        return n
+
+    # Due times up to the frame before the next global frame
+    def to_global_frame():
+        while len(dues) % rotation != rotation - 1:
+            state['last'] += state['interval']
+            dues.append(state['last'])
+
+    def pin(read_start, n):
+        if carried(stim.read(read_start, MON_DATA_LO)) != n:
+            raise ValueError('no free frame for a read in cycle %d' % n)
+        flood_late_hits(stim, n - 400, n + 400, columns=8)
+
+    # Change `delay` cycles after a due time, with the next frame built
+    # `offset` cycles before a read near `read_after` cycles after it
+    def change(delay, read_after, offset):
+        last = dues[-1]
+        read_start = stim.slot(last + read_after)
+        build = carried(read_start + FRAME) - offset
+        frames = len(dues)
+        set_interval(last + delay, build - 1 - last)
+        if len(dues) != frames:
+            raise ValueError('interval change after a due time')
+        pin(read_start, build + offset)
+        state['last'] = build - 1
+        dues.append(build - 1)
+
+    set_interval(tick + 100, 700)
+    to_global_frame()
+    change(150, 450, 0)
+    to_global_frame()
+    change(200, 900, 1)
+
+    # The global frame is due at n + 1 + (rotation - 1) * interval, and its
+    # build cycle is put on the read grid, which is the write's
+    start = stim.slot(dues[-1] + 560)
+    interval = next(i for i in range(300, 316) if (2 + (rotation - 1) * i) % FRAME == 0)
+    n = set_interval(start, interval)
+    if state['last'] + interval != n + 1 or len(dues) % rotation:
+        raise ValueError('interval change before the new interval had passed')
+    to_global_frame()
+    build = state['last'] + interval + 1
+    pin(build - DECODE_DELAY + 1 - FRAME, build)
+
+    dues.append(build - 1)
+    state['last'] = build - 1
+    to_global_frame()
+    change(100, 500, 1)
+    stim.write(dues[-1] + 200, SVC_INTERVAL, 0)
+    return 20000
+
 
 # Slips of 1 to 15 bits, dropped and repeated, while the host idles with
 # SYNC and IDLE frames. The decoder must lose lock and find the frames again
@@ -1319,6 +1401,7 @@ SCENARIOS = {
     'svc_overlap': scenario_svc_overlap,
     'defer_never': scenario_defer_never,
     'defer_zero': scenario_defer_zero,
+    'svc_interval': scenario_svc_interval,
     'slip': scenario_slip,
     'mon_snapshot': scenario_mon_snapshot,
     'compensation': scenario_compensation,

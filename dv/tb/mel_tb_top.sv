@@ -149,6 +149,7 @@ module mel_tb_top
   // checker allows.
   localparam longint FramerLead = 1024;
   localparam int DeferNever = 'hffff;
+  localparam int SvcMaxDeferReset = 'h1000;
   longint                defer_ticks           [          $];
   int                    defer_values          [          $];
   longint                unit_end = -1;
@@ -951,45 +952,66 @@ module mel_tb_top
   endfunction
 
   // Service frame schedule
-  // Frame j of a segment falls due at the j-th due time that the SVC_INTERVAL
-  // writes on the line give, or later when due times merged. The first frame,
-  // and every frame whose predecessor had left the lanes by its due time, is
-  // built exactly one cycle after it falls due.
-  function automatic longint svc_due(int j);
-    int count;
-    count = 0;
-    foreach (svc_writes[w]) begin
-      longint first;
-      longint stop;
-      longint interval;
-      first = svc_writes[w].tick + DecodeDelay;
-      interval = longint'(svc_writes[w].interval);
-      if (first < seg_origin || interval == 0) continue;
-      stop = w + 1 < svc_writes.size() ? svc_writes[w+1].tick + DecodeDelay : Never;
-      for (longint due = first + interval; due < stop; due += interval) begin
-        if (count == j) return due;
-        count++;
+  // A write carried out in cycle n sets the interval from cycle n + 1 on.
+  // Only a write that turns the frames on restarts the count, at n. After
+  // any other the next due time comes once the cycles since the last one
+  // reach the new interval, in cycle n + 1 at the earliest.
+  // Frame j of a segment falls due at the j-th due time, or later when due
+  // times merged. The first frame, and every frame whose predecessor had
+  // left the lanes by its due time, is built exactly one cycle after it
+  // falls due.
+
+  // Due times under SVC_INTERVAL write w: every interval from first, before stop
+  function automatic bit svc_segment(int w, output longint first, output longint interval,
+                                     output longint stop);
+    longint last;
+    longint previous;
+    bit in_segment;
+    last = -1;
+    previous = 0;
+    in_segment = 0;
+    first = -1;
+    interval = 0;
+    stop = -1;
+    for (int i = 0; i <= w; i++) begin
+      longint n;
+      n = svc_writes[i].tick + DecodeDelay;
+      in_segment = n >= seg_origin;
+      if (!in_segment) continue;
+      interval = longint'(svc_writes[i].interval);
+      stop = i + 1 < svc_writes.size() ? svc_writes[i+1].tick + DecodeDelay + 1 : Never;
+      if (interval == 0) begin
+        previous = 0;
+        continue;
       end
+      if (previous == 0) last = n;
+      first = last + interval > n + 1 ? last + interval : n + 1;
+      if (first < stop) last = first + (stop - 1 - first) / interval * interval;
+      previous = interval;
     end
-    return -1;
+    return in_segment && interval != 0;
   endfunction
 
   // First due time at or after a cycle
   function automatic longint svc_due_from(longint from);
     foreach (svc_writes[w]) begin
       longint first;
-      longint stop;
       longint interval;
+      longint stop;
       longint due;
-      first = svc_writes[w].tick + DecodeDelay;
-      interval = longint'(svc_writes[w].interval);
-      if (first < seg_origin || interval == 0) continue;
-      stop = w + 1 < svc_writes.size() ? svc_writes[w+1].tick + DecodeDelay : Never;
-      due = first + interval;
+      if (!svc_segment(w, first, interval, stop)) continue;
+      due = first;
       if (due < from) due += (from - due + interval - 1) / interval * interval;
       if (due < stop) return due;
     end
     return -1;
+  endfunction
+
+  function automatic longint svc_due(int j);
+    longint due;
+    due = svc_due_from(seg_origin);
+    for (int i = 0; i < j && due >= 0; i++) due = svc_due_from(due + 1);
+    return due;
   endfunction
 
   // Latest cycle in which the next frame can be built
@@ -1019,7 +1041,7 @@ module mel_tb_top
   // Largest SVC_MAX_DEFER in force between two cycles
   function automatic int defer_bound(longint from, longint to);
     int value;
-    value = 'h1000;
+    value = SvcMaxDeferReset;
     foreach (defer_ticks[i]) begin
       longint effect;
       effect = defer_ticks[i] + DecodeDelay + 1;
@@ -1095,12 +1117,13 @@ module mel_tb_top
   // waited for them.
   function automatic longint reported_before(int counter, longint n);
     longint sum;
+    longint due;
     bit exact;
     sum   = 0;
     exact = 1;
+    due   = svc_due(0);
     for (int j = 0; ; j++) begin
-      longint due;
-      due = svc_due(j);
+      if (j > 0 && due >= 0) due = svc_due_from(due + 1);
       if (j >= svc_received.size()) return sum;
       if (j > 0 && (due < 0 || svc_received[j-1].last < 0 || svc_received[j-1].last > due))
         exact = 0;
