@@ -230,14 +230,14 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
        during the run of sixteen 240-hit events. Each frame is overdue before
        the event it fell due in ends, and must go out ahead of the next one
    * - ``service_interval_change``
-     - SVC_INTERVAL changed from 700 to a shorter, a longer, a shorter and
-       a longer nonzero value, the third change after the new interval has
-       already passed since the last due time, so the next frame falls due
-       in the following cycle. Late hits move a global counter every cycle,
-       and the global frame after each change is met by a MON_DATA_LO read,
-       which fails in the frame's build cycle when the frame was built a
-       cycle early (first and third change) and one cycle later when it was
-       built a cycle late (second and fourth)
+     - SVC_INTERVAL changed five times between nonzero values, from 700
+       to 483, 932, 302, 529 and 309 cycles. The changes to 302 and 309 come
+       after the new interval has already passed since the last due time,
+       so the next frame falls due in the following cycle. Late hits fill a
+       global counter before the global frame after each change, and a
+       MON_DATA_LO read of it fails in the frame's build cycle when the
+       frame was built a cycle early (changes to 483 and 302) and one cycle
+       later when it was built a cycle late (932, 529 and 309)
    * - ``monitor_fullload_1``
      - Service frames every 1,500 cycles at the stated validated-mode load on
        two lanes, then every counter except the expiry counters read back

@@ -976,11 +976,13 @@ def scenario_defer_zero(stim):
 
 # SVC_INTERVAL changed from one nonzero value to another, which keeps the
 # count of due times: shorter, longer, shorter once the new interval has
-# already passed since the last due time (due in the next cycle), and longer
-# again. The global frame after each change is pinned by a MON_DATA_LO read
-# of the late-hit counter, which moves every cycle, in the frame's build
-# cycle (a frame built early has cleared what the read expects) or one cycle
-# after it (a frame built late still holds it).
+# already passed since the last due time (due in the next cycle), longer,
+# and shorter once passed again. Late hits fill a global counter some
+# hundred cycles before the global frame after each change, and a
+# MON_DATA_LO read of it meets the frame in its build cycle (a frame built
+# early has cleared what the read expects) or one cycle after it (a frame
+# built late still holds it). The hits stop well before the read, because
+# the model counts late hits a few cycles ahead of the block.
 def scenario_svc_interval(stim):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
@@ -1015,7 +1017,7 @@ def scenario_svc_interval(stim):
     def pin(read_start, n):
         if carried(stim.read(read_start, MON_DATA_LO)) != n:
             raise ValueError('no free frame for a read in cycle %d' % n)
-        flood_late_hits(stim, n - 400, n + 400, columns=8)
+        flood_late_hits(stim, n - 1400, n - 400, columns=8)
 
     # Change `delay` cycles after a due time, with the next frame built
     # `offset` cycles before a read near `read_after` cycles after it
@@ -1031,27 +1033,32 @@ def scenario_svc_interval(stim):
         state['last'] = build - 1
         dues.append(build - 1)
 
+    # Shorter once the new interval has passed, so the next frame falls due
+    # at n + 1. The global frame is then due at n + 1 + (rotation - 1) *
+    # interval, and the interval puts its build cycle on the read grid,
+    # which is the write's.
+    def at_once(delay, offset):
+        start = stim.slot(dues[-1] + delay)
+        interval = next(i for i in range(300, 316)
+                        if (2 + (rotation - 1) * i + offset) % FRAME == 0)
+        n = set_interval(start, interval)
+        if state['last'] + interval != n + 1 or len(dues) % rotation:
+            raise ValueError('interval change before the new interval had passed')
+        to_global_frame()
+        build = state['last'] + interval + 1
+        pin(build + offset - DECODE_DELAY + 1 - FRAME, build + offset)
+        state['last'] = build - 1
+        dues.append(build - 1)
+
     set_interval(tick + 100, 700)
     to_global_frame()
     change(150, 450, 0)
     to_global_frame()
     change(200, 900, 1)
-
-    # The global frame is due at n + 1 + (rotation - 1) * interval, and its
-    # build cycle is put on the read grid, which is the write's
-    start = stim.slot(dues[-1] + 560)
-    interval = next(i for i in range(300, 316) if (2 + (rotation - 1) * i) % FRAME == 0)
-    n = set_interval(start, interval)
-    if state['last'] + interval != n + 1 or len(dues) % rotation:
-        raise ValueError('interval change before the new interval had passed')
-    to_global_frame()
-    build = state['last'] + interval + 1
-    pin(build - DECODE_DELAY + 1 - FRAME, build)
-
-    dues.append(build - 1)
-    state['last'] = build - 1
+    at_once(560, 0)
     to_global_frame()
     change(100, 500, 1)
+    at_once(380, 1)
     stim.write(dues[-1] + 200, SVC_INTERVAL, 0)
     return 20000
 
