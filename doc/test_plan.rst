@@ -49,28 +49,35 @@ differ from the model's only by that difference in overflow. Global counter
 ``hang_watchdog`` compares no counter, because it stops the strobes and ends
 when its watchdog fires.
 
-Tests that track register writes also check when service frames leave,
-as far as the ports show it. The testbench follows the due times that the
-SVC_INTERVAL writes give, including a change from one nonzero interval to
-another, which keeps the count. Neither the cycle in which the monitor builds
-a frame nor the boundary at which the framer picks it can be seen, so the
-testbench brackets both with a framer lead of 1,024 cycles plus eight times
-the largest random strobe stall (``lanes_stall``), as the checker does for
-register replies. These checks run in exact mode only:
+Tests that track register writes also check when service frames leave.
+The testbench follows the due times that the SVC_INTERVAL writes give,
+including a change from one nonzero interval to another, which keeps the
+count. The ports do not show the cycle in which the framer takes a word, but
+the specification bounds it (Output lanes, Words at the lanes) by the
+strobes of the block that carries the word's last bit and of the block
+eleven places before it in the striped stream, which holds for every lane
+count. The testbench numbers the blocks as it receives them, and the
+checker records the tick at which the model placed each slot, which gives
+the tick from which each slot's event waits (Output lanes, Word sources and
+priority). These checks run in exact mode only:
 
 - Every due time from the cycle before a frame's head arrived on makes a
   next frame, built by one cycle after that due time or by the arrival of
   the previous frame's last word, whichever is later. The sums after that
   frame must not pass the model's counts in that cycle.
-- An event whose header the framer surely picked after a waiting frame
-  became overdue must not go ahead of that frame.
+- A frame must not be taken before the second cycle after its due time,
+  when its head is first offered.
+- A frame that is not yet overdue must not be taken once the next slot
+  still to arrive is waiting. With ``SVC_MAX_DEFER`` at 0xFFFF it must wait
+  behind every ready slot.
+- The framer must not take an event header once the waiting frame is
+  overdue, counted from the latest cycle in which it can have been built
+  and the largest ``SVC_MAX_DEFER`` in force.
 
-The other direction, that a frame does not go ahead of an event before it
-is overdue, is not checked. Whether an event is offered at a boundary
-cannot be seen at the ports, and the framer may send a waiting frame at a
-boundary where no header is offered yet, even while validations wait in the
-table. So the exact cycle from which a frame is overdue is not checked
-either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
+Both directions are checked only where the bounds are sure, so a frame that
+leaves a few blocks early or late can still pass. The exact cycle in which a
+frame is built is pinned by MON_DATA_LO reads in ``mon_service_clear`` and
+``service_interval_change``.
 
 .. list-table::
    :header-rows: 1
@@ -223,8 +230,8 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
    * - ``service_defer_never``
      - ``SVC_MAX_DEFER`` at 0xFFFF under randomly stalled strobes, which
        stretch the run of sixteen 240-hit events past 2^16 cycles, with a
-       frame falling due early in the run. The stream and the counters are
-       checked, the place of the frame in the stream is not (see above)
+       frame falling due early in the run. Every slot is ready by then, so
+       the frame must arrive behind all sixteen events
    * - ``service_defer_zero``
      - ``SVC_MAX_DEFER`` at 0 with a frame falling due every 3,001 cycles
        during the run of sixteen 240-hit events. Each frame is overdue before

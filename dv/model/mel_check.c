@@ -73,6 +73,11 @@ static struct {
   int num_spans;
   int cap_spans;
   long long dropped_replies;
+
+  /* Tick at which each item appeared in the model, for the slots among them */
+  int64_t *placed;
+  int num_placed;
+  int cap_placed;
 } c = {.exact = 1, .last_event_item = -1};
 
 static int fail(const char *fmt, ...) {
@@ -110,6 +115,7 @@ void mel_check_on_reset(void) {
   c.last_event_item = -1;
   c.num_spans = 0;
   c.dropped_replies = 0;
+  c.num_placed = 0;
 }
 
 int mel_check_last_event_item(void) { return c.last_event_item; }
@@ -510,6 +516,40 @@ static long long unanswered_drops(int settle) {
     if (settle) drop_reply(it);
   }
   return count;
+}
+
+/*
+ * Slots against service frames. The model places a slot in the tick that
+ * it steps last, so every item that is new after a step was placed in it.
+ */
+void mel_check_placements(void) {
+  while (c.num_placed < mel_exp.num_items) {
+    if (c.num_placed == c.cap_placed) {
+      c.cap_placed = c.cap_placed ? 2 * c.cap_placed : 1024;
+      c.placed = realloc(c.placed, sizeof(int64_t) * (size_t)c.cap_placed);
+      if (!c.placed) abort();
+    }
+    c.placed[c.num_placed++] = mel_exp.now;
+  }
+}
+
+/*
+ * An event is ready from max(c, p + 4), with c its completeness and p its
+ * placement, and a run-only slot from p + 1. The next slot still to arrive
+ * waits from R + 2, where R is the latest ready tick of it and every older
+ * slot (Output lanes, Word sources and priority).
+ */
+long long mel_check_next_wait(void) {
+  int64_t latest = -1;
+  for (int i = 0; i < mel_exp.num_items && i < c.num_placed; i++) {
+    const mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_REG || !it->own_slot) continue;
+    int64_t ready = it->type == ITEM_EVENT ? c.placed[i] + 4 : c.placed[i] + 1;
+    if (it->type == ITEM_EVENT && it->ready_tick > ready) ready = it->ready_tick;
+    if (ready > latest) latest = ready;
+    if (!it->received) return latest + 2;
+  }
+  return -1;
 }
 
 /* Service frames */

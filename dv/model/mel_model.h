@@ -34,6 +34,15 @@ int mel_model_time_bus(long long tick);
 
 /* Stream checker */
 void mel_check_config(int exact);
+
+/*
+ * Slots against service frames: mel_check_placements after every
+ * mel_model_advance records when each slot was placed, and
+ * mel_check_next_wait gives the tick from which the next slot still to
+ * arrive waits, or -1 when the model has placed none
+ */
+void mel_check_placements(void);
+long long mel_check_next_wait(void);
 int mel_check_word(long long word);
 int mel_check_end(void);
 const char *mel_check_message(void);

@@ -25,6 +25,11 @@ class mel_lane_rx;
   bit                change_pending;
   longint            lane_changes;
 
+  // Strobe ticks of the last blocks of the striped stream, data and alignment
+  localparam int BlockHistory = 16;
+  longint            stream_blocks;
+  longint            block_strobe    [BlockHistory];
+
   // Word assembly
   logic      [127:0] bits;
   int                bit_count;
@@ -56,6 +61,7 @@ class mel_lane_rx;
     next_seq = 0;
     seen_align = 0;
     data_blocks = 0;
+    stream_blocks = 0;
     change_pending = 0;
     bits = '0;
     bit_count = 0;
@@ -160,6 +166,7 @@ class mel_lane_rx;
         end
         void'(pending[next_lane].pop_front());
         data_blocks++;
+        count_block(entry.strobe_tick);
         unpack(entry.payload, entry.strobe_tick);
         next_lane = (next_lane + 1) % lane_count;
         continue;
@@ -173,6 +180,7 @@ class mel_lane_rx;
       for (int l = 0; l < round_lanes; l++) begin
         rx_block_t other;
         other = pending[l].pop_front();
+        count_block(other.strobe_tick);
         if (!other.align || other.seq != entry.seq || other.count_field != entry.count_field)
           flag($sformatf(
                "lane %0d tick %0d: alignment round of sequence %0d incomplete",
@@ -204,13 +212,25 @@ class mel_lane_rx;
     end
   endfunction
 
+  function void count_block(longint tick);
+    block_strobe[int'(stream_blocks % longint'(BlockHistory))] = tick;
+    stream_blocks++;
+  endfunction
+
+  // The framer takes a word in cycle w, whose last bit block k carries, with
+  // s_(k - 2U - 3) < w <= s_k - 3 (Output lanes, Words at the lanes). U is
+  // at most four lanes, so block k - 11 bounds every lane count.
   function void unpack(logic [63:0] payload, longint tick);
     rx_word_t item;
+    longint block;
     bits[bit_count+:64] = payload;
     bit_count += 64;
+    block = stream_blocks - 1;
     while (bit_count >= WORD_W) begin
       item.word = bits[WORD_W-1:0];
       item.strobe_tick = tick;
+      item.take_first = block >= 11 ? block_strobe[int'((block - 11) % longint'(BlockHistory))] + 1 : -1;
+      item.take_last = tick - 3;
       item.lanes = lane_count;
       item.after_change = 0;
       bits = bits >> WORD_W;

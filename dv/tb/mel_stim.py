@@ -943,10 +943,12 @@ def defer_run(stim, base):
 
 # With SVC_MAX_DEFER at 0xFFFF a frame is never overdue, while its wait
 # count stops at 0xFFFF. Stalled strobes stretch the run of sixteen events
-# past 2^16 cycles, with the frame falling due early in the run.
+# past 2^16 cycles, with the frame falling due early in the run. Every slot
+# is ready by then, so the frame must leave behind all sixteen events.
 def scenario_defer_never(stim):
     stim.settings.append('reg_track 1')
     stim.settings.append('lanes_stall 200')
+    stim.settings.append('svc_after_events 16')
     stim.write(1000, SVC_MAX_DEFER, 0xFFFF)
     first = defer_run(stim, 21000)
     due = first + 3000

@@ -35,6 +35,10 @@ package mel_tb_pkg;
   import "DPI-C" function string mel_check_message();
   import "DPI-C" function int mel_check_stat(input int which);
 
+  // Slots against service frames
+  import "DPI-C" function void mel_check_placements();
+  import "DPI-C" function longint mel_check_next_wait();
+
   // Monitor counters against the model
   import "DPI-C" function void mel_check_counter_sum(
     input int index,
@@ -96,12 +100,15 @@ package mel_tb_pkg;
 
   // A word recovered by the receiver, with the strobe that took its last bit,
   // the lane count it was striped over and whether a lane-count change came
-  // right before it
+  // right before it. The framer took the word between take_first and
+  // take_last (take_first is -1 when the stream is too short to tell).
   typedef struct {
     word_t  word;
     longint strobe_tick;
     int     lanes;
     bit     after_change;
+    longint take_first;
+    longint take_last;
   } rx_word_t;
 
   // A register read on the line, in command order

@@ -66,6 +66,7 @@ module mel_tb_top
   int                                          min_validations = 0;
   int                                          loss_limit_ppm = -1;
   int                                          latency_limit = -1;
+  int                                          svc_after_events = 0;
 
   // Stimulus
   particle_t                                   pixels                  [        $];
@@ -143,16 +144,10 @@ module mel_tb_top
   localparam longint DecodeDelay = 5;
 
   // Service frames against events
-  // The ports show neither the cycle a frame is built or offered nor the
-  // boundary at which the framer picks it, so the checks bracket them with
-  // FramerLead, the same lead of the framer over the receiver that the
-  // checker allows.
-  localparam longint FramerLead = 1024;
   localparam int DeferNever = 'hffff;
   localparam int SvcMaxDeferReset = 'h1000;
   longint                defer_ticks           [          $];
   int                    defer_values          [          $];
-  longint                unit_end = -1;
   int                    svc_limit_frame = 0;
   longint                svc_build_limit = -1;
   bit                    svc_bound_taken = 0;
@@ -325,6 +320,7 @@ module mel_tb_top
               "min_validations": min_validations = int'(number(tokens[2]));
               "loss_limit_ppm": loss_limit_ppm = int'(number(tokens[2]));
               "latency_limit": latency_limit = int'(number(tokens[2]));
+              "svc_after_events": svc_after_events = int'(number(tokens[2]));
               default: fail($sformatf("%s line %0d: unknown setting %s", stim_file, line_number, tokens[1]));
             endcase
         end
@@ -664,7 +660,6 @@ module mel_tb_top
       units_expected  = 0;
       units_received  = 0;
       last_word_cycle = k;
-      unit_end = -1;
       plan_service_build();
     end
 
@@ -698,6 +693,7 @@ module mel_tb_top
       for (int g = 0; g < NUM_SG; g++)
       if (strip_prompt[g] != '0) mel_model_prompt(k, g, int'(strip_prompt[g]));
       mel_model_advance(k);
+      mel_check_placements();
     end
 
     // Particles of this cycle capture the time bus
@@ -811,10 +807,12 @@ module mel_tb_top
   endfunction
 
   // Service frames: format, rotation and the sum of every reported counter
-  function automatic void service_word(word_t word);
+  function automatic void service_word(rx_word_t item);
+    word_t word;
     int groups;
     int sources;
     int expected_words;
+    word = item.word;
     groups = (int'(NUM_DC + NUM_SG) + int'(SVC_GROUP_SOURCES) - 1) / int'(SVC_GROUP_SOURCES);
     if (word[WORD_W-1-:4] == WT_SVC_HEAD) begin
       if (in_event) fail("service frame inside an event");
@@ -838,7 +836,7 @@ module mel_tb_top
       svc_words_total = expected_words;
       svc_words_left = expected_words;
       svc_bits = '0;
-      record_service_head();
+      record_service_head(item);
       svc_next_group = svc_group == 15 ? 0 : svc_group == groups - 1 ? 15 : svc_group + 1;
       svc_frames++;
       return;
@@ -1038,46 +1036,95 @@ module mel_tb_top
       svc_build_limit = due + 1 > svc_received[j-1].last ? due + 1 : svc_received[j-1].last;
   endfunction
 
-  // Largest SVC_MAX_DEFER in force between two cycles
-  function automatic int defer_bound(longint from, longint to);
+  // Smallest and largest SVC_MAX_DEFER in force between two cycles
+  function automatic void defer_limits(longint from, longint to, output int least, output int most);
     int value;
     value = SvcMaxDeferReset;
+    least = -1;
+    most  = -1;
     foreach (defer_ticks[i]) begin
       longint effect;
       effect = defer_ticks[i] + DecodeDelay + 1;
       if (effect < seg_origin) continue;
       if (effect > to) break;
-      if (effect <= from) value = defer_values[i];
-      else if (defer_values[i] > value) value = defer_values[i];
+      if (effect <= from) begin
+        value = defer_values[i];
+        continue;
+      end
+      if (least < 0) begin
+        least = value;
+        most  = value;
+      end
+      if (defer_values[i] < least) least = defer_values[i];
+      if (defer_values[i] > most) most = defer_values[i];
     end
-    return value;
+    if (least < 0) begin
+      least = value;
+      most  = value;
+    end
   endfunction
 
-  function automatic longint framer_lead();
-    return FramerLead + 8 * longint'(lanes_stall);
+  // A frame built in cycle b is offered from b + 1 and overdue from b + 2 + SVC_MAX_DEFER
+  function automatic longint overdue_from(longint built, int defer);
+    return defer == DeferNever ? Never : built + 2 + longint'(defer);
   endfunction
 
-  // An overdue frame wins the next boundary
-  // Called when a header arrives. The framer took the last word of the unit
-  // before it no earlier than a lead before the receiver saw that word, and
-  // the frame was offered no later than a lead after its latest build.
-  function automatic void check_frame_not_passed();
-    int defer;
-    if (!reg_track || exact == 0 || svc_build_limit < 0 || unit_end < 0 ||
+  // An overdue frame goes at the next boundary
+  // Called when a header arrives while the next frame has not. The framer
+  // took the header no earlier than take_first, and the frame was built by
+  // svc_build_limit.
+  function automatic void check_frame_not_passed(rx_word_t item);
+    int least;
+    int most;
+    longint overdue;
+    if (!reg_track || exact == 0 || svc_build_limit < 0 || item.take_first < 0 ||
         svc_limit_frame != svc_received.size())
       return;
-    defer = defer_bound(svc_build_limit, unit_end);
-    if (defer != DeferNever && unit_end - framer_lead() >= svc_build_limit + framer_lead() + longint'(defer) + 1)
+    defer_limits(svc_build_limit, item.take_first, least, most);
+    overdue = overdue_from(svc_build_limit, most);
+    if (item.take_first >= overdue)
       fail($sformatf(
-           "service frame %0d, built by cycle %0d and overdue under SVC_MAX_DEFER %0d, waited behind an event that began after cycle %0d",
+           "service frame %0d, built by cycle %0d and overdue from cycle %0d under SVC_MAX_DEFER %0d, waited behind an event whose header was taken after cycle %0d",
            svc_limit_frame,
            svc_build_limit - seg_origin,
-           defer,
-           unit_end - framer_lead() - seg_origin
+           overdue - seg_origin,
+           most,
+           item.take_first - 1 - seg_origin
            ));
   endfunction
 
-  function automatic void record_service_head();
+  // A frame that is not overdue yields to every waiting event
+  // Called when a frame's head arrives. The frame was built no earlier than
+  // one cycle after its due time, and the next slot still to arrive waits
+  // from next_wait, so the frame must not have been taken from then on
+  // unless it was overdue.
+  function automatic void check_frame_yields(rx_word_t item);
+    longint due;
+    longint built;
+    longint next_wait;
+    longint overdue;
+    int least;
+    int most;
+    if (!reg_track || exact == 0 || item.take_first < 0) return;
+    due = svc_due(svc_received.size());
+    next_wait = mel_check_next_wait();
+    if (due < 0 || next_wait < 0) return;
+    next_wait += seg_origin;
+    built = due + 1;
+    defer_limits(built, item.take_last, least, most);
+    overdue = overdue_from(built, least);
+    if (item.take_first >= next_wait && item.take_last < overdue)
+      fail($sformatf(
+           "service frame %0d was taken between cycles %0d and %0d, ahead of an event waiting from cycle %0d, and is not overdue before cycle %0d",
+           svc_received.size(),
+           item.take_first - seg_origin,
+           item.take_last - seg_origin,
+           next_wait - seg_origin,
+           overdue == Never ? -1 : overdue - seg_origin
+           ));
+  endfunction
+
+  function automatic void record_service_head(rx_word_t item);
     svc_frame_t frame;
     longint due;
     frame.head = cycle;
@@ -1089,10 +1136,19 @@ module mel_tb_top
       if (due < 0)
         fail($sformatf("service frame %0d arrived, but the SVC_INTERVAL writes make only %0d due",
                        svc_received.size(), svc_received.size()));
-      else if (cycle <= due + 1)
-        fail($sformatf("service frame %0d arrived in cycle %0d, before it fell due in cycle %0d",
-                       svc_received.size(), cycle - seg_origin, due - seg_origin));
+      else if (item.take_last < due + 2)
+        fail($sformatf(
+             "service frame %0d was taken by cycle %0d, but it fell due in cycle %0d and is offered from cycle %0d",
+             svc_received.size(),
+             item.take_last - seg_origin,
+             due - seg_origin,
+             due + 2 - seg_origin
+             ));
+      check_frame_yields(item);
     end
+    if (svc_received.size() == 0 && event_sizes.size() < svc_after_events)
+      fail($sformatf("the first service frame arrived after %0d events, not behind all %0d",
+                     event_sizes.size(), svc_after_events));
     svc_received.push_back(frame);
   endfunction
 
@@ -1259,7 +1315,7 @@ module mel_tb_top
     end
 
     if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
-    if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item.word);
+    if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item);
     if (word_type == WT_REG_READ) begin
       replies.push_back(item.word);
       check_replies(0);
@@ -1274,8 +1330,7 @@ module mel_tb_top
       return;
     end
 
-    if (word_type == WT_HEADER) check_frame_not_passed();
-    if (word_type inside {WT_TRAILER, WT_RUN}) unit_end = k;
+    if (word_type == WT_HEADER) check_frame_not_passed(item);
 
     case (word_type)
       WT_HEADER: begin
