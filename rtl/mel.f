@@ -4,6 +4,7 @@ rtl/prim/mel_reset_sync.sv
 rtl/prim/mel_fifo.sv
 rtl/prim/mel_prio_enc.sv
 rtl/prim/mel_tmr_reg.sv
+rtl/prim/mel_sat_counter.sv
 rtl/mel_cmd_decoder.sv
 rtl/mel_timebase.sv
 rtl/mel_reconfig.sv

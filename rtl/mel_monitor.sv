@@ -60,12 +60,6 @@ module mel_monitor
     return (s < NUM_DC) ? SRC_W'(s) : SRC_W'(NUM_DC_MAX + s - NUM_DC);
   endfunction
 
-  function automatic logic [CNT_W-1:0] sat_add(logic [CNT_W-1:0] count, logic [INC_W-1:0] inc);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, count} + (CNT_W + 1)'(inc);
-    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
-  endfunction
-
   // Input registers
   src_evt_t   [NUM_SRC-1:0] evt_q;
   trunc_evt_t               trunc_q;
@@ -174,23 +168,18 @@ module mel_monitor
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        for (int c = 0; c < CNT_PER_SRC; c++) begin
-          src_cnt_q[s][c] <= '0;
-        end
-      end
-    end else begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        for (int c = 0; c < CNT_PER_SRC; c++) begin
-          if (clear_group[s/GROUP_SIZE]) begin
-            src_cnt_q[s][c] <= CNT_W'(src_inc[s][c]);
-          end else begin
-            src_cnt_q[s][c] <= sat_add(src_cnt_q[s][c], src_inc[s][c]);
-          end
-        end
-      end
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    for (genvar c = 0; c < CNT_PER_SRC; c++) begin : g_cnt
+      mel_sat_counter #(
+          .CNT_W(CNT_W),
+          .INC_W(INC_W)
+      ) u_counter (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .clear_i(clear_group[s/GROUP_SIZE]),
+          .inc_i  (src_inc[s][c]),
+          .count_o(src_cnt_q[s][c])
+      );
     end
   end
 
@@ -214,20 +203,17 @@ module mel_monitor
     glb_inc[12] = INC_W'(tmr_corr_q);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NUM_GLB; k++) begin
-        glb_cnt_q[k] <= '0;
-      end
-    end else begin
-      for (int k = 0; k < NUM_GLB; k++) begin
-        if (clear_global) begin
-          glb_cnt_q[k] <= CNT_W'(glb_inc[k]);
-        end else begin
-          glb_cnt_q[k] <= sat_add(glb_cnt_q[k], glb_inc[k]);
-        end
-      end
-    end
+  for (genvar k = 0; k < NUM_GLB; k++) begin : g_glb
+    mel_sat_counter #(
+        .CNT_W(CNT_W),
+        .INC_W(INC_W)
+    ) u_counter (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .clear_i(clear_global),
+        .inc_i  (glb_inc[k]),
+        .count_o(glb_cnt_q[k])
+    );
   end
 
   // Counter select for register reads
@@ -440,12 +426,6 @@ module mel_monitor
   assert property (@(posedge clk) disable iff (!rst_n)
     trunc_i.valid |-> (trunc_i.src < SRC_W'(NUM_DC))
     || (trunc_i.src >= SRC_W'(NUM_DC_MAX) && trunc_i.src < SRC_W'(NUM_DC_MAX + NUM_SG)));
-
-  for (genvar k = 0; k < NUM_GLB; k++) begin : g_glb_check
-    a_glb_saturates :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      glb_cnt_q[k] == '1 && !clear_global |=> glb_cnt_q[k] == '1);
-  end
 `endif
 
 endmodule
