@@ -44,6 +44,7 @@ module mel_match_buffer
     // monitor events and occupancy
     output logic                      overflow_o,
     output logic                      expired_o,
+    output logic                      full_o,
     output logic     [     CNT_W-1:0] used_o
 );
 
@@ -99,13 +100,14 @@ module mel_match_buffer
   logic [IDX_W-1:0] tail_q;
   logic [IDX_W-1:0] scan_q;
   logic [CNT_W-1:0] count_q;
+  logic full_q;
 
   logic full;
   logic write_en;
   logic drop_en;
   logic free_en;
 
-  assign full     = (count_q == CNT_W'(DEPTH));
+  assign full     = full_q;
   assign write_en = wr_valid_i && !wr_drop_i && !full;
   assign drop_en  = wr_valid_i && (wr_drop_i || full);
 
@@ -157,6 +159,7 @@ module mel_match_buffer
       tail_q          <= '0;
       scan_q          <= '0;
       count_q         <= '0;
+      full_q          <= 1'b0;
     end else begin
       entry_claimed_q <= entry_claimed_q | match_now;
       entry_dead_q    <= entry_dead_q | (release_kill & entry_valid_q);
@@ -181,6 +184,13 @@ module mel_match_buffer
 
       scan_q  <= next_index(scan_q);
       count_q <= count_q + CNT_W'(write_en) - CNT_W'(free_en);
+
+      // Full flag of the next count, decided without the adder
+      if (count_q == CNT_W'(DEPTH - 1)) begin
+        full_q <= write_en && !free_en;
+      end else begin
+        full_q <= full_q && !free_en;
+      end
     end
   end
 
@@ -674,6 +684,7 @@ module mel_match_buffer
 
   assign overflow_o = overflow_q;
   assign expired_o  = expired_q;
+  assign full_o     = full_q;
   assign used_o     = count_q;
 
 `ifndef SYNTHESIS
@@ -688,6 +699,9 @@ module mel_match_buffer
 
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH));
+
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) full_q == (count_q == CNT_W'(DEPTH)));
 
   a_head_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |-> entry_valid_q[head_q]);

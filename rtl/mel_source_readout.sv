@@ -47,6 +47,7 @@ module mel_source_readout
   logic [LOSS_CNT_W-1:0] cp_loss;
   logic                  core_overflow;
   logic                  core_expired;
+  logic                  core_full;
   logic [CORE_CNT_W-1:0] core_used;
 
   mel_match_buffer #(
@@ -75,6 +76,7 @@ module mel_source_readout
       .cp_loss_o   (cp_loss),
       .overflow_o  (core_overflow),
       .expired_o   (core_expired),
+      .full_o      (core_full),
       .used_o      (core_used)
   );
 
@@ -111,12 +113,11 @@ module mel_source_readout
   );
 
   // Monitor events
-  // A write counts as accepted only when the core stores it. We repeat the
-  // core's full test on its used count, so a hit or cluster that finds the
-  // buffer full counts as overflow alone.
+  // A write counts as accepted only when the core stores it, so a hit or
+  // cluster that finds the buffer full counts as overflow alone.
   logic stored;
 
-  assign stored = wr_valid_i && !wr_drop_i && (core_used != CORE_CNT_W'(DEPTH));
+  assign stored = wr_valid_i && !wr_drop_i && !core_full;
 
   always_comb begin
     evt_o          = '0;

@@ -39,6 +39,7 @@ module mel_match_buffer_formal
   logic     [       IDX_W:0] used;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      credit;
+  logic                      full;
   logic                      cp_valid;
   logic                      cp_marker;
   logic     [    SLOT_W-1:0] cp_slot;
@@ -74,6 +75,7 @@ module mel_match_buffer_formal
       .cp_loss_o   (cp_loss),
       .overflow_o  (overflow),
       .expired_o   (expired),
+      .full_o      (full),
       .used_o      (used)
   );
 
@@ -415,6 +417,7 @@ module mel_match_buffer_formal
 `ifdef CHECK_INVARIANTS
       // ring, counts and credits
       assert (dut.count_q == valid_count);
+      assert (full == (dut.count_q == 3'(DEPTH)));
       assert (dut.tail_q == dut.head_q + IDX_W'(dut.count_q));
       for (int i = 0; i < DEPTH; i++) begin
         assert (dut.entry_valid_q[i] == (3'(rank[i]) < 3'(dut.count_q)));

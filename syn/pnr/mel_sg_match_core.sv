@@ -27,6 +27,7 @@ module mel_sg_match_core
     output logic     [LOSS_CNT_W-1:0] cp_loss_o,
     output logic                      overflow_o,
     output logic                      expired_o,
+    output logic                      full_o,
     output logic     [     CNT_W-1:0] used_o
 );
 
@@ -57,6 +58,7 @@ module mel_sg_match_core
       .cp_loss_o   (cp_loss_o),
       .overflow_o  (overflow_o),
       .expired_o   (expired_o),
+      .full_o      (full_o),
       .used_o      (used_o)
   );
 
