@@ -14,6 +14,7 @@ rtl/mel_match_buffer.sv
 rtl/mel_source_mask.sv
 rtl/mel_source_check.sv
 rtl/mel_source_readout.sv
+rtl/mel_release_squash.sv
 rtl/mel_dc_buffer.sv
 rtl/mel_cluster_table.sv
 rtl/mel_strip_group.sv

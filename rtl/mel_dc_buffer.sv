@@ -67,17 +67,6 @@ module mel_dc_buffer
       .bank_o    (mask_bank)
   );
 
-  // Release, registered like the core's copy
-  release_t release_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_q <= '0;
-    end else begin
-      release_q <= release_i;
-    end
-  end
-
   // Input checks
   logic                  write_pass_q;
   logic                  write_late_q;
@@ -119,13 +108,24 @@ module mel_dc_buffer
       .close_o    (check_close)
   );
 
-  // A hit of an epoch index that is being released this cycle would land in
-  // the core after its release, so we discard it as having no epoch.
-  logic write_squash;
-  logic core_wr_valid;
+  // Release squash
+  // verilator lint_off UNUSEDSIGNAL
+  // Pixels use the registered release only inside the squash.
+  release_t release_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     write_squash;
+  logic     core_wr_valid;
 
-  assign write_squash  = write_pass_q && release_q.valid && (release_q.idx == write_epoch_q);
-  assign core_wr_valid = write_pass_q && !write_squash;
+  mel_release_squash u_release (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .release_i(release_i),
+      .pass_i   (write_pass_q),
+      .epoch_i  (write_epoch_q),
+      .release_o(release_q),
+      .valid_o  (core_wr_valid),
+      .squash_o (write_squash)
+  );
 
   // Match core and readout queue
   dc_payload_t write_payload;

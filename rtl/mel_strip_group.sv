@@ -66,17 +66,6 @@ module mel_strip_group
     end
   end
 
-  // Release, registered like the core's copy
-  release_t release_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_q <= '0;
-    end else begin
-      release_q <= release_i;
-    end
-  end
-
   // Mask banks
   logic [1:0][STRIPS_PER_SG-1:0] mask_bank;
 
@@ -166,13 +155,21 @@ module mel_strip_group
       .close_o    (table_close_q)
   );
 
-  // A strip of an epoch index that is being released this cycle is discarded
-  // as having no epoch, because its cluster would outlive the release.
-  logic table_squash;
-  logic table_in_valid;
+  // Release squash
+  release_t release_q;
+  logic     table_squash;
+  logic     table_in_valid;
 
-  assign table_squash   = table_pass_q && release_q.valid && (release_q.idx == table_epoch_q);
-  assign table_in_valid = table_pass_q && !table_squash;
+  mel_release_squash u_release (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .release_i(release_i),
+      .pass_i   (table_pass_q),
+      .epoch_i  (table_epoch_q),
+      .release_o(release_q),
+      .valid_o  (table_in_valid),
+      .squash_o (table_squash)
+  );
 
   // Cluster table
   logic                   table_drop;
