@@ -8,7 +8,8 @@
 module mel_cluster_table
   import mel_pkg::*;
 #(
-    parameter int unsigned SIZE = CLUSTER_TABLE_SIZE
+    parameter int unsigned SIZE = CLUSTER_TABLE_SIZE,
+    localparam int unsigned COUNT_W = $clog2(SIZE + 1)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -21,6 +22,7 @@ module mel_cluster_table
     input  logic     [      TOT_W-1:0] in_tot_i,
     input  tsx_t                       in_close_i,
     output logic                       drop_o,
+    output logic     [    COUNT_W-1:0] released_o,
     output logic                       out_valid_o,
     output logic     [STRIP_IDX_W-1:0] out_first_o,
     output logic     [STRIP_IDX_W-1:0] out_last_o,
@@ -30,7 +32,6 @@ module mel_cluster_table
 );
 
   localparam int unsigned IDX_W = (SIZE > 1) ? $clog2(SIZE) : 1;
-  localparam int unsigned BATCH_CNT_W = $clog2(SIZE + 1);
 
   typedef struct packed {
     logic [STRIP_IDX_W-1:0] first;
@@ -110,12 +111,12 @@ module mel_cluster_table
   assign drop_o = open && !any_free;
 
   // Due clusters, one batch per tick
-  logic [       SIZE-1:0] due_now;
-  logic                   batch_push_ready;
-  logic                   batch_valid;
-  logic [       SIZE-1:0] batch_head;
-  logic                   batch_pop;
-  logic [BATCH_CNT_W-1:0] batch_count;
+  logic [   SIZE-1:0] due_now;
+  logic               batch_push_ready;
+  logic               batch_valid;
+  logic [   SIZE-1:0] batch_head;
+  logic               batch_pop;
+  logic [COUNT_W-1:0] batch_count;
 
   always_comb begin
     for (int i = 0; i < SIZE; i++) begin
@@ -172,6 +173,15 @@ module mel_cluster_table
   assign any_pick  = |pick;
   assign batch_pop = batch_valid && ((avail & ~pick) == '0);
 
+  // Open clusters of the released epoch
+  logic [SIZE-1:0] release_kill;
+
+  always_comb begin
+    for (int i = 0; i < SIZE; i++) begin
+      release_kill[i] = release_i.valid && valid_q[i] && (release_i.idx == entry_q[i].epoch);
+    end
+  end
+
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +205,7 @@ module mel_cluster_table
         // Only a cluster already open can belong to the released epoch. A
         // free entry still holds the epoch of its last cluster, and a strip
         // of the live epoch may be opening a cluster there in this cycle.
-        if (release_i.valid && valid_q[i] && (release_i.idx == entry_q[i].epoch)) begin
+        if (release_kill[i]) begin
           valid_q[i]  <= 1'b0;
           queued_q[i] <= 1'b0;
         end
@@ -251,6 +261,28 @@ module mel_cluster_table
     end
   end
 
+  // Release count
+  // Every cluster that the release takes from the table is reported once,
+  // the one picked in the release cycle included.
+  logic [COUNT_W-1:0] released;
+  logic [COUNT_W-1:0] released_q;
+
+  always_comb begin
+    released = '0;
+    for (int i = 0; i < SIZE; i++) begin
+      released = released + COUNT_W'(release_kill[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      released_q <= released;
+    end
+  end
+
+  assign released_o  = released_q;
   assign out_valid_o = out_valid_q;
   assign out_first_o = out_first_q;
   assign out_last_o  = out_last_q;

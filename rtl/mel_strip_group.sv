@@ -38,6 +38,8 @@ module mel_strip_group
   // bus is held off unless the drop queue has room for all of them plus one.
   localparam int unsigned DROP_DEPTH = 4;
   localparam int unsigned DROP_CNT_W = $clog2(DROP_DEPTH + 1);
+  localparam int unsigned RELEASED_W = $clog2(CLUSTER_TABLE_SIZE + 1);
+  localparam int unsigned BACKLOG_W = RELEASED_W + 1;
 
   typedef struct packed {
     logic [STRIP_IDX_W-1:0] first;
@@ -173,6 +175,7 @@ module mel_strip_group
 
   // Cluster table
   logic                   table_drop;
+  logic [ RELEASED_W-1:0] table_released;
   logic                   drain_valid;
   logic [STRIP_IDX_W-1:0] drain_first;
   logic [STRIP_IDX_W-1:0] drain_last;
@@ -194,6 +197,7 @@ module mel_strip_group
       .in_tot_i   (table_tot_q),
       .in_close_i (table_close_q),
       .drop_o     (table_drop),
+      .released_o (table_released),
       .out_valid_o(drain_valid),
       .out_first_o(drain_first),
       .out_last_o (drain_last),
@@ -234,9 +238,10 @@ module mel_strip_group
 
   // Core write port
   // Closing clusters go first because the last cluster of a tick has the
-  // tighter deadline. A drop of a released epoch index leaves the queue unwritten.
+  // tighter deadline. A drop of the epoch index released in this cycle is
+  // still written, so the core counts it as overflow, and the release keeps
+  // the core from opening a drop record for it.
   logic        drain_squash;
-  logic        drop_squash;
   logic        core_wr_valid;
   logic        core_wr_drop;
   sg_payload_t core_wr_payload;
@@ -244,7 +249,6 @@ module mel_strip_group
   logic        core_wr_epoch;
 
   assign drain_squash = release_q.valid && (release_q.idx == drain_epoch);
-  assign drop_squash  = release_q.valid && (release_q.idx == drop_head.epoch);
   assign drop_pop     = drop_valid && !drain_valid;
 
   always_comb begin
@@ -261,7 +265,7 @@ module mel_strip_group
       core_wr_t_x           = drain_t_x;
       core_wr_epoch         = drain_epoch;
     end else if (drop_valid) begin
-      core_wr_valid         = !drop_squash;
+      core_wr_valid         = 1'b1;
       core_wr_drop          = 1'b1;
       core_wr_payload.first = drop_head.strip;
       core_wr_payload.last  = drop_head.strip;
@@ -272,6 +276,7 @@ module mel_strip_group
   end
 
   // Match core and readout queue
+  src_evt_t    readout_evt;
   sg_payload_t cp_payload;
   ts_t         cp_t;
   logic        cp_epoch;
@@ -304,8 +309,33 @@ module mel_strip_group
       .late_i       (table_late_q),
       .masked_i     (table_masked_q),
       .no_epoch_i   (table_no_epoch_q || table_squash),
-      .evt_o        (evt_o)
+      .evt_o        (readout_evt)
   );
+
+  // Release drops
+  // Clusters that a release takes from the cluster table or the drain
+  // register never reach the core, so we count them as expired here. They
+  // are reported in cycles in which the core reports no expiry.
+  logic [BACKLOG_W-1:0] release_backlog_q;
+  logic [  BACKLOG_W:0] release_backlog_sum;
+  logic                 release_report;
+
+  assign release_report = (release_backlog_q != '0) && !readout_evt.expired;
+  assign release_backlog_sum = {1'b0, release_backlog_q} + (BACKLOG_W + 1)'(table_released) +
+      (BACKLOG_W + 1)'(drain_valid && drain_squash) - (BACKLOG_W + 1)'(release_report);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_backlog_q <= '0;
+    end else begin
+      release_backlog_q <= release_backlog_sum[BACKLOG_W-1:0];
+    end
+  end
+
+  always_comb begin
+    evt_o         = readout_evt;
+    evt_o.expired = readout_evt.expired || release_report;
+  end
 
   // Strip word
   always_comb begin
@@ -329,6 +359,10 @@ module mel_strip_group
   // Strip bus
   a_strip_hold :
   assert property (@(posedge clk) disable iff (!rst_n) strip_stall |=> $stable(strip_bus));
+
+  // Release backlog
+  a_release_backlog_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_backlog_sum[BACKLOG_W]);
 
   // Drop queue
   a_drop_room :
