@@ -569,6 +569,7 @@ module mel_match_buffer_tb_dut
 
   payload_t wr_payload_typed;
   payload_t cp_payload_typed;
+  logic     full;
 
   assign wr_payload_typed = payload_t'(wr_payload[$bits(payload_t)-1:0]);
   assign cp_payload = payload_bits_t'(cp_payload_typed);
@@ -599,7 +600,12 @@ module mel_match_buffer_tb_dut
       .cp_loss_o   (cp_loss),
       .overflow_o  (overflow),
       .expired_o   (expired),
+      .full_o      (full),
       .used_o      (used)
   );
+
+  // The full flag is a register and must agree with the count in its own cycle
+  a_full_is_used :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (used == UsedW'(DEPTH)));
 
 endmodule
