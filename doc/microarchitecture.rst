@@ -56,9 +56,14 @@ rule, the drop records and the readout queue are one design.
    * - ``mel_source_mask``
      - 1 per source
      - Two mask banks, mask bus write and readback, copy at release
+   * - ``mel_release_squash``
+     - 1 per source
+     - Registered release and the squash of a checked hit of the released
+       epoch
    * - ``mel_cluster_table``
      - 1 per strip group
-     - Eight open clusters, closing batches in first-strip order
+     - Eight open clusters, closing batches in first-strip order, count of
+       the clusters a release drops
    * - ``mel_source_readout``
      - 1 per source
      - Match core, marker words, readout queue, monitor events of the source
@@ -91,7 +96,9 @@ rule, the drop records and the readout queue are one design.
      - Two-block holding register, scrambler and output register of one lane
 
 The primitives ``mel_fifo``, ``mel_prio_enc``, ``mel_sync``,
-``mel_reset_sync`` and ``mel_tmr_reg`` sit in ``rtl/prim``.
+``mel_reset_sync``, ``mel_tmr_reg`` and ``mel_sat_counter`` sit in
+``rtl/prim``. ``mel_reset_sync`` is ``mel_sync`` with a constant one behind
+the reset.
 
 The storage and fixed pipelines that verification most often needs are
 listed below. Every depth is a constant of ``mel_pkg`` or a local parameter
@@ -274,15 +281,48 @@ Release
 -------
 
 ``release_t`` from the reconfiguration unit names the old epoch index.
-Every source registers it and, in the next cycle, marks every entry of that
+Every source registers it in ``mel_release_squash``, in step with the match
+core's own copy, and in the next cycle the core marks every entry of that
 index dead and frees its drop records. A dead entry still held by a queued
 match vector is copied as usual before it is freed, and an unclaimed entry
 killed by the release is reported as expired, one report per cycle from a
 backlog. A pixel hit that reaches the core write, or a strip that reaches
-the cluster table, in the release cycle is discarded and counted as having
-no epoch. The cluster table drops any open cluster of that index, and the
-mask banks and the configuration copy the active bank into the released
-one.
+the cluster table, in the release cycle is squashed by
+``mel_release_squash`` and counted as having no epoch. The mask banks and
+the configuration copy the active bank into the released one.
+
+A strip group loses old-epoch strips and clusters in three more places in
+the release cycle, and each one is counted once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - What happens
+     - Counter
+   * - Cluster table
+     - Every open cluster of the index is dropped, the one picked for the
+       drain in that cycle included
+     - Expired
+   * - Drain register
+     - The cluster picked in the cycle before is not written to the core
+     - Expired
+   * - Head of the dropped-strip queue
+     - Written to the core as a drop as usual. The core counts it as
+       overflow and opens no drop record, because the release frees the
+       records of that index in the same cycle
+     - Overflow
+
+The cluster table reports how many clusters it dropped one cycle after the
+release. The strip group adds them, and a squashed drain, to a small
+backlog, and reports one of them as expired in every cycle in which the
+core reports none. By the input-depth rule the first two cases cannot
+occur: the last old-epoch cluster closes ``D_fe + CLUSTER_CLOSE`` ticks
+after ``X - 1`` and leaves the table and the drain register within nine
+more cycles, ahead of a release that comes at least ``D_fe + M_IN`` ticks
+after ``X - 1``. The third needs a strip that found the table full to wait
+in its queue past the release, which it can do while closing clusters keep
+the core write port busy in every cycle.
 
 Sources to the event builder
 ----------------------------
@@ -416,9 +456,13 @@ Monitor
 
 Every source reports one-cycle events (``src_evt_t``). Counter 0 counts a
 hit or cluster only when the match core stores it, and a write that finds
-the buffer full counts as overflow alone. A strip group therefore counts
-clusters, and a strip that finds the cluster table full is an overflow. The
-counters are 24 bits and saturate. At each service interval the monitor
+the buffer full counts as overflow alone. The readout takes the core's
+registered full flag (``full_o``) for this, which holds exactly when the
+core's count equals its depth in the same cycle. A strip group therefore
+counts clusters, and a strip that finds the cluster table full is an
+overflow. Every counter is one ``mel_sat_counter``, 24 bits wide, which
+saturates and restarts from the increment of the cycle in which it is
+reported. At each service interval the monitor
 captures one group of eight sources, or the global counters, clears them in
 the same cycle and sends the frame. The frame layout and the counter
 numbers are specified in the interface specification (Registers, masks and
