@@ -316,13 +316,15 @@ the release cycle, and each one is counted once:
 The cluster table reports how many clusters it dropped one cycle after the
 release. The strip group adds them, and a squashed drain, to a small
 backlog, and reports one of them as expired in every cycle in which the
-core reports none. By the input-depth rule the first two cases cannot
-occur: the last old-epoch cluster closes ``D_fe + CLUSTER_CLOSE`` ticks
-after ``X - 1`` and leaves the table and the drain register within nine
-more cycles, ahead of a release that comes at least ``D_fe + M_IN`` ticks
-after ``X - 1``. The third needs a strip that found the table full to wait
-in its queue past the release, which it can do while closing clusters keep
-the core write port busy in every cycle.
+core reports none. By the input-depth rule the first two cases do not
+occur in normal operation. The last old-epoch cluster closes ``D_fe +
+CLUSTER_CLOSE`` ticks after ``X - 1`` and, with at most eight clusters in
+the table, leaves the drain register about ten cycles later. The release
+comes at least ``D_fe + M_IN`` ticks after ``X - 1`` and is registered
+again in the strip group. The third case needs a strip
+that found the table full to wait in its queue past the release, which it
+can do while closing clusters keep the core write port busy in every
+cycle.
 
 Sources to the event builder
 ----------------------------
