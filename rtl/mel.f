@@ -4,6 +4,7 @@ rtl/prim/mel_reset_sync.sv
 rtl/prim/mel_fifo.sv
 rtl/prim/mel_prio_enc.sv
 rtl/prim/mel_tmr_reg.sv
+rtl/prim/mel_sat_counter.sv
 rtl/mel_cmd_decoder.sv
 rtl/mel_timebase.sv
 rtl/mel_reconfig.sv
@@ -13,6 +14,7 @@ rtl/mel_match_buffer.sv
 rtl/mel_source_mask.sv
 rtl/mel_source_check.sv
 rtl/mel_source_readout.sv
+rtl/mel_release_squash.sv
 rtl/mel_dc_buffer.sv
 rtl/mel_cluster_table.sv
 rtl/mel_strip_group.sv
