@@ -284,16 +284,12 @@ module mel_validation_table
   ptr_t                                    head_q;
   ptr_t                                    tail_q;
   ptr_t                                    bptr_q;
-  ptr_t                                    count;
-  ptr_t                                    youngest;
   logic                                    full;
-  logic                                    youngest_started;
+  logic   [   SLOT_W-1:0]                  tail_idx;
+  logic   [   SLOT_W-1:0]                  head_idx;
 
-  assign count = tail_q - head_q;
-  assign full = (count == ptr_t'(NUM_SLOTS));
-  assign youngest = tail_q - ptr_t'(1);
-  assign youngest_started = started_q[youngest[SLOT_W-1:0]] ||
-                            (slot_start_i && (youngest == head_q));
+  assign tail_idx = tail_q[SLOT_W-1:0];
+  assign head_idx = head_q[SLOT_W-1:0];
 
   // ---------------------------------------------------------------------
   // Decision: one request per tick
@@ -443,97 +439,6 @@ module mel_validation_table
   end
 
   // ---------------------------------------------------------------------
-  // Slot updates
-  // ---------------------------------------------------------------------
-
-  logic               run_new_slot;
-  logic [ SLOT_W-1:0] run_target;
-  logic [ SLOT_W-1:0] tail_idx;
-  logic [ SLOT_W-1:0] head_idx;
-  run_t               run_old;
-  run_t               run_next;
-  logic [RUN_CNT_W:0] run_sum;
-  logic               ne_capture;
-  logic [ SLOT_W-1:0] ne_slot;
-
-  assign tail_idx     = tail_q[SLOT_W-1:0];
-  assign head_idx     = head_q[SLOT_W-1:0];
-  assign run_new_slot = do_run && ((count == '0) || youngest_started);
-  assign run_target   = run_new_slot ? tail_idx : youngest[SLOT_W-1:0];
-  assign run_old      = runs_q[run_target][run_kind];
-  assign run_sum      = {1'b0, run_old.count} + {1'b0, run_count};
-
-  always_comb begin
-    run_next = run_old;
-    if (run_new_slot || !run_old.valid) begin
-      run_next.valid = 1'b1;
-      run_next.first = run_first;
-      run_next.count = run_count;
-      run_next.flags = run_flags;
-    end else begin
-      run_next.count = run_sum[RUN_CNT_W] ? '1 : run_sum[RUN_CNT_W-1:0];
-      run_next.flags = run_old.flags | run_flags;
-    end
-  end
-
-  // Pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
-    end else begin
-      if (do_alloc || run_new_slot) begin
-        tail_q <= tail_q + ptr_t'(1);
-      end
-      if (slot_done_i) begin
-        head_q <= head_q + ptr_t'(1);
-      end
-    end
-  end
-
-  // Slot control bits and runs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used_q     <= '0;
-      run_only_q <= '0;
-      started_q  <= '0;
-      ne_back_q  <= '0;
-      runs_q     <= '0;
-      nonempty_q <= '0;
-    end else begin
-      if (slot_start_i) begin
-        started_q[head_idx] <= 1'b1;
-      end
-      if (slot_done_i) begin
-        used_q[head_idx] <= 1'b0;
-      end
-      if (ne_capture) begin
-        ne_back_q[ne_slot]  <= 1'b1;
-        nonempty_q[ne_slot] <= ne_i;
-      end
-      if (do_alloc || run_new_slot) begin
-        used_q[tail_idx]     <= 1'b1;
-        run_only_q[tail_idx] <= run_new_slot;
-        started_q[tail_idx]  <= 1'b0;
-        ne_back_q[tail_idx]  <= 1'b0;
-        runs_q[tail_idx]     <= '0;
-      end
-      if (do_run) begin
-        runs_q[run_target][run_kind] <= run_next;
-      end
-    end
-  end
-
-  // Slot payload, qualified by used_q
-  always_ff @(posedge clk) begin
-    if (do_alloc) begin
-      info_q[tail_idx]      <= alloc;
-      lanes_q[tail_idx]     <= cfg_i.bank[alloc.idx].lanes_m1;
-      epoch_num_q[tail_idx] <= tinfo_q.epoch_num[alloc.idx];
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Broadcast
   // ---------------------------------------------------------------------
 
@@ -653,26 +558,45 @@ module mel_validation_table
     assign credit_nonzero[s] = (credit_q[s] != '0);
   end
 
-  // Nonempty return
-  logic [NE_LATENCY-1:0]             ne_wait_q;
-  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_slot_q;
+  // ---------------------------------------------------------------------
+  // Slot ring
+  // ---------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ne_wait_q <= '0;
-      ne_slot_q <= '0;
-    end else begin
-      ne_wait_q[0] <= bcast_q.valid;
-      ne_slot_q[0] <= bcast_q.slot;
-      for (int i = 1; i < NE_LATENCY; i++) begin
-        ne_wait_q[i] <= ne_wait_q[i-1];
-        ne_slot_q[i] <= ne_slot_q[i-1];
-      end
-    end
-  end
-
-  assign ne_capture = ne_wait_q[NE_LATENCY-1];
-  assign ne_slot    = ne_slot_q[NE_LATENCY-1];
+  mel_vt_slots #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_SLOTS(NUM_SLOTS),
+      .SLOT_W   (SLOT_W),
+      .info_t   (alloc_t)
+  ) u_slots (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid_i    (do_alloc),
+      .alloc_info_i     (alloc),
+      .alloc_lanes_i    (cfg_i.bank[alloc.idx].lanes_m1),
+      .alloc_epoch_num_i(tinfo_q.epoch_num[alloc.idx]),
+      .run_valid_i      (do_run),
+      .run_kind_i       (run_kind),
+      .run_first_i      (run_first),
+      .run_count_i      (run_count),
+      .run_flags_i      (run_flags),
+      .bcast_valid_i    (bcast_q.valid),
+      .bcast_slot_i     (bcast_q.slot),
+      .ne_i             (ne_i),
+      .slot_start_i     (slot_start_i),
+      .slot_done_i      (slot_done_i),
+      .full_o           (full),
+      .head_o           (head_q),
+      .tail_o           (tail_q),
+      .used_o           (used_q),
+      .run_only_o       (run_only_q),
+      .started_o        (started_q),
+      .ne_back_o        (ne_back_q),
+      .nonempty_o       (nonempty_q),
+      .runs_o           (runs_q),
+      .info_o           (info_q),
+      .lanes_o          (lanes_q),
+      .epoch_num_o      (epoch_num_q)
+  );
 
   // ---------------------------------------------------------------------
   // Horizon
@@ -801,26 +725,13 @@ module mel_validation_table
       (bcast_fire && !credit_i[s]) |-> (credit_q[s] != '0));
   end
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= ptr_t'(NUM_SLOTS));
-
   a_bptr_between :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((bptr_q - head_q) <= count) && ((tail_q - bptr_q) <= count));
-
-  a_no_alloc_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(full && (do_alloc || run_new_slot)));
+    ((bptr_q - head_q) <= ptr_t'(tail_q - head_q)) && ((tail_q - bptr_q) <= ptr_t'(tail_q - head_q)));
 
   a_start_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_start_i |-> (slot_q.valid && !started_q[head_idx]));
-
-  a_done_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_done_i |-> started_q[head_idx]);
-
-  a_ne_on_broadcast_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
 
   a_val_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) val_in_q.valid |-> !val_pend_q);

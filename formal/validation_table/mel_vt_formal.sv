@@ -290,7 +290,8 @@ module mel_vt_formal
 `ifdef MEL_VT_RUN_BOUND
     // No run collects 65,535 numbers, which would take a million cycles of
     // stalled output. Induction starts from any count and needs this bound.
-    assume (!(dut.do_run && !dut.run_new_slot && dut.run_old.valid && dut.run_sum[RUN_CNT_W]));
+    assume (!(dut.do_run && !dut.u_slots.run_new_slot && dut.u_slots.run_old.valid &&
+              dut.u_slots.run_sum[RUN_CNT_W]));
 `endif
 
     // Credits only for broadcasts a source has taken
@@ -367,14 +368,16 @@ module mel_vt_formal
   // Broadcasts are four cycles apart, so the ne pipeline holds at most one
   a_inv_ne_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (((dut.ne_wait_q & (dut.ne_wait_q - 1'b1)) == '0) && (!dut.ne_wait_q[0] || (dut.gap_q == 2'd2)) &&
-     (!dut.ne_wait_q[1] || (dut.gap_q == 2'd1)) && (!(|dut.ne_wait_q[2:0]) || !bcast.valid)));
+    (((dut.u_slots.ne_wait_q & (dut.u_slots.ne_wait_q - 1'b1)) == '0) &&
+     (!dut.u_slots.ne_wait_q[0] || (dut.gap_q == 2'd2)) &&
+     (!dut.u_slots.ne_wait_q[1] || (dut.gap_q == 2'd1)) &&
+     (!(|dut.u_slots.ne_wait_q[2:0]) || !bcast.valid)));
 
   // The property module mirrors the table's ne pipeline
   a_inv_ne_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((dut.u_vt_props.ne_pipe_q == dut.ne_wait_q) &&
-     (dut.u_vt_props.ne_slot_pipe_q == dut.ne_slot_q)));
+    ((dut.u_vt_props.ne_pipe_q == dut.u_slots.ne_wait_q) &&
+     (dut.u_vt_props.ne_slot_pipe_q == dut.u_slots.ne_slot_q)));
 
   // VALIDATE tags in the timebase pipeline continue the table's numbers and
   // end where the decoder stands, which the numbers proof needs as an invariant

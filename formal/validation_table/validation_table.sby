@@ -40,9 +40,9 @@ horizon: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 prep -top mel_vt_formal
 prove: chformal -cover -remove
 horizon: chformal -cover -remove
@@ -80,6 +80,7 @@ horizon: chformal -assert -remove mel_vt_formal/* @keep %d
 ../../rtl/mel_pkg.sv
 ../../rtl/mel_timebase.sv
 ../../rtl/mel_vt_horizon.sv
+../../rtl/mel_vt_slots.sv
 ../../rtl/mel_vt_self.sv
 ../../rtl/mel_vt_slicer.sv
 ../../rtl/mel_reconfig.sv

@@ -1,0 +1,226 @@
+// Slot ring of the validation table
+//
+// Accepted requests take the slot at the tail and the builder frees slots at
+// the head, so the ring holds them in arrival order. A refused request joins
+// the run of its kind on the youngest slot, or opens a run-only slot when the
+// builder has already started that slot or the ring is empty. Each slot also
+// keeps its payload and the nonempty vector that the sources return
+// NE_LATENCY cycles after its broadcast.
+module mel_vt_slots
+  import mel_pkg::*;
+#(
+    parameter int unsigned NUM_SRC   = NUM_SRC_MAX,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned NUM_SLOTS = mel_pkg::NUM_SLOTS,
+    parameter int unsigned SLOT_W    = $clog2(NUM_SLOTS),
+    // verilator lint_on VARHIDDEN
+    parameter type         info_t    = logic
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     alloc_valid_i,
+    input  info_t                                    alloc_info_i,
+    input  logic  [            1:0]                  alloc_lanes_i,
+    input  logic  [EPOCH_NUM_W-1:0]                  alloc_epoch_num_i,
+    input  logic                                     run_valid_i,
+    input  kind_e                                    run_kind_i,
+    input  logic  [  EVT_NUM_W-1:0]                  run_first_i,
+    input  logic  [  RUN_CNT_W-1:0]                  run_count_i,
+    input  logic  [ RUN_FLAG_W-1:0]                  run_flags_i,
+    input  logic                                     bcast_valid_i,
+    input  logic  [     SLOT_W-1:0]                  bcast_slot_i,
+    input  logic  [    NUM_SRC-1:0]                  ne_i,
+    input  logic                                     slot_start_i,
+    input  logic                                     slot_done_i,
+    output logic                                     full_o,
+    output logic  [       SLOT_W:0]                  head_o,
+    output logic  [       SLOT_W:0]                  tail_o,
+    output logic  [  NUM_SLOTS-1:0]                  used_o,
+    output logic  [  NUM_SLOTS-1:0]                  run_only_o,
+    output logic  [  NUM_SLOTS-1:0]                  started_o,
+    output logic  [  NUM_SLOTS-1:0]                  ne_back_o,
+    output logic  [  NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_o,
+    output run_t  [  NUM_SLOTS-1:0][            2:0] runs_o,
+    output info_t [  NUM_SLOTS-1:0]                  info_o,
+    output logic  [  NUM_SLOTS-1:0][            1:0] lanes_o,
+    output logic  [  NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_o
+);
+
+  localparam int unsigned PTR_W = SLOT_W + 1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  // The requests keep the names they had in the table, which lines of the
+  // mutant table refer to
+  logic  do_alloc;
+  logic  do_run;
+  kind_e run_kind;
+
+  assign do_alloc = alloc_valid_i;
+  assign do_run   = run_valid_i;
+  assign run_kind = run_kind_i;
+
+  // Ring state
+  logic  [NUM_SLOTS-1:0]                  used_q;
+  logic  [NUM_SLOTS-1:0]                  run_only_q;
+  logic  [NUM_SLOTS-1:0]                  started_q;
+  logic  [NUM_SLOTS-1:0]                  ne_back_q;
+  info_t [NUM_SLOTS-1:0]                  info_q;
+  logic  [NUM_SLOTS-1:0][            1:0] lanes_q;
+  logic  [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_q;
+  logic  [NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_q;
+  run_t  [NUM_SLOTS-1:0][            2:0] runs_q;
+
+  ptr_t                                   head_q;
+  ptr_t                                   tail_q;
+  ptr_t                                   count;
+  ptr_t                                   youngest;
+  logic                                   full;
+  logic                                   youngest_started;
+
+  assign count = tail_q - head_q;
+  assign full = (count == ptr_t'(NUM_SLOTS));
+  assign youngest = tail_q - ptr_t'(1);
+  assign youngest_started = started_q[youngest[SLOT_W-1:0]] ||
+                            (slot_start_i && (youngest == head_q));
+
+  // Nonempty return
+  logic [NE_LATENCY-1:0]             ne_wait_q;
+  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_slot_q;
+  logic                              ne_capture;
+  logic [    SLOT_W-1:0]             ne_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ne_wait_q <= '0;
+      ne_slot_q <= '0;
+    end else begin
+      ne_wait_q[0] <= bcast_valid_i;
+      ne_slot_q[0] <= bcast_slot_i;
+      for (int i = 1; i < NE_LATENCY; i++) begin
+        ne_wait_q[i] <= ne_wait_q[i-1];
+        ne_slot_q[i] <= ne_slot_q[i-1];
+      end
+    end
+  end
+
+  assign ne_capture = ne_wait_q[NE_LATENCY-1];
+  assign ne_slot    = ne_slot_q[NE_LATENCY-1];
+
+  // Run placement
+  logic               run_new_slot;
+  logic [ SLOT_W-1:0] run_target;
+  logic [ SLOT_W-1:0] tail_idx;
+  logic [ SLOT_W-1:0] head_idx;
+  run_t               run_old;
+  run_t               run_next;
+  logic [RUN_CNT_W:0] run_sum;
+
+  assign tail_idx     = tail_q[SLOT_W-1:0];
+  assign head_idx     = head_q[SLOT_W-1:0];
+  assign run_new_slot = do_run && ((count == '0) || youngest_started);
+  assign run_target   = run_new_slot ? tail_idx : youngest[SLOT_W-1:0];
+  assign run_old      = runs_q[run_target][run_kind];
+  assign run_sum      = {1'b0, run_old.count} + {1'b0, run_count_i};
+
+  always_comb begin
+    run_next = run_old;
+    if (run_new_slot || !run_old.valid) begin
+      run_next.valid = 1'b1;
+      run_next.first = run_first_i;
+      run_next.count = run_count_i;
+      run_next.flags = run_flags_i;
+    end else begin
+      run_next.count = run_sum[RUN_CNT_W] ? '1 : run_sum[RUN_CNT_W-1:0];
+      run_next.flags = run_old.flags | run_flags_i;
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (do_alloc || run_new_slot) begin
+        tail_q <= tail_q + ptr_t'(1);
+      end
+      if (slot_done_i) begin
+        head_q <= head_q + ptr_t'(1);
+      end
+    end
+  end
+
+  // Slot control bits and runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q     <= '0;
+      run_only_q <= '0;
+      started_q  <= '0;
+      ne_back_q  <= '0;
+      runs_q     <= '0;
+      nonempty_q <= '0;
+    end else begin
+      if (slot_start_i) begin
+        started_q[head_idx] <= 1'b1;
+      end
+      if (slot_done_i) begin
+        used_q[head_idx] <= 1'b0;
+      end
+      if (ne_capture) begin
+        ne_back_q[ne_slot]  <= 1'b1;
+        nonempty_q[ne_slot] <= ne_i;
+      end
+      if (do_alloc || run_new_slot) begin
+        used_q[tail_idx]     <= 1'b1;
+        run_only_q[tail_idx] <= run_new_slot;
+        started_q[tail_idx]  <= 1'b0;
+        ne_back_q[tail_idx]  <= 1'b0;
+        runs_q[tail_idx]     <= '0;
+      end
+      if (do_run) begin
+        runs_q[run_target][run_kind] <= run_next;
+      end
+
+    end
+  end
+
+  // Slot payload, qualified by used_q
+  always_ff @(posedge clk) begin
+    if (do_alloc) begin
+      info_q[tail_idx]      <= alloc_info_i;
+      lanes_q[tail_idx]     <= alloc_lanes_i;
+      epoch_num_q[tail_idx] <= alloc_epoch_num_i;
+    end
+  end
+
+  assign full_o      = full;
+  assign head_o      = head_q;
+  assign tail_o      = tail_q;
+  assign used_o      = used_q;
+  assign run_only_o  = run_only_q;
+  assign started_o   = started_q;
+  assign ne_back_o   = ne_back_q;
+  assign nonempty_o  = nonempty_q;
+  assign runs_o      = runs_q;
+  assign info_o      = info_q;
+  assign lanes_o     = lanes_q;
+  assign epoch_num_o = epoch_num_q;
+
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= ptr_t'(NUM_SLOTS));
+
+  a_no_alloc_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) !(full && (do_alloc || run_new_slot)));
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_done_i |-> started_q[head_idx]);
+
+  a_ne_on_broadcast_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
+
+`endif
+
+endmodule
