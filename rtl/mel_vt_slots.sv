@@ -182,6 +182,16 @@ module mel_vt_slots
         runs_q[run_target][run_kind] <= run_next;
       end
 
+      // A VALIDATE run numbers six-bit tags, and only a full table refuses a
+      // self-validation or a slice, so these bits never leave zero. Tying
+      // them lets synthesis drop their flops.
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        runs_q[i][KIND_VALIDATE].first[EVT_NUM_W-1:TAG_W] <= '0;
+        runs_q[i][KIND_SELF].flags[RUN_LOST] <= 1'b0;
+        runs_q[i][KIND_SELF].flags[RUN_NO_EPOCH] <= 1'b0;
+        runs_q[i][KIND_SLICE].flags[RUN_LOST] <= 1'b0;
+        runs_q[i][KIND_SLICE].flags[RUN_NO_EPOCH] <= 1'b0;
+      end
     end
   end
 
@@ -221,6 +231,11 @@ module mel_vt_slots
   assert property (@(posedge clk) disable iff (!rst_n)
     ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
 
+  // The tied run bits above hold only while requests keep to these widths
+  a_run_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_run |-> ((run_kind == KIND_VALIDATE) ? (run_first_i[EVT_NUM_W-1:TAG_W] == '0) :
+                (!run_flags_i[RUN_LOST] && !run_flags_i[RUN_NO_EPOCH])));
 `endif
 
 endmodule
