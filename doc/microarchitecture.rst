@@ -68,8 +68,11 @@ rule, the drop records and the readout queue are one design.
        scan, head release
    * - ``mel_validation_table``
      - 1
-     - Decisions, slots, runs, completeness, broadcast, credits, nonempty
-       capture
+     - Decisions, completeness, broadcast, credits, horizon candidates, oldest
+       slot toward the builder
+   * - ``mel_vt_slots``
+     - 1
+     - Slot ring, slot payload, runs of refused numbers, nonempty capture
    * - ``mel_vt_self``
      - 1
      - Strip-OR self-validations with hold-off
@@ -339,6 +342,19 @@ table is full (or, for a VALIDATE, when no live epoch is in validated mode).
 A refused request joins the run of its kind on the youngest slot. When that
 slot has already been started by the builder, or the table is empty, the run
 opens a new run-only slot.
+
+The decision is made in ``mel_validation_table``, next to the request
+sources, and the ring itself is ``mel_vt_slots``. The ring takes at most one
+allocation or one refusal per cycle and keeps the head and tail pointers,
+every slot's payload and control bits, its three runs and the ``ne`` vector
+that comes back ``NE_LATENCY`` cycles after the slot's broadcast. It hands
+its whole state back to the table, which reads the oldest slot for the
+builder, the slot at the broadcast pointer for the completeness pipeline and
+every slot for the horizon. A VALIDATE run only ever holds six-bit tags, and
+a self-validation or a slice is only refused when the table is full. The ring
+therefore ties the upper ten bits of a VALIDATE run's first number and the
+lost and no-epoch flags of the other two runs to zero, which lets synthesis
+drop their flops.
 
 Each epoch index has its own slicer. After every change it walks a short
 settle sequence (end, clamp to the last tick of a retiring epoch, due time)
