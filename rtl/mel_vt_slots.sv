@@ -108,6 +108,7 @@ module mel_vt_slots
   assign ne_slot    = ne_slot_q[NE_LATENCY-1];
 
   // Run placement
+  logic               new_slot;
   logic               run_new_slot;
   logic [ SLOT_W-1:0] run_target;
   logic [ SLOT_W-1:0] tail_idx;
@@ -118,8 +119,12 @@ module mel_vt_slots
 
   assign tail_idx     = tail_q[SLOT_W-1:0];
   assign head_idx     = head_q[SLOT_W-1:0];
-  assign run_new_slot = do_run && ((count == '0) || youngest_started);
-  assign run_target   = run_new_slot ? tail_idx : youngest[SLOT_W-1:0];
+
+  // The target slot is chosen without do_run, which settles late, and it
+  // only matters in a cycle with a refusal
+  assign new_slot     = (count == '0) || youngest_started;
+  assign run_new_slot = do_run && new_slot;
+  assign run_target   = new_slot ? tail_idx : youngest[SLOT_W-1:0];
   assign run_old      = runs_q[run_target][run_kind];
   assign run_sum      = {1'b0, run_old.count} + {1'b0, run_count_i};
 
