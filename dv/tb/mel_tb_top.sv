@@ -1419,6 +1419,26 @@ module mel_tb_top
     return text;
   endfunction
 
+  // Latency dump for load runs pooled over several seeds
+  // (+latency_file=<path>)
+  function automatic void dump_latencies(longint expected, longint missing);
+    string path;
+    int fd;
+    if (!$value$plusargs("latency_file=%s", path)) return;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "loss_limit_ppm %0d", loss_limit_ppm);
+    $fdisplay(fd, "latency_limit %0d", latency_limit);
+    $fdisplay(fd, "expected_hits %0d", expected);
+    $fdisplay(fd, "missing_hits %0d", missing);
+    $fdisplay(fd, "latencies %0d", latency.size());
+    foreach (latency[i]) $fdisplay(fd, "%0d", latency[i]);
+    $fclose(fd);
+  endfunction
+
   function automatic void finish_run();
     int errors;
     longint sizes[$];
@@ -1490,6 +1510,8 @@ module mel_tb_top
       };
     if (sizes.size() > 0) stats = {stats, " event_hits_histogram=", size_histogram(sizes)};
     stats = {stats, counter_result};
+    dump_latencies(expected, missing);
+    if (finished) return;
 
     // Measurement limits
     if (latency.size() < min_validations) begin
