@@ -70,6 +70,37 @@ boundary where no header is offered yet, even while validations wait in the
 table. So the exact cycle from which a frame is overdue is not checked
 either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
 
+Each test runs once, on one of two builds of the testbench. Tests at the
+stated load, tests that address every source (register and mask maps,
+per-source counters) and directed cases that use more sources than the
+small build has run at the full size of 64 double columns and 8 strip
+groups. The others run at 8 double columns and 2 strip groups on the
+coverage build, so their runs also give the coverage figures (see Coverage
+and mutants below). They make every check that they make at full size. A
+directed case is folded onto the small build (double column ``d`` on
+``d mod 8``, strip group ``g`` on ``g mod 2``) and is only placed there when
+no two of its sources land on one, seeded random traffic of the absent
+sources is dropped, and a scripted test is drawn for the small build by
+``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
+
+- directed cases ``corner_drop_order``, ``corner_edges``,
+  ``corner_full_buffer``, ``corner_loss_switch``, ``corner_strip_edge``,
+  ``corner_switch_open`` and ``self_mask_switch``;
+- seeded tests ``lossfree_1``, ``lossfree_2``, ``cmderr_1``, ``cmderr_2``,
+  ``knobs_short_latency``, ``knobs_four_lanes``, ``self_validation_3`` and
+  ``slices_3``;
+- scripted tests ``tmr_scrub``, ``lane_changes``, ``lane_changes_2``,
+  ``cmd_errors_detail``, ``noepoch_runs``, ``runs_two_kinds``,
+  ``runs_three_kinds``, ``runs_full_slices``, ``ts_reset_pending``,
+  ``pairs_full_queue``, ``service_defer``, ``service_overlap``,
+  ``service_defer_never``, ``service_defer_zero``, ``compensation_writes``,
+  ``cmd_slips`` and ``cmd_slips_2``.
+
+The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
+runner runs at full size unless it is put on that list. ``make test`` runs
+both shares, ``make test-full`` only the full-size one and ``make coverage``
+only the other.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -146,12 +177,19 @@ either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
        the loss fraction, the 99th-percentile and maximum latency and the
        event sizes. Both fail at 0.2% loss or more and at a 99th-percentile
        latency of 667 cycles (2 us) or more. ``fullload_1`` runs 300,000
-       ticks of traffic, and ``fullload_2`` runs 3.5 million and also fails
-       below 1,000 measured validations
+       ticks of traffic. ``fullload_2`` is eight runs of 500,000 ticks on
+       seeds 21 to 28 (``fullload_2_1`` to ``fullload_2_8``), which run side
+       by side and each pass or fail on their own limits as above. Each run
+       also writes the latency of every validation it measured
+       (``+latency_file``), and ``dv/pool_load.py`` takes all eight
+       together as one more result, ``fullload_2``. It fails when the pooled
+       loss or 99th percentile misses the same limits, below 1,100
+       validations or 34,000 in-window hits in all, or when a latency file
+       is missing or cannot be read
    * - ``measure_lanes_1``, ``measure_lanes_4``
-     - The same load and seed as ``fullload_2`` on one and on four lanes,
-       run by ``make measure`` outside CI, with the same loss limit and
-       validation count
+     - The same load on one and on four lanes in one run each of 3.5
+       million ticks on seed 2, run by ``make measure`` outside CI, with
+       the same loss limit and failing below 1,000 measured validations
    * - ``reconfig_1``
      - 200 epoch switches and five timestamp resets under the stated load,
        changing latency, window, masks, ``D_fe``, mode and lane count. Any
@@ -403,15 +441,10 @@ Coverage and mutants
 --------------------
 
 ``make coverage`` builds the top-level testbench at the 8 + 2 size with line
-and branch coverage and runs the 21 stimulus files of the directed
-cases, the tests of the seed list and ``registers_map`` on it. The other
-scripted tests and the three extra generated tests of the runner are not part
-of it. It reports lines and branches per file and fails when the total of
-either is below the 90% target. No line or branch is excluded. A directed case whose
-sources land on distinct sources of the small build (double column ``d`` on
-``d mod 8``, strip group ``g`` on ``g mod 2``) is folded onto it, and in
-every other case the traffic of absent sources is dropped. The measurement
-run ``fullload_2`` is cut to a million cycles there.
+and branch coverage and runs on it the tests listed above for that build,
+with all their checks. It reports lines and branches per file and fails when
+the total of either is below the 90% target, or when one of its tests fails.
+No line or branch is excluded. The full-size tests give no coverage data.
 It also reports the hit count of every bin of the testbench's cover points
 and fails when one of them has none. The bins are sampled from the received
 stream and from the model's placement of the event that the checker matched.
@@ -448,9 +481,10 @@ Each row of ``dv/mutants/mutants.tsv`` is planted in its own copy of the
 tree. A row runs its named test alone, and a row without one, or a listed
 survivor, runs the whole mutant suite, the unit tests first for the match
 core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
-tests at the 8 + 2 size. ``make mutants`` runs the CI subset, which is the
-first three rows of every RTL file in table order without the listed
-survivors, and ``make mutants-all`` runs the whole table. A survivor must be
+tests at the 8 + 2 size. ``make mutants`` runs the CI subset, the 30 rows listed in
+``dv/mutants/ci_subset.txt`` (15 on control lines and 15 on data lines, over
+every unit), and ``make mutants-all`` runs the whole table. How the subset
+was drawn is given in ``dv/mutants/README.rst``. A survivor must be
 listed with its reason in ``dv/mutants/survivors.txt``.
 
 Synthesis and timing

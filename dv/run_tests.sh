@@ -5,14 +5,49 @@ set -u
 build=${1:-build/tb}
 pattern=${2:-.}
 jobs=${TEST_JOBS:-${JOBS:-2}}
-sim=$build/full/Vmel_tb_top
+sizes=${TEST_SIZES:-full small}
 gen=$build/gen/mel_gen
 cases=dv/tests/cases
 seed_list=${SEED_LIST:-$cases/seeds.txt}
 known=dv/tests/known_failures.txt
-work=$build/run
-mkdir -p "$work"
-rm -f "$work"/*.result
+
+# Full-size build, and the 8 + 2 coverage build with its coverage data
+declare -A sim_of work_of
+sim_of[full]=$build/full/Vmel_tb_top
+work_of[full]=$build/run
+sim_of[small]=${SMALL_SIM:-$(dirname "$build")/cov/sim/Vmel_tb_top}
+work_of[small]=${SMALL_WORK:-$(dirname "$build")/cov/run}
+
+# Tests that run on the 8 + 2 coverage build only. Directed cases are folded
+# onto it (double column d on d mod 8, strip group g on g mod 2) and must not
+# put two sources on one, seeded random traffic of absent sources is dropped,
+# and scripted tests are drawn for that size.
+SMALL_TESTS="
+corner_drop_order corner_edges corner_full_buffer corner_loss_switch corner_strip_edge
+corner_switch_open self_mask_switch
+lossfree_1 lossfree_2 cmderr_1 cmderr_2 knobs_short_latency knobs_four_lanes
+self_validation_3 slices_3
+tmr_scrub lane_changes lane_changes_2 cmd_errors_detail noepoch_runs runs_two_kinds
+runs_three_kinds runs_full_slices ts_reset_pending pairs_full_queue service_defer
+service_overlap service_defer_never service_defer_zero compensation_writes cmd_slips
+cmd_slips_2 truncation_counters
+"
+
+size_of() {
+  if [[ " ${SMALL_TESTS//$'\n'/ } " == *" $1 "* ]]; then echo small; else echo full; fi
+}
+
+# Selected when the name or its pool matches, and the build is part of this run
+wanted() {
+  local name=$1 pool=${2:-}
+  [[ $name =~ $pattern ]] || { [ -n "$pool" ] && [[ $pool =~ $pattern ]]; } || return 1
+  [[ " $sizes " == *" $(size_of "$name") "* ]]
+}
+
+for size in $sizes; do
+  mkdir -p "${work_of[$size]}"
+  rm -f "${work_of[$size]}"/*.result "${work_of[$size]}"/*.latency "${work_of[$size]}"/*.dat
+done
 
 names=()
 seeds=()
@@ -25,24 +60,71 @@ add() {
   stims+=("$3")
 }
 
+cut_stim() {
+  awk '($1 == "P" && $3 >= 8) || ($1 == "S" && $3 >= 2) { next } { print }' "$1" > "$2"
+}
+
+fold_stim() {
+  awk 'NR == FNR {
+         if ($1 == "P" && !($3 in dc)) { dc[$3] = 1; if (++dc_used[$3 % 8] > 1) clash = 1 }
+         if ($1 == "S" && !($3 in sg)) { sg[$3] = 1; if (++sg_used[$3 % 2] > 1) clash = 1 }
+         next
+       }
+       clash { exit 1 }
+       $1 == "P" { $3 = $3 % 8 }
+       $1 == "S" { $3 = $3 % 2 }
+       { print }' "$1" "$1" > "$2"
+}
+
+# pooled <name> <least validations> <least in-window hits>: one more result,
+# the loss and latency of the full-size runs named <name>_1, <name>_2 and so
+# on taken together
+pools=()
+declare -A pool_limits pool_runs
+pooled() {
+  pools+=("$1")
+  pool_limits[$1]="$2 $3"
+}
+
+pool_of() {
+  local pool
+  for pool in "${pools[@]}"; do
+    [[ $1 =~ ^${pool}_[0-9]+$ ]] && echo "$pool"
+  done
+}
+
+pooled fullload_2 1100 34000
+
 # generated <name> <profile> <seed> <setting lines> [generator options]
 generated() {
-  local name=$1 profile=$2 seed=$3 settings=$4
+  local name=$1 profile=$2 seed=$3 settings=$4 pool size
   shift 4
-  [[ $name =~ $pattern ]] || return 0
-  local stim=$work/$name.stim
-  if ! "$gen" --profile "$profile" --seed "$seed" "$@" > "$stim"; then
+  pool=$(pool_of "$name")
+  wanted "$name" "$pool" || return 0
+  size=$(size_of "$name")
+  local stim=${work_of[$size]}/$name.stim
+  if ! "$gen" --profile "$profile" --seed "$seed" "$@" > "$stim.gen"; then
     setup_failed+=("$name")
     return
   fi
-  [ -n "$settings" ] && printf '%b\n' "$settings" >> "$stim"
+  [ -n "$settings" ] && printf '%b\n' "$settings" >> "$stim.gen"
+  if [ "$size" = small ]; then cut_stim "$stim.gen" "$stim"; else mv "$stim.gen" "$stim"; fi
+  [ -n "$pool" ] && pool_runs[$pool]+=" $name"
   add "$name" "$seed" "$stim"
 }
 
 # Directed cases
 for stim in "$cases"/*.stim; do
   name=$(basename "$stim" .stim)
-  [[ $name =~ $pattern ]] && add "$name" 1 "$stim"
+  wanted "$name" || continue
+  if [ "$(size_of "$name")" = small ]; then
+    if ! fold_stim "$stim" "${work_of[small]}/$name.stim"; then
+      setup_failed+=("$name")
+      continue
+    fi
+    stim=${work_of[small]}/$name.stim
+  fi
+  add "$name" 1 "$stim"
 done
 
 # Seeded random tests
@@ -62,10 +144,12 @@ generated four_lanes_stall_12 knobs 12 "CFG lanes_stall 24\nCFG lane_skew 7" \
 
 # scripted <name> <scenario> <seed>: directed stimulus from dv/tb/mel_stim.py
 scripted() {
-  local name=$1 scenario=$2 seed=$3
-  [[ $name =~ $pattern ]] || return 0
-  local stim=$work/$name.stim
-  if ! python3 dv/tb/mel_stim.py "$scenario" "$seed" > "$stim"; then
+  local name=$1 scenario=$2 seed=$3 size options=()
+  wanted "$name" || return 0
+  size=$(size_of "$name")
+  [ "$size" = small ] && options=(--dc 8 --sg 2)
+  local stim=${work_of[$size]}/$name.stim
+  if ! python3 dv/tb/mel_stim.py "$scenario" "$seed" "${options[@]}" > "$stim"; then
     setup_failed+=("$name")
     return
   fi
@@ -106,8 +190,8 @@ scripted mode_off_switch mode_off 1
 scripted status_before_switch status_edge 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
-if [[ reset_alone =~ $pattern ]]; then
-  stim=$work/reset_alone.stim
+if wanted reset_alone; then
+  stim=${work_of[$(size_of reset_alone)]}/reset_alone.stim
   {
     echo "CFG drain 4000"
     for i in $(seq 0 23); do echo "F $((i * 16)) 173d"; done
@@ -122,13 +206,18 @@ fi
 # run <index>: one simulation, its result line goes to <name>.result
 run() {
   local name=${names[$1]} seed=${seeds[$1]} stim=${stims[$1]}
+  local size extra=()
+  size=$(size_of "$name")
+  local sim=${sim_of[$size]} work=${work_of[$size]}
   local log=$work/$name.log
   local start=$SECONDS
+  [ "$size" = small ] && extra+=(+verilator+coverage+file+"$work/$name.dat")
+  [[ " ${pool_runs[*]} " == *" $name "* ]] && extra+=(+latency_file="$work/$name.latency")
   # Fifteen minutes, and one more second for every thousand stimulus ticks
   local limit
   limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 1000))
   timeout "$limit" "$sim" +name="$name" +seed="$seed" +stim="$stim" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}" > "$log" 2>&1
   local status=$?
   local result
   result=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
@@ -147,11 +236,38 @@ order=$(for index in "${!names[@]}"; do
   echo "$(awk '$1 == "END" { print $2 }' "${stims[$index]}" | tail -1) $index"
 done | sort -rn | awk '{ print $2 }')
 
+for size in $sizes; do
+  if [ ! -x "${sim_of[$size]}" ]; then
+    for name in "${names[@]}"; do
+      [ "$(size_of "$name")" = "$size" ] && echo "FAIL $name no simulation ${sim_of[$size]}" &&
+        echo "FAIL $name no simulation" > "${work_of[$size]}/$name.result"
+    done
+  fi
+done
+
 for index in $order; do
+  [ -x "${sim_of[$(size_of "${names[$index]}")]}" ] || continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run "$index" &
 done
 wait
+
+# Pooled load measurements, each counted as one more test
+for pool in "${pools[@]}"; do
+  [[ $pool =~ $pattern ]] && [[ " $sizes " == *" full "* ]] || continue
+  read -r least_validations least_hits <<< "${pool_limits[$pool]}"
+  files=()
+  for name in ${pool_runs[$pool]:-}; do
+    files+=("${work_of[full]}/$name.latency")
+  done
+  if [ ${#files[@]} -eq 0 ]; then
+    echo "FAIL $pool no runs in the pool" | tee "${work_of[full]}/$pool.result"
+  else
+    python3 dv/pool_load.py --name "$pool" --min-validations "$least_validations" \
+      --min-hits "$least_hits" "${files[@]}" | tee "${work_of[full]}/$pool.result"
+  fi
+  names+=("$pool")
+done
 
 # Summary
 passed=0
@@ -159,7 +275,9 @@ failed=0
 known_failed=0
 failures=("${setup_failed[@]}")
 for name in "${names[@]}"; do
-  if grep -q '^PASS ' "$work/$name.result" 2>/dev/null; then
+  result=${work_of[full]}/$name.result
+  [ "$(size_of "$name")" = small ] && result=${work_of[small]}/$name.result
+  if grep -q '^PASS ' "$result" 2>/dev/null; then
     passed=$((passed + 1))
   elif grep -qE "^$name([[:space:]]|$)" "$known"; then
     known_failed=$((known_failed + 1))

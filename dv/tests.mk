@@ -17,11 +17,19 @@ TB_VFLAGS  := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initia
               --top-module mel_tb_top -Idv/tb -y rtl -y rtl/prim \
               -CFLAGS -I$(CURDIR)/dv/model $(VLT) dv/tb/mel_tb.vlt
 
-.PHONY: test measure tb-full tb-small tb-gen slip-check
+# The 8 + 2 build with line and branch coverage, which runs the tests that
+# do not need the full size
+COV_BUILD  := $(BUILD)/cov
+COV_SIM    := $(COV_BUILD)/sim/Vmel_tb_top
+RUN_TESTS  := SMALL_SIM=$(COV_SIM) SMALL_WORK=$(COV_BUILD)/run dv/run_tests.sh $(TB_BUILD)
+
+.PHONY: test test-full measure tb-full tb-small tb-cov tb-gen tb-model slip-check
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
+tb-cov: $(COV_SIM)
 tb-gen: $(GEN_BIN)
+tb-model: $(MODEL_LIB)
 
 # Reference model and checker
 $(TB_BUILD)/model/%.o: dv/model/%.c $(MODEL_H)
@@ -56,13 +64,24 @@ $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
+$(COV_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
+	@mkdir -p $(@D)
+	rm -f $@
+	verilator $(TB_VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
+	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
+
 # Slip detection with the command line codes, every slip and idle mix
 slip-check:
 	python3 dv/tb/mel_slip_check.py
 
-test: slip-check tb-full tb-gen
-	dv/run_tests.sh $(TB_BUILD)
+# Every top-level test, each on its own build
+test: slip-check tb-full tb-cov tb-gen
+	$(RUN_TESTS)
+
+# Only the full-size tests. make coverage runs the others.
+test-full: slip-check tb-full tb-gen
+	TEST_SIZES=full $(RUN_TESTS)
 
 # The stated load on one and on four lanes, outside CI
 measure: tb-full tb-gen
-	SEED_LIST=dv/tests/cases/measure.txt dv/run_tests.sh $(TB_BUILD) '^measure_'
+	SEED_LIST=dv/tests/cases/measure.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^measure_'
