@@ -12,32 +12,40 @@ FORMAL_MB_DEFS := +define+CHECK_INVARIANTS +define+CHECK_QUEUE +define+CHECK_HOL
 FORMAL_HO_RTL := rtl/mel_pkg.sv rtl/prim/mel_fifo.sv rtl/prim/mel_tmr_reg.sv \
                  rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_config.sv
 
-.PHONY: formal formal-cover formal-vt formal-handover formal-match formal-sva
-
-formal: formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) formal-sva
-
 FORMAL_VT_SBY := formal/validation_table/validation_table.sby
 
-# Horizon induction: the base invariants first, then each group of the rest
-# against the others one cycle earlier, then the horizon checks themselves
+# Horizon induction: the base invariants, each group of the rest against the
+# others one cycle earlier, and the horizon checks themselves
 FORMAL_HZ_TASKS := hz_base hz_slicer hz_bound hz_steps hz_slot0 hz_slot1 hz_slot2 hz_slot3 \
                    hz_slot4 hz_goals
 
-formal-vt:
-	formal/run_sby.sh $(FORMAL_VT_SBY) credit $(abspath $(FORMAL_BUILD))/vt_credit
-	formal/run_sby.sh $(FORMAL_VT_SBY) order $(abspath $(FORMAL_BUILD))/vt_order
-	formal/run_sby.sh $(FORMAL_VT_SBY) numbers $(abspath $(FORMAL_BUILD))/vt_numbers
-	for task in $(FORMAL_HZ_TASKS); do \
-	  formal/run_sby.sh $(FORMAL_VT_SBY) $$task $(abspath $(FORMAL_BUILD))/vt_$$task || exit 1; \
-	done
+# Every task is its own target, so make -j runs them side by side. The
+# longest go first.
+FORMAL_VT_TASKS := numbers order credit $(FORMAL_HZ_TASKS)
+FORMAL_VT_RUNS  := $(addprefix formal-vt-,$(FORMAL_VT_TASKS))
+FORMAL_HO_RUNS  := formal-ho-prove formal-ho-cover
+FORMAL_MB_RUNS  := $(if $(FORMAL_MB_SBY),formal-mb-prove formal-mb-reach)
 
-formal-handover:
-	formal/run_sby.sh formal/handover/handover.sby prove $(abspath $(FORMAL_BUILD))/ho_prove
-	formal/run_sby.sh formal/handover/handover.sby cover $(abspath $(FORMAL_BUILD))/ho_cover
+.PHONY: formal formal-cover formal-vt formal-handover formal-match formal-sva \
+        $(FORMAL_VT_RUNS) $(FORMAL_HO_RUNS) $(FORMAL_MB_RUNS)
 
-formal-match:
-	formal/run_sby.sh formal/match_buffer/match_buffer.sby prove $(abspath $(FORMAL_BUILD))/mb_prove
-	formal/run_sby.sh formal/match_buffer/match_buffer.sby reach $(abspath $(FORMAL_BUILD))/mb_reach
+formal: formal-vt-numbers formal-ho-prove formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) \
+        formal-sva
+
+formal-vt: $(FORMAL_VT_RUNS)
+
+$(FORMAL_VT_RUNS): formal-vt-%:
+	formal/run_sby.sh $(FORMAL_VT_SBY) $* $(abspath $(FORMAL_BUILD))/vt_$*
+
+formal-handover: $(FORMAL_HO_RUNS)
+
+$(FORMAL_HO_RUNS): formal-ho-%:
+	formal/run_sby.sh formal/handover/handover.sby $* $(abspath $(FORMAL_BUILD))/ho_$*
+
+formal-match: $(FORMAL_MB_RUNS)
+
+$(FORMAL_MB_RUNS): formal-mb-%:
+	formal/run_sby.sh formal/match_buffer/match_buffer.sby $* $(abspath $(FORMAL_BUILD))/mb_$*
 
 # Reach of the bounded runs, outside CI
 formal-cover:
