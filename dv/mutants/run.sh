@@ -20,15 +20,19 @@ done
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# The CI subset takes the first rows of every RTL file in table order,
-# leaving out the listed survivors
-SUBSET_PER_FILE=3
+# The CI subset is a fixed list of rows (README.rst), and every one of them
+# must still be in the table
+subset_list=dv/mutants/ci_subset.txt
 
 if [ ${#ids[@]} -eq 0 ]; then
   if [ $subset -eq 1 ]; then
-    mapfile -t ids < <(awk -F'\t' -v n=$SUBSET_PER_FILE '
-      FNR == NR { listed[$1] = 1; next }
-      FNR > 1 && !($1 in listed) && ++seen[$2] <= n { print $1 }' FS=' ' "$listed" FS='\t' "$table")
+    mapfile -t ids < <(grep -v '^#' "$subset_list")
+    absent=$(awk -F'\t' 'FNR == NR { if (FNR > 1) row[$1] = 1; next }
+      !/^#/ && !($1 in row) { printf " %s", $1 }' "$table" "$subset_list")
+    if [ ${#ids[@]} -eq 0 ] || [ -n "$absent" ]; then
+      echo "mutants: the CI subset is empty or names rows not in the table:$absent"
+      exit 1
+    fi
   else
     mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
   fi
@@ -268,8 +272,15 @@ if ! build "$base" tb-mutant "$jobs" > /dev/null || ! build "$base" unit-build "
 fi
 tidy "$base"
 echo "unmutated tree built in $((SECONDS - start)) s"
+# Only the tests that the chosen rows run need to pass here
+base_tests="unit_match_buffer $SUITE"
+named=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"; done | sort -u)
+if [ -n "$named" ] && ! grep -qE '^(-|survived)' <<< "$named"; then
+  base_tests=$(echo $named)
+fi
+
 if [ $build_only -eq 0 ]; then
-  for name in unit_match_buffer $SUITE; do
+  for name in $base_tests; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     { [ "$(run_test "$base" "$name")" = pass ] || echo "$name" > "$base/run/$name.failed"; } &
   done
