@@ -82,11 +82,27 @@ make ci
 It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
-driven net), `unit-test` (the match-core testbench), `test` (the command-line
-slip check and the top-level tests at full size), `coverage`, `formal` and
-`mutants` (a fixed subset of the mutant table), and ends with a line that
-counts passed and failed tests. `JOBS` sets how many builds and simulations
-run at once (CI uses every core). The test plan is in `doc/test_plan.rst`.
+driven net), `unit-test` (the match-core testbench), `test` (`make
+test-full`, the command-line slip check and the top-level tests that need
+the full size, among them the load and reconfiguration measurements),
+`coverage` (the other top-level tests, on the 8 + 2 coverage build),
+`formal` and `mutants` (the 30-row CI subset of the mutant table). Each test
+runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
+runs both shares of the top-level tests without the coverage report.
+
+`dv/ci.sh` builds the stimulus generator and the reference model first and
+then runs the stages side by side, each with its own build folder and log
+in `build/ci/`. On six or more cores, lint, elab and unit-test run one after
+the other beside the test, coverage, formal and mutant stages, which get
+three eighths of the cores, two jobs, a quarter and a quarter. On fewer
+cores, formal runs on one job beside lint, elab, unit-test and coverage,
+and the test and mutant stages follow, because formal tasks have wall-clock
+time-outs. Formal tasks run side by side through `make -j`. A failed stage
+fails the run, which ends with every stage's result and one line that counts
+the passed and failed tests of `unit-test`, `test` and `coverage`. `JOBS`
+sets the number of cores that CI plans for, and `.ci/run` gives it every
+core that the process may use, so `taskset` limits it. The test plan is in
+`doc/test_plan.rst`.
 
 Outside CI, `make measure` runs the stated load on one and four lanes,
 `make mutants-all` runs every mutant, `make synth` synthesizes the 8 + 2
