@@ -9,7 +9,7 @@ cores=${JOBS:-$(nproc)}
 stages=(lint elab unit-test test coverage formal mutants)
 mkdir -p "$logs"
 for stage in prepare "${stages[@]}"; do
-  rm -f "$logs/$stage.log" "$logs/$stage.result"
+  rm -f "$logs/$stage.log" "$logs/$stage.result" "$logs/$stage.cpu"
 done
 
 # run_stage <stage> <jobs>: one make target with its own log and result file.
@@ -20,12 +20,20 @@ run_stage() {
     test) target=test-full ;;
     formal) options=(-j "$jobs") ;;
   esac
-  if make --no-print-directory "${options[@]}" JOBS="$jobs" "$target" > "$logs/$stage.log" 2>&1; then
+  # The second line of times is the CPU time of everything the stage ran
+  if (
+    make --no-print-directory "${options[@]}" JOBS="$jobs" "$target" > "$logs/$stage.log" 2>&1
+    code=$?
+    times > "$logs/$stage.cpu"
+    exit $code
+  ); then
     result=PASS
   else
     result=FAIL
   fi
-  echo "$stage: $result ($((SECONDS - start)) s, JOBS=$jobs)" > "$logs/$stage.result"
+  read -r user system < <(tail -n 1 "$logs/$stage.cpu")
+  echo "$stage: $result ($((SECONDS - start)) s, JOBS=$jobs, CPU $user user $system system)" \
+    > "$logs/$stage.result"
 }
 
 # stream <jobs> <stage>...: stages one after the other
