@@ -70,18 +70,18 @@ boundary where no header is offered yet, even while validations wait in the
 table. So the exact cycle from which a frame is overdue is not checked
 either, nor that a frame is never overdue with ``SVC_MAX_DEFER`` at 0xFFFF.
 
-Each test runs once, on one of two builds of the testbench. Tests at the
-stated load, tests that address every source (register and mask maps,
-per-source counters) and directed cases that use more sources than the
-small build has run at the full size of 64 double columns and 8 strip
-groups. The others run at 8 double columns and 2 strip groups on the
-coverage build, so their runs also give the coverage figures (see Coverage
-and mutants below). They make every check that they make at full size. A
-directed case is folded onto the small build (double column ``d`` on
-``d mod 8``, strip group ``g`` on ``g mod 2``) and is only placed there when
-no two of its sources land on one, seeded random traffic of the absent
-sources is dropped, and a scripted test is drawn for the small build by
-``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
+Each test runs once, on one of two builds of the testbench. Most run at the
+full size of 64 double columns and 8 strip groups, among them every test at
+the stated load, the register and mask maps, the monitor's readout of every
+source, and the directed cases that use more sources than the small build
+has. The tests listed below run at 8 double columns and 2 strip groups on
+the coverage build instead, so their runs also give the coverage figures
+(see Coverage and mutants below). They make the same checks there as at
+full size. A directed case is folded onto the small build (double column
+``d`` on ``d mod 8``, strip group ``g`` on ``g mod 2``) and is placed there
+only when no two of its sources land on one, seeded random traffic of the
+absent sources is dropped, and a scripted test is drawn for the small build
+by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
 
 - directed cases ``corner_drop_order``, ``corner_edges``,
   ``corner_full_buffer``, ``corner_loss_switch``, ``corner_strip_edge``,
@@ -94,7 +94,7 @@ sources is dropped, and a scripted test is drawn for the small build by
   ``runs_three_kinds``, ``runs_full_slices``, ``ts_reset_pending``,
   ``pairs_full_queue``, ``service_defer``, ``service_overlap``,
   ``service_defer_never``, ``service_defer_zero``, ``compensation_writes``,
-  ``cmd_slips`` and ``cmd_slips_2``.
+  ``cmd_slips``, ``cmd_slips_2`` and ``truncation_counters``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
