@@ -272,6 +272,7 @@ if ! build "$base" tb-mutant "$jobs" > /dev/null || ! build "$base" unit-build "
 fi
 tidy "$base"
 echo "unmutated tree built in $((SECONDS - start)) s"
+
 # Only the tests that the chosen rows run need to pass here
 base_tests="unit_match_buffer $SUITE"
 named=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"; done | sort -u)
