@@ -67,7 +67,7 @@ fi
 if [ ! -f "$logs/test.result" ]; then
   if [ "$cores" -ge 6 ]; then
     stream 1 lint elab unit-test &
-    stream $((cores * 3 / 8)) test &
+    stream $((cores / 2)) test &
     stream 2 coverage &
     stream $((cores / 4)) formal &
     stream $((cores / 4)) mutants &

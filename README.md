@@ -94,8 +94,8 @@ runs both shares of the top-level tests without the coverage report.
 then runs the stages side by side, each with its own build folder and log
 in `build/ci/`. On six or more cores, lint, elab and unit-test run one after
 the other beside the test, coverage, formal and mutant stages, which get
-three eighths of the cores, two jobs, a quarter and a quarter. On fewer
-cores, formal runs on one job beside lint, elab, unit-test and coverage,
+half the cores, two jobs, a quarter and a quarter. On fewer cores, formal
+runs on one job beside lint, elab, unit-test and coverage,
 and the test and mutant stages follow, because formal tasks have wall-clock
 time-outs. Formal tasks run side by side through `make -j`. A failed stage
 fails the run, which ends with every stage's result and one line that counts
