@@ -91,17 +91,17 @@ runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
 runs both shares of the top-level tests without the coverage report.
 
 `dv/ci.sh` builds the stimulus generator and the reference model first and
-then runs the stages side by side, each with its own build folder and log
-in `build/ci/`. On six or more cores, lint, elab and unit-test run one after
+then runs the stages side by side, each with its own build folder and log in
+`build/ci/`. On six or more cores, lint, elab and unit-test run one after
 the other beside the test, coverage, formal and mutant stages, which get
 half the cores, two jobs, a quarter and a quarter. On fewer cores, formal
-runs on one job beside lint, elab, unit-test and coverage,
-and the test and mutant stages follow, because formal tasks have wall-clock
-time-outs. Formal tasks run side by side through `make -j`. A failed stage
-fails the run, which ends with every stage's result and one line that counts
-the passed and failed tests of `unit-test`, `test` and `coverage`. `JOBS`
-sets the number of cores that CI plans for, and `.ci/run` gives it every
-core that the process may use, so `taskset` limits it. The test plan is in
+runs on one job beside lint, elab, unit-test and coverage, and the test and
+mutant stages follow, because formal tasks have wall-clock time-outs. Formal
+tasks run side by side through `make -j`. A failed stage fails the run,
+which ends with every stage's result and one line that counts the passed and
+failed tests of `unit-test`, `test` and `coverage`. `JOBS` sets the number
+of cores that CI plans for, and `.ci/run` gives it every core that the
+process may use, so `taskset` limits it. The test plan is in
 `doc/test_plan.rst`.
 
 Outside CI, `make measure` runs the stated load on one and four lanes,
