@@ -54,9 +54,12 @@ $(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h) dv/model/mel_crc.h
 # Simulations at full size and at 8 + 2. The generated makefile links the
 # model library without depending on it, so the old binary is removed first
 # to make a changed library always relink.
+# The full-size model is compiled in eight units whatever JOBS is. With one
+# unit per job, JOBS=2 leaves a 26 MB unit that gcc had not finished after 18
+# CPU minutes, and the whole build waits for it.
 $(TB_BUILD)/full/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	rm -f $@
-	verilator $(TB_VFLAGS) -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
+	verilator $(TB_VFLAGS) --output-groups 8 -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
 $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
