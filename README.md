@@ -121,7 +121,12 @@ ccache among them for the mutant builds.
 ## Measured results
 
 Figures measured by the make targets named in each row, on fixed seeds.
-Cycle counts are 3 ns clock cycles.
+Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
+`make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
+`make formal` and `make mutants` come from one `.ci/run` of the current
+tree limited to two cores. `make mutants-all`, `make synth`, `make gls` and
+`make gls-test` ran separately on the same RTL. `make measure` was not run
+again, and its two rows come from earlier RTL.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -129,25 +134,27 @@ Cycle counts are 3 ns clock cycles.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, full size | all pass | 70 of 71; `status_before_switch` fails on a fault of the reference model and is listed in `dv/tests/known_failures.txt` | `make test` |
-| Loss at the stated load in validated mode | below 0.2% | 0 of 33,970 in-window hits (0%) over 1,092 validations | `make test` (`fullload_2`, 3.5 million cycles) |
-| Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 481 cycles (1.44 us), median 241, maximum 641 | `make test` (`fullload_2`) |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 51 of 51 at full size (42 tests, the eight `fullload_2` runs and their pooled result), 33 of 33 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
+| Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
 | Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 hits lost | `make measure` (`measure_lanes_4`) |
-| Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test` (`reconfig_1`) |
-| Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test` (`triggerless_256`, `triggerless_1024`) |
+| Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test-full` (`reconfig_1`) |
+| Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.2% of lines, 98.2% of branches | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.1% of lines, 97.6% of branches over the 33 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
-| Mutants, CI subset (up to three rows per file) | every one killed or listed | 70 of 70 killed | `make mutants` |
-| Mutants, whole table of 154 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | every row has a result on the current RTL, from four parts of the run (`dv/mutants/README.rst`): 145 killed, 6 survived and proved equivalent by `dv/mutants/prove.sh` with a Yosys miter and ABC `dprove`, not eqy or mcy (M02, M14, M90, M91, M104, M118), 3 survived and not proved (M40, M129, M146), one more than the two waivers allowed | `make mutants-all` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 353,038 cells, 50,247 flops | `make synth` |
+| Mutants, CI subset (30 rows in `dv/mutants/ci_subset.txt`, 15 control and 15 data) | every one killed or listed | 30 of 30 killed | `make mutants` |
+| Mutants, whole table of 151 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | one run of all 151 rows on the current RTL (`dv/mutants/README.rst`): 143 killed (M149 by the whole suite in a second pass, because its named test no longer kills it), 6 survived and proved equivalent by `dv/mutants/prove.sh` with a Yosys miter and ABC `dprove`, not eqy or mcy (M02, M14, M90, M91, M104, M118), 2 survived and waived (M40, M129) | `make mutants-all` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 359,176 cells, 50,068 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +926.5 ps (`mel_validation_table`, 8 + 2), +935.9 ps at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (146,767 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +832.5 ps (`mel_validation_table` at full size), +996.4 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
+| Top-level tests on the 2 + 1 netlist (152,124 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
+| `.ci/run` on a checkout with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 87 minutes (5,237 s for the stages after a 4 s build of the generator and model): formal 1,242 s beside lint, elab, unit-test and coverage, then test 3,068 s beside the mutant subset 3,991 s; every stage passed, 105 passed and 0 failed | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores | about 30 minutes | not measured to the end: a run of the same tree on a clean clone was stopped at 28 minutes, when every stage but the mutant subset had passed (test 1,434 s, formal 1,005 s, unit-test 555 s, coverage 458 s) and 25 of the 30 rows were killed | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -164,19 +171,25 @@ its stage results in the build folder, and the same command in the same
 folder goes on from the last finished stage, which is how the DC buffer
 and the monitor were completed.
 
-| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | Make target |
-| --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,596 | +1,843.6 ps | +6.7 ps | 0 | Met | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 983 | +2,155.1 ps | +5.9 ps | 0 | Met (second attempt, hold-buffer limit raised to 40%) | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,162 | +1,292.7 ps | +8.1 ps | 0 | Met | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,875 | +1,541.6 ps | +4.9 ps | 0 | Met | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 4,196 | +1,524.2 ps | +16.3 ps | 0 | Met | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 7,156 | +1,222.9 ps | +6.4 ps | 0 | Met | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | `make pnr-unit UNIT=mel_cluster_table` |
-| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not routed after two attempts (the whole strip group, then its match core). The second was resumed from global routing and stopped at 10% of the first detailed-routing iteration, because it could not finish in the working time and the machine ran out of memory | `make pnr-unit UNIT=mel_sg_match_core` |
-| `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_monitor` | 16,509 | +1,377.2 ps | +5.3 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | `make pnr-unit UNIT=mel_monitor` |
-| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | `make pnr-unit UNIT=mel_validation_table` |
+The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
+hold, because a hold check compares one clock edge with itself and cycle
+jitter does not enter it. Rows marked hold 50 ps were measured with the
+earlier SDC, which applied the full 50 ps to hold as well. The column "RTL
+and SDC" says whether a row was measured on the unit's RTL as it is now.
+
+| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL and SDC | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,126 | +1,294.1 ps | +21.4 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,561 | +1,564.4 ps | +7.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_cluster_table` |
+| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not routed after two attempts (the whole strip group, then its match core). The second was resumed from global routing and stopped at 10% of the first detailed-routing iteration, because it could not finish in the working time and the machine ran out of memory | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_sg_match_core` |
+| `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_monitor` | 16,509 | +1,377.2 ps | +5.3 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_monitor` |
+| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -194,8 +207,13 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 353,038 cells and 50,247 flops (`make
-  synth`), about 3.5 times the budget of 75,000 to 100,000 cells. The match
+- `.ci/run` limited to two cores takes 87 minutes, more than the 75 that
+  the CI budget allows a two-core machine (the limit of a CI run is 120).
+  The mutant subset runs on one job beside the test stage and took 3,991 s,
+  most of it building the 8 + 2 testbench for the unmutated tree and for
+  each row. The eight-core time was not measured to the end of a run.
+- The 8 + 2 build synthesizes to 359,176 cells and 50,068 flops (`make
+  synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
@@ -211,12 +229,12 @@ weakness found by a test, a proof or by reading the design.
   iterations from there. The
   split strip group also leaves its input checks, drop FIFO, mask banks,
   prompt OR and readout queue out of both parts.
-- The SDC's clock uncertainty of 50 ps applies to hold as well, which is
-  more than a flop's clock-to-output delay plus one gate at the fast
-  corner, so the large units need thousands of hold buffers (3,396 in the
-  DC buffer and 6,377 in the validation table, from the resizer lines of
-  their `make pnr-unit` logs) and the command decoder needs a resizer
-  buffer limit of 40%.
+- Five rows of the layout table were measured with the earlier SDC, whose
+  50 ps hold uncertainty cost thousands of hold buffers (3,396 in the DC
+  buffer and 6,377 in the validation table, from the resizer lines of their
+  `make pnr-unit` logs), all five on RTL that has changed since (the DC
+  buffer, the monitor, the cluster table, the strip group's match core and
+  the validation table). They have not been laid out again.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
@@ -224,51 +242,15 @@ weakness found by a test, a proof or by reading the design.
   the testbench does not elaborate the 8 + 2 netlist in useful time. They use
   zero-delay cell models written from the Liberty functions, because
   Verilator cannot run the PDK's flop models.
-- M146 (a service frame overdue one cycle early) survives every test,
-  because the ports show neither the cycle in which a frame is first
-  offered nor whether the builder offers a header at a boundary
-  (`dv/mutants/survivors.txt`).
-- A service frame can leave ahead of validated events that are waiting,
-  even at `SVC_MAX_DEFER` 0xFFFF, so the deferral rule of the architecture
-  (a frame yields to a waiting event until it has been deferred for the
-  programmed time) holds only for an event whose header is already offered.
-  The framer gives a frame the lane at any boundary where the builder
-  offers no header, and the builder offers none for a few cycles after
-  every event, because it drains its output queue before it starts the
-  next slot. In `service_defer_never` the frame goes out behind the first
-  of sixteen queued events. Found by that test and confirmed by reading the
-  framer and the builder. The fix (the framer also counts a slot that is
-  ready in the table or started in the builder as waiting) changes two
-  laid-out units and is not made. The testbench's check that an overdue
-  frame goes ahead of the next event uses a margin of 1,024 cycles plus
-  eight per stalled strobe, which is its own bound, not a specified figure.
-- The reference model answers a STATUS read in the tick before a switch
-  with the epoch state of that tick, where the register map gives the state
-  of the next tick, which the block follows. `status_before_switch` fails
-  on it and is listed in `dv/tests/known_failures.txt`. The bank read
-  through 0x10 to 0x1F in that tick very likely has the same offset in the
-  model, and no test reads it there.
-- The checker's window invariant does not look at the epoch's mode, so an
-  off-epoch hit inside the off bank's own window would pass it. Only the
-  word-for-word comparison with the model catches such a hit.
-- The testbench restarts the count of service-frame due times at every
-  `SVC_INTERVAL` write, where the register map restarts it only when the
-  interval was zero. No test changes one nonzero interval to another.
-- The checker requires every expected reason in a run word but does not
-  fail a run word that carries an extra reason (for example a full flag
-  that no refusal of the run had).
 - A test that ends in triggerless mode can end while a slice header is
   still arriving, and the testbench then reports the slice as never
   received. The generators and the run tests switch back to validated
   mode before the end to avoid it.
-- Three mutants are neither killed nor proved equivalent, one more than
-  the two waivers that the requirements allow. M40 is proved inside the
-  cluster table and the event builder but only bounded to 10 cycles inside
-  the match core, M129 differs at the builder's port and is equivalent at
-  the lanes by reading only, and M146 makes a service frame overdue one
-  cycle early, which the ports cannot show. `make mutants-all` did not run
-  the table in one go on the current RTL. Its rows come from four parts on
-  the same RTL (`dv/mutants/README.rst`).
+- Two mutants are neither killed nor proved equivalent and are waived, the
+  most that the requirements allow. M40 is proved inside the cluster table
+  and the event builder but only bounded to 10 cycles inside the match
+  core, and M129 differs at the builder's port and is equivalent at the
+  lanes by reading only.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
   and ABC `dprove` instead of eqy or mcy, which the requirements name,
   because eqy's sat strategy passed partitions that hold a register
@@ -284,8 +266,9 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` takes about 22 minutes on three cores, 12 of them in the
-  ten horizon tasks and 4 in the table's numbering induction.
+- `make formal` took 1,242 s with one job in the two-core `.ci/run` and
+  1,005 s with two jobs on eight cores, most of it in the ten horizon
+  tasks and the table's numbering induction.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
@@ -319,14 +302,17 @@ weakness found by a test, a proof or by reading the design.
 - The horizon of a self-validation epoch takes the delay as zero, so its
   hits are kept for a fixed age of `L + W + 8` ticks whatever the epoch's
   own delay is, because a later epoch may use a shorter one.
-- Expiries caused by a release reach the monitor over up to 32 or 64 cycles.
-- The ports do not show when the block releases an old bank, only that it
-  lies between the completeness of the last claiming validation and the
-  arrival of its trailer. The reference model releases after the trailer,
-  so a switch or timestamp reset inside that gap would be expected refused
-  while the block may accept it. The generators keep 1,200 ticks between
-  the last old-epoch event and the next such request, and
-  `release_backlog` checks the refusal under an output backlog.
+- Expiries caused by a release reach the monitor over up to 32 cycles in a
+  double column and 73 in a strip group, and longer while the expiry scan
+  reports in the same cycles.
+- In the release gap (Epoch switches and the shadow lock) the reference
+  model follows the block only for a switch or a timestamp reset, whose
+  outcome `time_bus` shows. A shadow write, a VALIDATE while the old epoch
+  is the only one in validated mode, or a STATUS read inside the gap is
+  still decided as if the old bank were released with the last trailer, so
+  the generators keep such requests 1,200 ticks clear of the gap. While a
+  request waits for its tick, service frames may show one refusal more in
+  global counter 10 than the model has counted.
 - The reference model counts late, masked and no-epoch hits in the cycle of
   acceptance, about six cycles ahead of the block, so `mon_snapshot` pauses
   its hits around every low-half read.
@@ -348,8 +334,18 @@ weakness found by a test, a proof or by reading the design.
   counters read zero in their upper bits.
 - No test drives a monitor counter to its 24-bit saturation, and
   `fullload_2` sends no service frame while it measures latency.
-- The release is not specified to the cycle. Old-epoch hits accepted in
-  about the last two ticks before it are counted as no-epoch rather than
-  late, and strips or clusters dropped in the release cycle itself are
-  counted nowhere. Both come from reading the RTL and are not tested; by
-  the input-depth budget no old-epoch strip can still arrive then.
+- The release is not specified to the cycle. Old-epoch hits accepted just
+  before a release that the `D_fe + M_IN` wait fixes are counted as late,
+  as the specification says (`release_edge_hits`), but a release held by
+  the horizon is not tested at the tick.
+- Strips and clusters that a release drops in its own cycle are counted
+  (open clusters and a squashed drain as expired, a queued strip drop as
+  overflow), but no test reaches that cycle with such a strip, because by
+  the input-depth rule the last old-epoch cluster has left the strip group
+  by then. The counting is checked by reading only.
+- The service-frame checks know the cycle in which the framer takes a word
+  only within the specification's word-to-strobe bound at four lanes (the
+  strobes of the word's block and of the block eleven places before it), so
+  a frame that yields or leaves up to that many blocks off the deferral
+  rule can pass. The build cycle is pinned only where a test reads
+  MON_DATA_LO around it (`mon_service_clear`, `service_interval_change`).
