@@ -12,8 +12,9 @@ Units
 -----
 
 Each unit is one module in its own file. The double column and the strip
-group wrap the same three source modules, so the input checks, the match
-rule, the drop records and the readout queue are one design.
+group wrap the same four source modules (input checks, mask banks, release
+squash and readout), so the input checks, the match rule, the drop records
+and the readout queue are one design.
 
 .. list-table::
    :header-rows: 1
@@ -381,7 +382,8 @@ The table decides one request per tick, in this order: a self-validation, a
 run of lost VALIDATE tags, a VALIDATE, a slice of the old epoch index, a
 slice of the current one. A request takes a slot, or it is refused when the
 table is full (or, for a VALIDATE, when no live epoch is in validated mode).
-A refused request joins the run of its kind on the youngest slot. When that
+Lost tags never take a slot. A refused request, and every run of lost tags,
+joins the run of its kind on the youngest slot. When that
 slot has already been started by the builder, or the table is empty, the run
 opens a new run-only slot.
 
