@@ -16,9 +16,9 @@ Every top-level test plays a stimulus file through the front-end, command
 and serializer models of the testbench. The testbench reports every
 accepted hit and every command bit to the model and feeds every received
 word to the checker. Below overflow the checker compares word for word. The
-tests at the stated load (``fullload_1``, ``fullload_2``, the ``measure_``
-runs, ``reconfig_1``, ``monitor_fullload_1`` and the two triggerless tests)
-run in loss-covered mode instead. There every received hit must be
+tests at the stated load in validated mode (``fullload_1``, ``fullload_2``,
+the ``measure_`` runs, ``reconfig_1`` and ``monitor_fullload_1``) run in
+loss-covered mode instead. There every received hit must be
 expected, and every expected hit that is missing must be covered by a loss
 count of its source in that event. A refused validation that the model
 expected as an event is also accepted there, if its run word gives the full
@@ -172,8 +172,10 @@ only the other.
      - A reset in mid-traffic, with a pixel and a strip offered in the first
        cycle after it ends and an older hit captured before the reset and
        offered after it, which is late, and a reset of a quiet block. In
-       both the first SYNC frame starts in the first cycle after the reset,
-       and a command follows as soon as the line is locked
+       both the first SYNC frame starts in the first cycle after the reset.
+       The first command comes only after 24 SYNC frames (an ID read in
+       ``reset_alone``, a VALIDATE in ``corner_reset``), so the earliest
+       decode after a reset is left to ``reset_mid_traffic``
    * - ``self_validation``, ``self_validation_3``
      - Self-validation mode with the strip OR, masks and hold-off
    * - ``slices``, ``slices_3``
@@ -353,8 +355,8 @@ only the other.
        ticks and one tick before two switches in self-validation mode. The
        strip OR takes the mask of the epoch current at the pin tick
    * - ``reply_queue_full``
-     - Six register reads in consecutive frames behind a 250-hit event on
-       one lane. Four replies are queued, the fifth and sixth reads get no
+     - Six register reads in consecutive frames while three 250-hit events
+       leave on one lane. Four replies are queued, the fifth and sixth reads get no
        reply and count in global counter 11, and a later MON_DATA_HI is
        checked against the model
    * - ``corner_drop_order``
@@ -418,7 +420,14 @@ it with the expected message: a pixel of an off epoch inside that epoch's
 own window, in an event whose header names the off epoch and in one of the
 validated epoch after it, and a run word with a reason that none of its
 refusals had. The changed pixel is also written into the model's event, so
-only the window invariant can catch it.
+only the window invariant can catch it. It then plays ``release_gap``,
+``release_gap_ts_reset`` and ``release_gap_backlog`` with the model's words
+held back 5,000 ticks, as behind a slow lane, once with the request in the
+gap refused and once with it taken, and both runs must pass. Without the
+delay, ``release_gap`` must fail when the epoch index on ``time_bus`` is
+inverted at tick 3,500, where the switch is surely refused, or at tick
+7,000, where the requested switch is surely taken. These are the 12 runs of
+``make checker-test``.
 
 The command-line codes are checked apart from simulation by ``make
 slip-check``, which runs before the top-level tests. It reads the SYNC and
@@ -470,10 +479,11 @@ environment of every task are given in the Formal proofs document.
      - Induction
      - Every number of each kind enters and leaves once and in order, as an
        event or in a run
-   * - ``validation_table`` ``horizon``
-     - Bounded from reset
+   * - ``validation_table`` ``hz_base`` to ``hz_goals``
+     - Induction, in ten tasks
      - The horizon never passes the window start of a slot whose ``ne``
-       vector is not back, and never moves back
+       vector is not back, and never moves back, while every horizon
+       candidate lies less than 2^15 ticks behind the current tick
    * - ``handover`` ``prove`` and ``cover``
      - Induction, cover
      - Shadow lock, refusals, toggle on time, release only after
@@ -530,8 +540,9 @@ tree. A row runs its named test alone, and a row without one, or a listed
 survivor, runs the whole mutant suite, the unit tests first for the match
 core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
 tests at the 8 + 2 size. ``make mutants`` runs the CI subset, the 30 rows listed in
-``dv/mutants/ci_subset.txt`` (15 on control lines and 15 on data lines, over
-every unit), and ``make mutants-all`` runs the whole table. How the subset
+``dv/mutants/ci_subset.txt`` (15 on control lines and 15 on data lines, in
+20 files and every unit but the reconfiguration unit), and ``make
+mutants-all`` runs the whole table. How the subset
 was drawn is given in ``dv/mutants/README.rst``. A survivor must be
 listed with its reason in ``dv/mutants/survivors.txt``.
 
