@@ -356,9 +356,9 @@ only the other.
        strip OR takes the mask of the epoch current at the pin tick
    * - ``reply_queue_full``
      - Six register reads in consecutive frames while three 250-hit events
-       leave on one lane. Four replies are queued, the fifth and sixth reads get no
-       reply and count in global counter 11, and a later MON_DATA_HI is
-       checked against the model
+       leave on one lane. Four replies are queued, the fifth and sixth reads
+       get no reply and count in global counter 11, and a later MON_DATA_HI
+       is checked against the model
    * - ``corner_drop_order``
      - A double column and a strip group on a full cluster table each drop
        three hits in ``T`` order, then a large-ToT hit 100 and 45 ticks
@@ -422,8 +422,8 @@ validated epoch after it, and a run word with a reason that none of its
 refusals had. The changed pixel is also written into the model's event, so
 only the window invariant can catch it. It then plays ``release_gap``,
 ``release_gap_ts_reset`` and ``release_gap_backlog`` with the model's words
-held back 5,000 ticks, as behind a slow lane, once with the request in the
-gap refused and once with it taken, and both runs must pass. Without the
+held back 5,000 ticks, as behind a slow lane, once with each outcome of
+the request in the gap, and both runs must pass. Without the
 delay, ``release_gap`` must fail when the epoch index on ``time_bus`` is
 inverted at tick 3,500, where the switch is surely refused, or at tick
 7,000, where the requested switch is surely taken. These are the 12 runs of
