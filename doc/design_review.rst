@@ -139,7 +139,9 @@ First review
        the current tick, which ``mode_off_switch`` covers the same way.
        The discard of a hit whose index is no longer live is covered by
        ``monitor_service`` (an old-epoch hit that arrives long after the
-       release).
+       release) and ``release_edge_hits`` (old-epoch pixels accepted on
+       every tick around a release, counted as late before it and as
+       no-epoch discards from it on).
    * - R8
      - A VALIDATE lost to a CRC error or lock loss left a gap in the tags.
      - Broken invariant
@@ -156,15 +158,16 @@ First review
      - ``make pnr`` runs unit by unit at the 8 + 2 size from one
        configuration and SDC.
      - ``make synth`` reports cells per unit against the budget. The 8 + 2
-       build comes to about 3.5 times the planned 75,000 to 100,000 cells,
+       build comes to about 3.6 times the planned 75,000 to 100,000 cells,
        which is listed as a known issue in the README. Under ``make pnr``
-       the timebase, command decoder, reconfiguration unit, configuration
-       unit, event builder, output framer and the strip group's cluster
-       table meet every check at 8 + 2. The DC buffer and the monitor were
-       stopped in detailed routing, and the strip group's match core and the
-       validation table were stopped before detailed routing finished, so
-       the 8 + 2 build has not been shown to close timing. The README's
-       Layout section has the figures.
+       nine units meet every check at 8 + 2: the timebase, command decoder,
+       reconfiguration unit, configuration unit, event builder, output
+       framer, the strip group's cluster table, the DC buffer and the
+       monitor (the last three on RTL from before their last change). The
+       strip group's match core and the validation table have no routed
+       layout after two attempts each, so the 8 + 2 build has not been
+       shown to close timing. The README's Layout section has the
+       figures.
    * - R10
      - The event size rested on an unstated reading of the load. Taken as
        20 MHz of clusters, it put the 99th-percentile latency at 2.9 us, and
@@ -287,9 +290,13 @@ Second review
      - Broken invariant
      - Each slot has one run per validation kind with first number, count
        and a set of reason flags.
-     - ``corner_table_full`` (refused, lost and refused tags in one run) and
-       ``runs_two_kinds`` (a VALIDATE run and a slice run on one slot, sent
-       in kind order).
+     - ``corner_table_full`` (refused, lost and refused tags in one run),
+       ``runs_full_slices`` (a VALIDATE run and a slice run on one slot,
+       the slice run opened first and the VALIDATE run sent first) and
+       ``runs_three_kinds`` (runs of all three kinds on one slot, sent in
+       kind order). ``runs_two_kinds`` was meant for the two-kind case, but
+       its mode writes meet a locked shadow bank, so it carries VALIDATE
+       runs only.
 
 Code review
 -----------
