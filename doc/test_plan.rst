@@ -147,7 +147,10 @@ only the other.
    * - ``corner_strip_edge``
      - Eight strip clusters on the last tick of a window at short latency
    * - ``corner_strip_order``
-     - Strip clusters of two epochs with different ``D_fe`` in closing order
+     - Strip clusters on both sides of a switch that lowers ``D_fe`` from 900
+       to 320. The old-epoch cluster has the earlier ``T`` but closes about
+       530 ticks after the new-epoch one, and the event lists the clusters
+       of each group in closing order, the new-epoch cluster first
    * - ``corner_switch_open``
      - An epoch switch while old-epoch windows are open, with the last
        old-epoch hit accepted ``D_fe`` after its tick. Both epochs are
