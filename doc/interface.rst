@@ -168,12 +168,15 @@ Checks at acceptance, in this order:
    therefore counts as late too.
 
 A hit that passes is stored. The specification's input depth ``M_IN`` is
-16 ticks: a hit accepted at tick ``a`` can be matched from tick ``a + M_IN``
-on. A validation is broadcast to the sources only when its window is
-complete for every epoch that it claims, that is when the current tick in
-that epoch's timeline has reached ``V - L + D_fe + M_IN`` (a slice has its
-last tick in place of ``V - L``). A validation with a short latency
-therefore waits, and at the maximum latency it is complete on arrival.
+16 ticks: a hit with timestamp ``T`` is in its buffer and can be matched from
+tick ``T + D_fe + M_IN`` on, with the ``D_fe`` of its epoch. This also holds
+for a strip, which waits in its cluster until ``D_fe + CLUSTER_CLOSE`` ticks
+after ``T`` (see Strip clusters). A validation is broadcast to the sources
+only when its window is complete for every epoch that it claims, that is
+when the current tick in that epoch's timeline has reached ``V - L + D_fe +
+M_IN`` (a slice has its last tick in place of ``V - L``). A validation with
+a short latency therefore waits, and at the maximum latency it is complete
+on arrival.
 
 Epochs
 ------
@@ -363,7 +366,7 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
    * - 40
      - Reserved
    * - 39:32
-     - Epoch number of the epoch current when the validation was accepted
+     - Epoch number of the header's epoch (see Event composition)
    * - 31:16
      - Event number: the 6-bit tag for a VALIDATE, otherwise the kind's own counter
    * - 15:0
