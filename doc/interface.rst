@@ -280,9 +280,18 @@ Strips do not merge across strip groups.
 
 A strip is accepted at most ``D_fe`` ticks after its ``T`` (the late check),
 and its cluster closes ``D_fe + CLUSTER_CLOSE`` (4) ticks after ``T``, so a
-strip accepted on the last legal tick still joins it. At most eight clusters
-can be open in a group at once. A strip that needs a new cluster while eight
-are open is lost to overflow.
+strip accepted on the last legal tick still joins it.
+
+The cluster table of a group has eight entries. A strip reaches the table
+three cycles after its acceptance, and a strip that needs a new cluster
+while all eight entries are in use is lost to overflow. A cluster keeps its
+entry after it closes, until it leaves the table for the buffer. Closed
+clusters leave one per cycle without a gap, in the order given under
+Ordering, and each one in the cycle after its closing tick at the
+earliest. Its entry is free from the cycle after it leaves. For example,
+a cluster that closes alone on tick 1,000 leaves in cycle 1,001, so its
+entry can already take a strip accepted on tick 999. When eight clusters
+close on tick 1,000, the last of them leaves in cycle 1,008.
 
 Loss accounting
 ---------------
