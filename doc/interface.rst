@@ -168,12 +168,15 @@ Checks at acceptance, in this order:
    therefore counts as late too.
 
 A hit that passes is stored. The specification's input depth ``M_IN`` is
-16 ticks: a hit accepted at tick ``a`` can be matched from tick ``a + M_IN``
-on. A validation is broadcast to the sources only when its window is
-complete for every epoch that it claims, that is when the current tick in
-that epoch's timeline has reached ``V - L + D_fe + M_IN`` (a slice has its
-last tick in place of ``V - L``). A validation with a short latency
-therefore waits, and at the maximum latency it is complete on arrival.
+16 ticks: a hit with timestamp ``T`` is in its buffer and can be matched from
+tick ``T + D_fe + M_IN`` on, with the ``D_fe`` of its epoch. This also holds
+for a strip, which waits in its cluster until ``D_fe + CLUSTER_CLOSE`` ticks
+after ``T`` (see Strip clusters). A validation is broadcast to the sources
+only when its window is complete for every epoch that it claims, that is
+when the current tick in that epoch's timeline has reached ``V - L + D_fe +
+M_IN`` (a slice has its last tick in place of ``V - L``). A validation with
+a short latency therefore waits, and at the maximum latency it is complete
+on arrival.
 
 Epochs
 ------
@@ -277,9 +280,18 @@ Strips do not merge across strip groups.
 
 A strip is accepted at most ``D_fe`` ticks after its ``T`` (the late check),
 and its cluster closes ``D_fe + CLUSTER_CLOSE`` (4) ticks after ``T``, so a
-strip accepted on the last legal tick still joins it. At most eight clusters
-can be open in a group at once. A strip that needs a new cluster while eight
-are open is lost to overflow.
+strip accepted on the last legal tick still joins it.
+
+The cluster table of a group has eight entries. A strip reaches the table
+three cycles after its acceptance, and a strip that needs a new cluster
+while all eight entries are in use is lost to overflow. A cluster keeps its
+entry after it closes, until it leaves the table for the buffer. Closed
+clusters leave one per cycle without a gap, in the order given under
+Ordering, and each one in the cycle after its closing tick at the
+earliest. Its entry is free from the cycle after it leaves. For example,
+a cluster that closes alone on tick 1,000 leaves in cycle 1,001, so its
+entry can already take a strip accepted on tick 999. When eight clusters
+close on tick 1,000, the last of them leaves in cycle 1,008.
 
 Loss accounting
 ---------------
@@ -363,7 +375,7 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
    * - 40
      - Reserved
    * - 39:32
-     - Epoch number of the epoch current when the validation was accepted
+     - Epoch number of the header's epoch (see Event composition)
    * - 31:16
      - Event number: the 6-bit tag for a VALIDATE, otherwise the kind's own counter
    * - 15:0
