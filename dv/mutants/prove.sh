@@ -59,7 +59,14 @@ IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' 
 # top of both sides. Only the user's ports are compared.
 user=${args[1]:-$file}
 top=$(basename "$user" .sv)
-grep -qx "$user" rtl/mel.f || { echo "prove: $user is not in rtl/mel.f"; exit 3; }
+# A harness of several units is read after rtl/mel.f
+harness=
+case $user in
+  dv/mutants/harness/*.sv)
+    [ -f "$user" ] || { echo "prove: no harness $user"; exit 3; }
+    harness=$root/$user ;;
+  *) grep -qx "$user" rtl/mel.f || { echo "prove: $user is not in rtl/mel.f"; exit 3; } ;;
+esac
 
 work=$root/build/prove/$id
 [ "$user" != "$file" ] && work=$work-$top
@@ -88,7 +95,7 @@ left() {
 # nonzero power-up value could expose is outside the proof. setundef also
 # reads any x constant as zero, on both sides alike.
 for side in gold gate; do
-  sources=$(sed "s|^|$root/|" "$root/rtl/mel.f")
+  sources=$(sed "s|^|$root/|" "$root/rtl/mel.f"; echo $harness)
   if [ $side = gate ]; then
     sources=$(echo "$sources" | sed "s|^$root/$file\$|$work/gate.sv|")
     echo "$sources" | grep -qx "$work/gate.sv" || { echo "prove: $file is not in rtl/mel.f"; exit 3; }
