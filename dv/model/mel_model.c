@@ -1072,15 +1072,15 @@ static void place(mel_request *r, int64_t tick) {
     it->lanes_m1 = r->lanes_m1;
     it->v_ts = r->v_ts;
   }
+
   /*
-   * An old-epoch window that starts after the epoch ended holds no hit and
-   * only delays completeness, so it is left out unless it is the only claim.
+   * Every live epoch of the mode is claimed, also an old epoch whose window
+   * starts after its last tick. Such a window holds no hit, but the slot is
+   * complete only once it is, which can be well after the new epoch's.
    */
   for (int i = 0; i < num; i++) {
     mel_epoch *e = epoch_at(ids[i]);
-    int64_t start = r->v_abs - e->cfg.latency - e->cfg.window;
-    if (start < e->end_tick || (it->num_claims == 0 && i == num - 1))
-      make_claim(it, ids[i], start, e->cfg.window);
+    make_claim(it, ids[i], r->v_abs - e->cfg.latency - e->cfg.window, e->cfg.window);
   }
   mel_exp.global_count[0]++;
 }

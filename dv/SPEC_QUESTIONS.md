@@ -27,7 +27,7 @@
 
 19. Release of an old epoch. The model now releases on the first tick at which the bounds of the old epoch's mode have passed `X - 1` and no slot that claims a window of the old epoch starting before `X` is within eight ticks of its completeness. A VALIDATE placed after the switch can hold the release this way at short latency. For a self-validation epoch the bound takes `SELF_DELAY` as zero, as the Expiry horizon table says. The reconfiguration generator leaves 1,200 ticks after the latest of these bounds before it writes the shadow again.
 20. Masks at release. The model copies the active mask bank of every source into the shadow bank at release, as the Masks section says. Before this the model kept the old shadow masks, which no test had exercised.
-21. Old-epoch windows past the epoch's end. When a validation's window for the old epoch starts after the old epoch's last tick, the model leaves that epoch out of the claims. Such a window holds no hit, so only the completeness time can differ, and the model then finalizes the event no later than the chip can send it.
+21. Old-epoch windows past the epoch's end. The Validation kinds table has a VALIDATE or a self-validation claim every live epoch of its mode, with no exception for an old epoch whose window starts after that epoch's last tick. Such a window holds no hit and overlaps no drop record, because every old-epoch hit is stamped before `X`, but the slot is complete only once that window is, at `V - L + D_fe + M_IN` with the old epoch's values. The model used to leave the window out. After a switch that raised the latency it then had the event waiting several hundred ticks early, and a chip that sent a service frame in between failed the yield check. `switch_window_past_end` failed this way on the old rule. Service frame 23 was taken from cycle 9,409 while the model had event 12 waiting from cycle 9,391, and the event's old-epoch window (9,260 to 9,360 with `L` 0 and `D_fe` 320) makes it complete at 9,696. The model now claims every live epoch of the mode, and the test passes. The specification does not say what a claim means once the claimed epoch is released before the slot is complete, which can happen when the old latency is below `D_fe + M_IN`. The model then still waits for the window with the old epoch's `D_fe`, and the test keeps every such slot complete before the release.
 22. Self-validation hold-off across a switch. A hold-off started in one self-validation epoch is read as still running after a switch to another self-validation epoch. The reconfiguration test has such pairs, so a chip that restarts the hold-off at the switch would show a different number of self-validation events.
 23. Self-validation placed across a switch. The claims are made at pin tick plus 5 and the header epoch is taken at pin tick plus 3, so an event can hold hits of the epoch after its header's epoch. The checker accepts such a hit under that later epoch's window.
 24. Clamp of SLICE_LEN. The Register map says that bits not listed ignore writes and that a write to SLICE_LEN is clamped to 256 to 1,024, but not which comes first. The chip clamps the whole 16-bit value (writing 0x5A5A reads back 1,024), while the model keeps bits 10:0 first (0x5A5A gives 602). We read it as the chip does, because a user who writes a value above the range expects the upper limit. The register test writes only values up to 2,047 to SLICE_LEN until this is settled.
