@@ -413,6 +413,16 @@ only the other.
        epoch with ``D_fe`` 40, which the ``D_fe + M_IN`` wait fixes. Global
        counters 3 and 5 must count the hits before the release as late and
        the rest as no-epoch discards
+   * - ``switch_window_past_end``
+     - Two switches that raise the latency (``L`` 0 to 600, then ``L`` 0
+       with ``D_fe`` 600 to ``L`` 400), with hits of both epochs around
+       each. Each is followed by a VALIDATE whose old-epoch window straddles
+       the switch and two whose old-epoch window lies wholly after it while
+       the old epoch is still live. Such a slot is complete only once its
+       empty old-epoch window is, up to 587 ticks later than without that
+       window. Service frames run back to back on four lanes, so a frame
+       sent in that time must pass the yield check, and the event must not
+       arrive ahead of it
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -193,6 +193,7 @@ scripted release_gap release_gap 1
 scripted release_gap_ts_reset release_gap_ts_reset 1
 scripted release_gap_backlog release_gap_backlog 1
 scripted release_edge_hits release_edge 1
+scripted switch_window_past_end window_past_end 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -1668,5 +1668,61 @@ SCENARIOS['release_gap_ts_reset'] = scenario_release_gap_ts_reset
 SCENARIOS['release_gap_backlog'] = scenario_release_gap_backlog
 
 
+# VALIDATEs whose old-epoch window lies wholly after the old epoch's last
+# tick while that epoch is still live. The chip claims that window like any
+# other, so the slot is complete only at V - L + D_fe + M_IN of the old
+# epoch, almost 600 ticks after the new epoch's window alone would allow.
+# Service frames run back to back on four lanes, and the chip may send them
+# until then.
+#
+# Epoch 1 has L 0, W 100 and epoch 2 L 600, W 200, both with D_fe 320.
+# Epoch 3 has L 0, W 100, D_fe 600 and epoch 4 L 400, W 100, D_fe 320.
+# Epochs 1 and 3 stay live for at least 1,156 ticks after their last tick,
+# and every late VALIDATE below is complete before that.
+def scenario_window_past_end(stim):
+    stim.settings.append('reg_track 1')
+    switches = (1000, 9000, 12000, 16000)
+    banks = ([(LATENCY, 0), (WINDOW, 100), (LANES, 3)],
+             [(LATENCY, 600), (WINDOW, 200)],
+             [(LATENCY, 0), (WINDOW, 100), (DFE, 600)],
+             [(LATENCY, 400), (DFE, 320)])
+    writes_at = (None, 7700, 11400, 15100)
+
+    tick = stim.sync(0)
+    for at, bank, write_at in zip(switches, banks, writes_at):
+        tick = stim.writes(tick if write_at is None else write_at, bank)
+        stim.switch(tick, at)
+
+    # Background VALIDATEs stop well before each raising switch, and tags
+    # go out in line order
+    stim.traffic(1500, 17400, 0.02, 0.004)
+    background = ((2000, 8500), (10300, 15500))
+    late = ((9000, (9360, 9712)), (16000, (16160, 16480)))
+    for (start, end), (at, ticks) in zip(background, late):
+        stim.validations(start, end, 500)
+
+        # Hits of both epochs, one VALIDATE whose old window straddles the
+        # switch, then the late ones. The new-epoch window of the second
+        # late VALIDATE holds the new-epoch hits.
+        for index in range(8):
+            stim.pixel(at - 60 + 7 * index, 3 * index, index, 20)
+            stim.pixel(at + 11 * index, 3 * index + 1, index, 20)
+        stim.strip(at - 30, 1, 7, 15)
+        stim.strip(at + 40, 2, 12, 15)
+        stim.validate(at + 8)
+        for v in ticks:
+            stim.validate(v)
+
+    # Frames back to back around both switches
+    stim.write(8000, SVC_INTERVAL, 50)
+    stim.write(10500, SVC_INTERVAL, 0)
+    stim.write(15300, SVC_INTERVAL, 50)
+    stim.write(17400, SVC_INTERVAL, 0)
+    return 8000
+
+
+SCENARIOS['window_past_end'] = scenario_window_past_end
+
+
 if __name__ == '__main__':
     main()
