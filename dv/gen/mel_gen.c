@@ -150,22 +150,21 @@ static long timestamp_reset(void) {
 }
 
 /* Particles, with every pixel and strip dead from its hit until its offer */
-static void pixel(long t, int dc, int addr, int tot, int extra) {
-  if (pixel_busy[dc][addr] >= t) return;
-  pixel_busy[dc][addr] = t + tot + 2 + extra;
+static void particle(char kind, long *busy, long t, int source, int index, int tot, int extra) {
+  if (*busy >= t) return;
+  *busy = t + tot + 2 + extra;
   if (extra)
-    printf("P %ld %d %d %d %d\n", t, dc, addr, tot, extra);
+    printf("%c %ld %d %d %d %d\n", kind, t, source, index, tot, extra);
   else
-    printf("P %ld %d %d %d\n", t, dc, addr, tot);
+    printf("%c %ld %d %d %d\n", kind, t, source, index, tot);
+}
+
+static void pixel(long t, int dc, int addr, int tot, int extra) {
+  particle('P', &pixel_busy[dc][addr], t, dc, addr, tot, extra);
 }
 
 static void strip(long t, int group, int index, int tot, int extra) {
-  if (strip_busy[group][index] >= t) return;
-  strip_busy[group][index] = t + tot + 2 + extra;
-  if (extra)
-    printf("S %ld %d %d %d %d\n", t, group, index, tot, extra);
-  else
-    printf("S %ld %d %d %d\n", t, group, index, tot);
+  particle('S', &strip_busy[group][index], t, group, index, tot, extra);
 }
 
 static void particles(const knobs_t *k, long start, long end) {
