@@ -266,6 +266,12 @@ static long configure(const knobs_t *k) {
 /* The old epoch of a switch at x is released by this tick with every setting used here */
 static long released(long x) { return x + 32 + 1023 + LATENCY_DEFAULT + 1023 + 64; }
 
+/* Switch 100 ticks ahead and idle until the old epoch is released */
+static void switch_and_release(void) {
+  long x = epoch_switch(100);
+  idle_until(released(x));
+}
+
 /* Directed corner cases */
 
 /* One validation with the hit at each inclusive edge, one with the next ticks outside */
@@ -274,8 +280,7 @@ static void corner_edges(void) {
   int window = 20;
   reg_write(REG_LATENCY, latency);
   reg_write(REG_WINDOW, window);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long t = line_tick + 100;
   pixel(t - window - 1, 3, 10, 10, 0);
   pixel(t - window, 4, 11, 10, 0);
@@ -324,8 +329,7 @@ static void corner_late(void) {
   int window = 50;
   reg_write(REG_LATENCY, latency);
   reg_write(REG_WINDOW, window);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long t = line_tick + 100;
   pixel(t, 11, 1, 10, DFE_DEFAULT - 12);
   pixel(t, 12, 2, 10, DFE_DEFAULT - 11);
@@ -385,8 +389,7 @@ static void corner_reset(void) {
 static void corner_switch_open(void) {
   reg_write(REG_LATENCY, 300);
   reg_write(REG_WINDOW, 100);
-  long x1 = epoch_switch(100);
-  idle_until(released(x1));
+  switch_and_release();
   reg_write(REG_LATENCY, 50);
   reg_write(REG_WINDOW, 50);
   long x = epoch_switch(600);
@@ -407,8 +410,7 @@ static void corner_strip_edge(void) {
   int latency = 60;
   reg_write(REG_LATENCY, latency);
   reg_write(REG_WINDOW, 40);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long t = line_tick + 100;
   for (int i = 0; i < 8; i++) strip(t, 3, 2 * i + 1, 20, DFE_DEFAULT - 22 - (7 - i));
   pixel(t, 2, 2, 20, 0);
@@ -445,8 +447,7 @@ static void corner_table_full(void) {
   reg_write(REG_LATENCY, 0);
   reg_write(REG_WINDOW, 20);
   reg_write(REG_DFE, 1023);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   idle_until(line_tick + 300);
   long first = line_tick - origin;
   for (int i = 0; i < 16; i++) pixel(first + 16 * i - 10, i, i, 10, 0);
@@ -469,8 +470,7 @@ static void corner_long_queue(void) {
   int window = 1023;
   printf("CFG drain 60000\n");
   reg_write(REG_WINDOW, window);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long t = line_tick - origin + 100;
   for (int dc = 0; dc < 8; dc++)
     for (int i = 0; i < 32; i++) pixel(t + 2 * i, dc, 8 * i + dc, 4, 0);
@@ -516,8 +516,7 @@ static void corner_hit_cap(void) {
  */
 static void corner_strip_order(void) {
   reg_write(REG_DFE, 900);
-  long x1 = epoch_switch(100);
-  idle_until(released(x1));
+  switch_and_release();
   reg_write(REG_DFE, DFE_DEFAULT);
   long x = epoch_switch(200);
   strip(x - 20, 4, 3, 30, 0);
@@ -538,8 +537,7 @@ static void corner_strip_order(void) {
 static void corner_release_race(void) {
   reg_write(REG_MODE, 1);
   reg_write(REG_SLICE_LEN, 256);
-  long x1 = epoch_switch(100);
-  idle_until(released(x1));
+  switch_and_release();
   reg_write(REG_MODE, 0);
   long x = epoch_switch(200);
   for (int k = 0; k < 64; k++) {
@@ -560,8 +558,7 @@ static void corner_release_race(void) {
 static void corner_drop_order(void) {
   int window = 20;
   reg_write(REG_WINDOW, window);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long t = line_tick - origin + 100;
 
   /* Pixels: 32 stored, three dropped in order, then one older by ToT */
@@ -600,8 +597,7 @@ static void corner_self_release(void) {
   reg_write(REG_MODE, 2);
   reg_write(REG_SELF_DELAY, 110);
   reg_write(REG_SELF_HOLDOFF, 1023);
-  long x1 = epoch_switch(100);
-  idle_until(released(x1));
+  switch_and_release();
   reg_write(REG_LATENCY, 60);
   reg_write(REG_WINDOW, 40);
   reg_write(REG_SELF_DELAY, 70);
@@ -810,8 +806,7 @@ static void profile_self(const knobs_t *k) {
   reg_write(REG_MASK_ADDR, (64 + 2) << 8);
   reg_write(REG_MASK_DATA, 0x0001);
   reg_write(REG_MODE, 2);
-  long x = epoch_switch(100);
-  idle_until(released(x));
+  switch_and_release();
   long start = line_tick;
   particles(k, start, start + k->ticks);
   for (long t = start + 500; t < start + k->ticks; t += 3000) strip(t, 2, 0, 30, 0);
