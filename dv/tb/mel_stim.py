@@ -128,19 +128,21 @@ class Stimulus:
         self.used = set()
         return tick + cycles + 2
 
-    def traffic(self, start, end, pixel_rate, strip_rate):
+    # Poisson arrival ticks before end. The generator is lazy, so the
+    # caller's draws for a tick come before the next gap is drawn.
+    def arrivals(self, start, end, rate):
         tick = start
-        while pixel_rate > 0:
-            tick += int(self.rng.expovariate(pixel_rate)) + 1
+        while rate > 0:
+            tick += int(self.rng.expovariate(rate)) + 1
             if tick >= end:
-                break
+                return
+            yield tick
+
+    def traffic(self, start, end, pixel_rate, strip_rate):
+        for tick in self.arrivals(start, end, pixel_rate):
             self.pixel(tick, self.rng.randrange(self.num_dc), self.rng.randrange(256),
                        self.rng.randint(3, 120))
-        tick = start
-        while strip_rate > 0:
-            tick += int(self.rng.expovariate(strip_rate)) + 1
-            if tick >= end:
-                break
+        for tick in self.arrivals(start, end, strip_rate):
             self.strip(tick, self.rng.randrange(self.num_sg), self.rng.randrange(32),
                        self.rng.randint(3, 60))
 
