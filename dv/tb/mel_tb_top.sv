@@ -532,6 +532,19 @@ module mel_tb_top
            ));
   endfunction
 
+  // Copies of upset i's bit flipped in its cycle, or zero when an earlier
+  // upset of the list already stands for that bit and cycle
+  function automatic int upset_copies(int i);
+    int copies;
+    copies = 0;
+    foreach (upsets[j])
+    if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
+      if (j < i) return 0;
+      copies++;
+    end
+    return copies;
+  endfunction
+
   // Corrections the testbench caused before a tick
   // Every bit position flipped in one or two copies in a cycle counts once.
   function automatic longint upsets_before(longint tick);
@@ -539,16 +552,9 @@ module mel_tb_top
     count = 0;
     foreach (upsets[i]) begin
       int copies;
-      bit first;
       if (upsets[i].tick >= tick) break;
-      copies = 0;
-      first  = 1;
-      foreach (upsets[j])
-      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
-        copies++;
-        if (j < i) first = 0;
-      end
-      if (first && copies < 3) count++;
+      copies = upset_copies(i);
+      if (copies > 0 && copies < 3) count++;
     end
     return count;
   endfunction
@@ -560,20 +566,11 @@ module mel_tb_top
     foreach (upsets[i]) begin
       int field_bit;
       int field_addr;
-      int copies;
-      bit first;
       bit rewritten;
       if (upsets[i].tick >= tick || upsets[i].position < GlobalFieldBase) continue;
 
       // Two copies of one bit in one cycle, counted once
-      copies = 0;
-      first  = 1;
-      foreach (upsets[j])
-      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
-        copies++;
-        if (j < i) first = 0;
-      end
-      if (copies != 2 || !first) continue;
+      if (upset_copies(i) != 2) continue;
 
       // Global fields from the low end: SVC_MAX_DEFER, SVC_INTERVAL, COMP_FOCAL, COMP_GAMMA
       field_bit = upsets[i].position - GlobalFieldBase;
