@@ -962,57 +962,76 @@ module mel_tb_top
   // left the lanes by its due time, is built exactly one cycle after it
   // falls due.
 
-  // Due times under SVC_INTERVAL write w: every interval from first, before stop
-  function automatic bit svc_segment(int w, output longint first, output longint interval,
-                                     output longint stop);
+  // Due times under each SVC_INTERVAL write, every interval from first and
+  // before stop, and the due times found so far. Both are rebuilt when a
+  // write is added or a new segment starts.
+  typedef struct {
+    longint first;
+    longint interval;
+    longint stop;
+  } svc_segment_t;
+
+  svc_segment_t svc_segments             [$];
+  longint       svc_due_times            [$];
+  longint       svc_schedule_origin = -1;
+  int           svc_schedule_writes = -1;
+
+  function automatic void svc_schedule_update();
     longint last;
     longint previous;
-    bit in_segment;
+    if (svc_schedule_origin == seg_origin && svc_schedule_writes == svc_writes.size()) return;
+    svc_schedule_origin = seg_origin;
+    svc_schedule_writes = svc_writes.size();
+    svc_segments.delete();
+    svc_due_times.delete();
     last = -1;
     previous = 0;
-    in_segment = 0;
-    first = -1;
-    interval = 0;
-    stop = -1;
-    for (int i = 0; i <= w; i++) begin
+    foreach (svc_writes[i]) begin
+      svc_segment_t segment;
       longint n;
       n = svc_writes[i].tick + DecodeDelay;
-      in_segment = n >= seg_origin;
-      if (!in_segment) continue;
-      interval = longint'(svc_writes[i].interval);
-      stop = i + 1 < svc_writes.size() ? svc_writes[i+1].tick + DecodeDelay + 1 : Never;
-      if (interval == 0) begin
+      if (n < seg_origin) continue;
+      segment.interval = longint'(svc_writes[i].interval);
+      segment.stop = i + 1 < svc_writes.size() ? svc_writes[i+1].tick + DecodeDelay + 1 : Never;
+      if (segment.interval == 0) begin
         previous = 0;
         continue;
       end
       if (previous == 0) last = n;
-      first = last + interval > n + 1 ? last + interval : n + 1;
-      if (first < stop) last = first + (stop - 1 - first) / interval * interval;
-      previous = interval;
+      segment.first = last + segment.interval > n + 1 ? last + segment.interval : n + 1;
+      if (segment.first < segment.stop)
+        last = segment.first +
+            (segment.stop - 1 - segment.first) / segment.interval * segment.interval;
+      previous = segment.interval;
+      svc_segments.push_back(segment);
     end
-    return in_segment && interval != 0;
   endfunction
 
   // First due time at or after a cycle
   function automatic longint svc_due_from(longint from);
-    foreach (svc_writes[w]) begin
-      longint first;
-      longint interval;
-      longint stop;
+    svc_schedule_update();
+    foreach (svc_segments[i]) begin
+      svc_segment_t segment;
       longint due;
-      if (!svc_segment(w, first, interval, stop)) continue;
-      due = first;
-      if (due < from) due += (from - due + interval - 1) / interval * interval;
-      if (due < stop) return due;
+      segment = svc_segments[i];
+      due = segment.first;
+      if (due < from)
+        due += (from - due + segment.interval - 1) / segment.interval * segment.interval;
+      if (due < segment.stop) return due;
     end
     return -1;
   endfunction
 
   function automatic longint svc_due(int j);
-    longint due;
-    due = svc_due_from(seg_origin);
-    for (int i = 0; i < j && due >= 0; i++) due = svc_due_from(due + 1);
-    return due;
+    svc_schedule_update();
+    while (svc_due_times.size() <= j) begin
+      longint due;
+      if (svc_due_times.size() == 0) due = svc_due_from(seg_origin);
+      else if (svc_due_times[$] < 0) return -1;
+      else due = svc_due_from(svc_due_times[$] + 1);
+      svc_due_times.push_back(due);
+    end
+    return svc_due_times[j];
   endfunction
 
   // Latest cycle in which the next frame can be built
@@ -1180,10 +1199,9 @@ module mel_tb_top
     bit exact;
     sum   = 0;
     exact = 1;
-    due   = svc_due(0);
     for (int j = 0; ; j++) begin
-      if (j > 0 && due >= 0) due = svc_due_from(due + 1);
       if (j >= svc_received.size()) return sum;
+      due = svc_due(j);
       if (j > 0 && (due < 0 || svc_received[j-1].last < 0 || svc_received[j-1].last > due))
         exact = 0;
       if (svc_received[j].head <= n || (exact && due + 1 < n)) begin
