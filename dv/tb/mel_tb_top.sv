@@ -532,6 +532,19 @@ module mel_tb_top
            ));
   endfunction
 
+  // Copies of upset i's bit flipped in its cycle, or zero when an earlier
+  // upset of the list already stands for that bit and cycle
+  function automatic int upset_copies(int i);
+    int copies;
+    copies = 0;
+    foreach (upsets[j])
+    if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
+      if (j < i) return 0;
+      copies++;
+    end
+    return copies;
+  endfunction
+
   // Corrections the testbench caused before a tick
   // Every bit position flipped in one or two copies in a cycle counts once.
   function automatic longint upsets_before(longint tick);
@@ -539,16 +552,9 @@ module mel_tb_top
     count = 0;
     foreach (upsets[i]) begin
       int copies;
-      bit first;
       if (upsets[i].tick >= tick) break;
-      copies = 0;
-      first  = 1;
-      foreach (upsets[j])
-      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
-        copies++;
-        if (j < i) first = 0;
-      end
-      if (first && copies < 3) count++;
+      copies = upset_copies(i);
+      if (copies > 0 && copies < 3) count++;
     end
     return count;
   endfunction
@@ -560,20 +566,11 @@ module mel_tb_top
     foreach (upsets[i]) begin
       int field_bit;
       int field_addr;
-      int copies;
-      bit first;
       bit rewritten;
       if (upsets[i].tick >= tick || upsets[i].position < GlobalFieldBase) continue;
 
       // Two copies of one bit in one cycle, counted once
-      copies = 0;
-      first  = 1;
-      foreach (upsets[j])
-      if (upsets[j].tick == upsets[i].tick && upsets[j].position == upsets[i].position) begin
-        copies++;
-        if (j < i) first = 0;
-      end
-      if (copies != 2 || !first) continue;
+      if (upset_copies(i) != 2) continue;
 
       // Global fields from the low end: SVC_MAX_DEFER, SVC_INTERVAL, COMP_FOCAL, COMP_GAMMA
       field_bit = upsets[i].position - GlobalFieldBase;
@@ -965,57 +962,76 @@ module mel_tb_top
   // left the lanes by its due time, is built exactly one cycle after it
   // falls due.
 
-  // Due times under SVC_INTERVAL write w: every interval from first, before stop
-  function automatic bit svc_segment(int w, output longint first, output longint interval,
-                                     output longint stop);
+  // Due times under each SVC_INTERVAL write, every interval from first and
+  // before stop, and the due times found so far. Both are rebuilt when a
+  // write is added or a new segment starts.
+  typedef struct {
+    longint first;
+    longint interval;
+    longint stop;
+  } svc_segment_t;
+
+  svc_segment_t svc_segments             [$];
+  longint       svc_due_times            [$];
+  longint       svc_schedule_origin = -1;
+  int           svc_schedule_writes = -1;
+
+  function automatic void svc_schedule_update();
     longint last;
     longint previous;
-    bit in_segment;
+    if (svc_schedule_origin == seg_origin && svc_schedule_writes == svc_writes.size()) return;
+    svc_schedule_origin = seg_origin;
+    svc_schedule_writes = svc_writes.size();
+    svc_segments.delete();
+    svc_due_times.delete();
     last = -1;
     previous = 0;
-    in_segment = 0;
-    first = -1;
-    interval = 0;
-    stop = -1;
-    for (int i = 0; i <= w; i++) begin
+    foreach (svc_writes[i]) begin
+      svc_segment_t segment;
       longint n;
       n = svc_writes[i].tick + DecodeDelay;
-      in_segment = n >= seg_origin;
-      if (!in_segment) continue;
-      interval = longint'(svc_writes[i].interval);
-      stop = i + 1 < svc_writes.size() ? svc_writes[i+1].tick + DecodeDelay + 1 : Never;
-      if (interval == 0) begin
+      if (n < seg_origin) continue;
+      segment.interval = longint'(svc_writes[i].interval);
+      segment.stop = i + 1 < svc_writes.size() ? svc_writes[i+1].tick + DecodeDelay + 1 : Never;
+      if (segment.interval == 0) begin
         previous = 0;
         continue;
       end
       if (previous == 0) last = n;
-      first = last + interval > n + 1 ? last + interval : n + 1;
-      if (first < stop) last = first + (stop - 1 - first) / interval * interval;
-      previous = interval;
+      segment.first = last + segment.interval > n + 1 ? last + segment.interval : n + 1;
+      if (segment.first < segment.stop)
+        last = segment.first +
+            (segment.stop - 1 - segment.first) / segment.interval * segment.interval;
+      previous = segment.interval;
+      svc_segments.push_back(segment);
     end
-    return in_segment && interval != 0;
   endfunction
 
   // First due time at or after a cycle
   function automatic longint svc_due_from(longint from);
-    foreach (svc_writes[w]) begin
-      longint first;
-      longint interval;
-      longint stop;
+    svc_schedule_update();
+    foreach (svc_segments[i]) begin
+      svc_segment_t segment;
       longint due;
-      if (!svc_segment(w, first, interval, stop)) continue;
-      due = first;
-      if (due < from) due += (from - due + interval - 1) / interval * interval;
-      if (due < stop) return due;
+      segment = svc_segments[i];
+      due = segment.first;
+      if (due < from)
+        due += (from - due + segment.interval - 1) / segment.interval * segment.interval;
+      if (due < segment.stop) return due;
     end
     return -1;
   endfunction
 
   function automatic longint svc_due(int j);
-    longint due;
-    due = svc_due_from(seg_origin);
-    for (int i = 0; i < j && due >= 0; i++) due = svc_due_from(due + 1);
-    return due;
+    svc_schedule_update();
+    while (svc_due_times.size() <= j) begin
+      longint due;
+      if (svc_due_times.size() == 0) due = svc_due_from(seg_origin);
+      else if (svc_due_times[$] < 0) return -1;
+      else due = svc_due_from(svc_due_times[$] + 1);
+      svc_due_times.push_back(due);
+    end
+    return svc_due_times[j];
   endfunction
 
   // Latest cycle in which the next frame can be built
@@ -1183,10 +1199,9 @@ module mel_tb_top
     bit exact;
     sum   = 0;
     exact = 1;
-    due   = svc_due(0);
     for (int j = 0; ; j++) begin
-      if (j > 0 && due >= 0) due = svc_due_from(due + 1);
       if (j >= svc_received.size()) return sum;
+      due = svc_due(j);
       if (j > 0 && (due < 0 || svc_received[j-1].last < 0 || svc_received[j-1].last > due))
         exact = 0;
       if (svc_received[j].head <= n || (exact && due + 1 < n)) begin
