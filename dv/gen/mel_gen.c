@@ -512,7 +512,7 @@ static void corner_hit_cap(void) {
 /*
  * Strip clusters on both sides of a switch that lowers D_fe from 900 to
  * 320. The old-epoch cluster has the earlier T but closes about 530 ticks
- * after the new-epoch one, and the event must still list it first.
+ * after the new-epoch one, so the event lists it second.
  */
 static void corner_strip_order(void) {
   reg_write(REG_DFE, 900);

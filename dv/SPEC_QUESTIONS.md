@@ -51,3 +51,5 @@
 36. Strip OR mask, revised. The model now masks the prompt bits of pin tick `t` with the mask bank of the epoch current at `t`, as the Self-validation section says. Mode, `SELF_DELAY` and `SELF_HOLDOFF` still come from the epoch current at `t + 3`. This replaces reading 6.
 37. Release under an output backlog, revised. The Epochs section releases an old epoch once its horizon has passed `X - 1`, and a slot keeps its windows in the horizon until its nonempty bits are back from every source. The ports do not show when that happens, only that it lies between the slot's completeness and the arrival of its trailer. The model now holds the release until the checker has received every event that claims an old-epoch window starting before `X`, as well as the bounds of reading 19, so it refuses a switch, a timestamp reset or a shadow write that the chip surely refuses under a backlog. A request that arrives after the chip has released but before the last such trailer is still decided as refused, so the generators keep their 1,200-tick margin. This replaces the slot rule of reading 19 and the caveat of reading 32.
 38. Replies dropped on a full response queue. The Refusals table refuses a read when the four-entry response queue is full, gives no reply and counts it in global counter 11, and a refused MON_DATA_LO still takes its snapshot. When the queue is full is not visible at the ports, because the framer takes replies only between events. The checker therefore judges each reply when the next one arrives. It expects the reply while fewer than four earlier replies are still unreceived at its entry tick (read tick plus 3), and it expects no reply when four earlier replies entered after the header of one event arrived and that event's trailer arrived at least 1,024 ticks after the entry, so the framer was surely inside the event throughout. Otherwise it accepts either. Every reply it finds missing adds one to the model's count of global counter 11.
+39. Cluster table, revised. The Strip clusters section now gives the chip's timing: a closed cluster keeps its entry until it drains, one per cycle and no earlier than the cycle after its closing tick, and the entry is free from the cycle after it drains. The model keeps the rule of reading 4 and frees the entry for a strip accepted on the closing tick. The chip never drops a strip that the model stores. Where the chip stores a strip that the model dropped, the checker accepts the hit in loss-covered mode as one that may be present.
+40. Cluster order, revised. The model and the Event composition section list the clusters of a strip group in closing order, so an old-epoch cluster with the earlier `T` follows a new-epoch cluster that closed first (`corner_strip_order`). This replaces reading 8.
