@@ -38,6 +38,42 @@ def moved_line(file, line, row_id, table):
     return line + shift
 
 
+class LineError(Exception):
+    """The row's line cannot be found: status 1 when gone, 2 when ambiguous."""
+
+    def __init__(self, status, message):
+        super().__init__(message)
+        self.status = status
+
+
+def find_line(lines, line, old, row=None, file=None, table="dv/mutants/mutants.tsv"):
+    """Index of the row's line in lines, or LineError."""
+
+    def holds(index):
+        return 0 <= index < len(lines) and lines[index].strip() == old
+
+    # Where the history puts the line, if the line itself was not edited
+    if row and file:
+        moved = moved_line(file, line, row, table)
+        if moved is not None and holds(moved - 1):
+            return moved - 1
+
+    # Otherwise the text must stand on exactly one line near the drawn one,
+    # or failing that on exactly one line of the file. Two copies nearby are
+    # refused, because an edit above them can swap which one is meant.
+    near = [i for i in range(line - 1 - NEAR, line + NEAR) if holds(i)]
+    anywhere = [i for i in range(len(lines)) if holds(i)]
+    if len(near) == 1:
+        return near[0]
+    if len(near) > 1:
+        raise LineError(2, f"ambiguous: {len(near)} lines hold {old}")
+    if len(anywhere) == 1:
+        return anywhere[0]
+    if len(anywhere) > 1:
+        raise LineError(2, f"ambiguous: {len(anywhere)} lines hold {old}")
+    raise LineError(1, f"line gone: {old}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("path")
@@ -51,37 +87,11 @@ def main():
 
     path = Path(args.path)
     lines = path.read_text().splitlines(keepends=True)
-
-    def holds(index):
-        return 0 <= index < len(lines) and lines[index].strip() == args.old
-
-    index = None
-
-    # Where the history puts the line, if the line itself was not edited
-    if args.row and args.file:
-        moved = moved_line(args.file, args.line, args.row, args.table)
-        if moved is not None and holds(moved - 1):
-            index = moved - 1
-
-    # Otherwise the text must stand on exactly one line near the drawn one,
-    # or failing that on exactly one line of the file. Two copies nearby are
-    # refused, because an edit above them can swap which one is meant.
-    if index is None:
-        near = [i for i in range(args.line - 1 - NEAR, args.line + NEAR) if holds(i)]
-        anywhere = [i for i in range(len(lines)) if holds(i)]
-        if len(near) == 1:
-            index = near[0]
-        elif len(near) > 1:
-            print(f"ambiguous: {len(near)} lines hold {args.old}", file=sys.stderr)
-            sys.exit(2)
-        elif len(anywhere) == 1:
-            index = anywhere[0]
-        elif len(anywhere) > 1:
-            print(f"ambiguous: {len(anywhere)} lines hold {args.old}", file=sys.stderr)
-            sys.exit(2)
-        else:
-            print(f"line gone: {args.old}", file=sys.stderr)
-            sys.exit(1)
+    try:
+        index = find_line(lines, args.line, args.old, args.row, args.file, args.table)
+    except LineError as error:
+        print(error, file=sys.stderr)
+        sys.exit(error.status)
 
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + args.new + "\n"
