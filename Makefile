@@ -90,12 +90,13 @@ include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage.mk
 
-# Mutants, each planted in its own copy of the tree under build/mutants.
+# Mutants, each planted in its own copy of the tree under build/mutants, or
+# all of them in one copy behind a run-time selector (mutants-table).
 # The copies keep modules apart, one C++ file each, so that ccache reuses
 # every module that a mutant leaves alone.
 MUTANT_SIM := $(TB_BUILD)/mutant/Vmel_tb_top
 
-.PHONY: mutants mutants-all tb-mutant
+.PHONY: mutants mutants-all mutants-table mutants-schemata-check tb-mutant
 tb-mutant: $(MUTANT_SIM)
 
 # The old binary is removed so that a changed model library always relinks
@@ -109,3 +110,11 @@ mutants:
 
 mutants-all:
 	dv/mutants/run.sh
+
+mutants-table:
+	dv/mutants/run.sh --schemata
+
+# Outside CI: the table copy with the selector fixed to a row against that
+# row's own copy, in Yosys, for every row
+mutants-schemata-check:
+	python3 dv/mutants/schemata.py --check $(BUILD)/mutants/check $(if $(ROWS),--only $(ROWS))

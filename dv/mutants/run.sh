@@ -1,18 +1,23 @@
 #!/usr/bin/env bash
-# Runs mutants from mutants.tsv, each planted in its own copy of the tree
-# Usage: dv/mutants/run.sh [--subset] [--build-only] [id ...]
+# Runs mutants from mutants.tsv, each in its own copy of the tree or all
+# behind one selector (--schemata)
+# Usage: dv/mutants/run.sh [--subset] [--schemata] [--build-only] [id ...]
 set -u
 
 table=dv/mutants/mutants.tsv
 listed=dv/mutants/survivors.txt
+proofs=dv/mutants/proofs.txt
 out=${MUTANT_BUILD:-build/mutants}
 jobs=${JOBS:-2}
 subset=0
+schemata=0
 build_only=0
+proof_jobs=${PROOF_JOBS:-2}
 ids=()
 for arg in "$@"; do
   case $arg in
     --subset) subset=1 ;;
+    --schemata) schemata=1 ;;
     --build-only) build_only=1 ;;
     *) ids+=("$arg") ;;
   esac
@@ -97,14 +102,20 @@ make_stimulus() {
   done
 }
 
-# run_test <copy> <test>: prints pass, fail or timeout. A wall-clock
-# time-out is no kill, the testbench's own cycle watchdog is.
+# run_test <copy> <test> [selector]: prints pass, fail or timeout. A
+# wall-clock time-out is no kill, the testbench's own cycle watchdog is.
 run_test() {
-  local dir=$1 name=$2 status log
+  local dir=$1 name=$2 selector=${3:-} status log
+  local select_args=() unit_args=()
   mkdir -p "$dir/run"
   log=$dir/run/$name.log
+  if [ -n "$selector" ]; then
+    log=$dir/run/M$selector-$name.log
+    select_args=("+mutant=$selector")
+    unit_args=("UNIT_PLUSARGS=+mutant=$selector" "UNIT_LOGS=run/unit-M$selector")
+  fi
   if [ "$name" = unit_match_buffer ]; then
-    make -C "$dir" --no-print-directory unit-test BUILD=build JOBS=1 > "$log" 2>&1
+    make -C "$dir" --no-print-directory unit-test BUILD=build JOBS=1 "${unit_args[@]}" > "$log" 2>&1
     status=$?
     if grep -q '^FAIL ' "$log"; then
       echo fail
@@ -116,7 +127,7 @@ run_test() {
     return
   fi
   timeout 600 "$dir/build/tb/mutant/Vmel_tb_top" +name="$name" +seed=1 +stim="$out/stim/$name.stim" \
-    +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+1 "${select_args[@]}" > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then
     echo timeout
@@ -137,15 +148,20 @@ build_stamp() {
 BINARIES="build/tb/mutant/Vmel_tb_top build/unit/mb_d4/Vmel_match_buffer_tb
 build/unit/mb_d32/Vmel_match_buffer_tb build/unit/mb_d64/Vmel_match_buffer_tb"
 
-# copy <dir> [id]: a fresh copy of the tree with the row planted. The
-# simulations of the last run in <dir> are kept only when they were built
-# from exactly the same files.
+# copy <dir> [id]: a fresh copy of the tree with the row planted, or with
+# every row behind the selector when id is "schemata". The simulations of the
+# last run in <dir> are kept only when they were built from exactly the same
+# files.
 copy() {
   local dir=$1 id=${2:-} fresh=$1.new file line old new binary
   rm -rf "$fresh"
   mkdir -p "$fresh"
   git ls-files -z | xargs -0 cp --parents -t "$fresh"
-  if [ -n "$id" ]; then
+  if [ "$id" = schemata ]; then
+    python3 dv/mutants/schemata.py "$fresh" --table "$table" --plan "$fresh/schemata.plan" \
+      > "$fresh/apply.out" 2> "$fresh/apply.log"
+    echo $? > "$fresh/apply.status"
+  elif [ -n "$id" ]; then
     IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
     python3 dv/mutants/apply.py "$fresh/$file" "$line" "$old" "$new" --row "$id" --file "$file" \
       > "$fresh/apply.out" 2> "$fresh/apply.log"
@@ -255,6 +271,79 @@ run_one() {
   echo "$id SURVIVED $where (build ${build_time} s, test $((SECONDS - test_start)) s)"
 }
 
+# Status word of a listed survivor (proved or waived), empty when not listed
+listed_status() {
+  awk -v id="$1" '$1 == id { print $2; exit }' "$listed"
+}
+
+listed_reason() {
+  awk -v id="$1" '$1 == id { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$listed"
+}
+
+# A proved row counts only when every one of its proof commands exits 0.
+# The commands of one row run one after another, because prove.sh keeps one
+# work folder per row.
+run_proofs() {
+  local id=$1 arguments count=0 start=$SECONDS status
+  while read -r _ arguments; do
+    count=$((count + 1))
+    # shellcheck disable=SC2086
+    dv/mutants/prove.sh "$id" $arguments > "$out/$id.proof$count.log" 2>&1
+    status=$?
+    if [ $status -ne 0 ]; then
+      echo "$id UNPROVED prove.sh $id $arguments exited $status ($(tail -n 1 "$out/$id.proof$count.log"))"
+      return
+    fi
+  done < <(awk -v id="$id" '$1 == id' "$proofs")
+  if [ $count -eq 0 ]; then
+    echo "$id UNPROVED no proof command in $proofs"
+    return
+  fi
+  echo "$id PROVED by $count proof commands ($((SECONDS - start)) s)"
+}
+
+# A row behind the selector, run on the table copy's own simulations
+run_guarded() {
+  local id=$1 test=$2 where=$3 file=$4 tests name result test_start=$SECONDS
+  case $test in
+    -|survived*)
+      tests=$SUITE
+      [[ $file == rtl/mel_match_buffer.sv ]] && tests="unit_match_buffer $tests"
+      ;;
+    *) tests=$test ;;
+  esac
+  for name in $tests; do
+    result=$(run_test "$table_copy" "$name" "${id#M}")
+    case $result in
+      fail)
+        echo "$id KILLED $where by $name (test $((SECONDS - test_start)) s)"
+        return
+        ;;
+      timeout|error)
+        echo "$id ERROR $where $name ended by $result"
+        return
+        ;;
+    esac
+  done
+  echo "$id SURVIVED $where (test $((SECONDS - test_start)) s)"
+}
+
+# One row of the table run
+run_table_row() {
+  local id=$1 file test word where
+  IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  case $(listed_status "$id") in
+    proved) run_proofs "$id"; return ;;
+    waived) echo "$id WAIVED $(listed_reason "$id")"; return ;;
+  esac
+  IFS=$'\t' read -r _ word where _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table_copy/schemata.plan")
+  if [ "${word:-}" = guarded ]; then
+    run_guarded "$id" "$test" "$where" "$file"
+  else
+    run_one "$id"
+  fi
+}
+
 start=$SECONDS
 
 # The generator, model and stimulus come from the unmutated tree
@@ -263,41 +352,137 @@ if ! make --no-print-directory tb-gen > "$out/gen.log" 2>&1 || ! make_stimulus; 
   exit 1
 fi
 
-# The unmutated tree must pass every test, or no kill means anything
-base=$out/base
-copy "$base"
-if ! build "$base" tb-mutant "$jobs" > /dev/null || ! build "$base" unit-build "$jobs" > /dev/null; then
-  echo "mutants: the unmutated tree does not build"
-  exit 1
-fi
-tidy "$base"
-echo "unmutated tree built in $((SECONDS - start)) s"
+if [ $schemata -eq 1 ]; then
+  # Every row goes into one copy behind mel_mutant_pkg::active. Rows that
+  # schemata.py leaves out are run in their own copies below.
+  table_copy=$out/table
+  copy "$table_copy" schemata
+  case $(cat "$table_copy/apply.status") in
+    0|2) ;;
+    *) echo "mutants: schemata.py failed: $(tail -n 3 "$table_copy/apply.log")"; exit 1 ;;
+  esac
+  separate=$(awk -F'\t' '$2 != "guarded" { printf " %s (%s)", $1, $2 }' "$table_copy/schemata.plan")
+  echo "table copy planted, rows in copies of their own:${separate:- none}"
 
-# Only the tests that the chosen rows run need to pass here
-base_tests="unit_match_buffer $SUITE"
-named=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"; done | sort -u)
-if [ -n "$named" ] && ! grep -qE '^(-|survived)' <<< "$named"; then
-  base_tests=$(echo $named)
-fi
-
-if [ $build_only -eq 0 ]; then
-  for name in $base_tests; do
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-    { [ "$(run_test "$base" "$name")" = pass ] || echo "$name" > "$base/run/$name.failed"; } &
+  # The match-core unit testbenches are built only when a row needs them
+  unit_needed=0
+  for id in "${ids[@]}"; do
+    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    [ -n "$(listed_status "$id")" ] && continue
+    if [ "$test" = unit_match_buffer ] ||
+       { [[ $test == -* || $test == survived* ]] && [[ $file == rtl/mel_match_buffer.sv ]]; }; then
+      unit_needed=1
+    fi
   done
-  wait
-  if ls "$base"/run/*.failed > /dev/null 2>&1; then
-    echo "mutants: the unmutated tree fails $(cat "$base"/run/*.failed | tr '\n' ' ')"
+  build_start=$SECONDS
+  if ! build "$table_copy" tb-mutant "$jobs" > /dev/null ||
+     { [ $unit_needed -eq 1 ] && ! build "$table_copy" unit-build "$jobs" > /dev/null; }; then
+    echo "mutants: the table copy does not build, see $table_copy/build.log"
     exit 1
   fi
-  echo "unmutated tree passes, $((SECONDS - start)) s"
+  tidy "$table_copy"
+  echo "table copy built in $((SECONDS - build_start)) s"
+
+  # Selector 0 is the unmutated design and must pass every test that a row
+  # will run
+  base_tests=""
+  for id in "${ids[@]}"; do
+    [ -n "$(listed_status "$id")" ] && continue
+    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    case $test in
+      -|survived*)
+        base_tests="$base_tests $SUITE"
+        [[ $file == rtl/mel_match_buffer.sv ]] && base_tests="$base_tests unit_match_buffer"
+        ;;
+      *) base_tests="$base_tests $test" ;;
+    esac
+  done
+  base_tests=$(tr ' ' '\n' <<< "$base_tests" | awk 'NF && !seen[$1]++')
+  if [ $build_only -eq 0 ]; then
+    rm -f "$table_copy"/run/*.failed
+    test_start=$SECONDS
+    for name in $base_tests; do
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+      { [ "$(run_test "$table_copy" "$name" 0)" = pass ] || echo "$name" > "$table_copy/run/$name.failed"; } &
+    done
+    wait
+    if ls "$table_copy"/run/*.failed > /dev/null 2>&1; then
+      echo "mutants: selector 0 fails $(cat "$table_copy"/run/*.failed | tr '\n' ' ')"
+      exit 1
+    fi
+    echo "selector 0 passes $(wc -w <<< "$base_tests") tests in $((SECONDS - test_start)) s"
+  fi
+else
+  # The unmutated tree must pass every test, or no kill means anything
+  base=$out/base
+  copy "$base"
+  if ! build "$base" tb-mutant "$jobs" > /dev/null || ! build "$base" unit-build "$jobs" > /dev/null; then
+    echo "mutants: the unmutated tree does not build"
+    exit 1
+  fi
+  tidy "$base"
+  echo "unmutated tree built in $((SECONDS - start)) s"
+
+  # Only the tests that the chosen rows run need to pass here
+  base_tests="unit_match_buffer $SUITE"
+  named=$(for id in "${ids[@]}"; do awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"; done | sort -u)
+  if [ -n "$named" ] && ! grep -qE '^(-|survived)' <<< "$named"; then
+    base_tests=$(echo $named)
+  fi
+
+  if [ $build_only -eq 0 ]; then
+    for name in $base_tests; do
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+      { [ "$(run_test "$base" "$name")" = pass ] || echo "$name" > "$base/run/$name.failed"; } &
+    done
+    wait
+    if ls "$base"/run/*.failed > /dev/null 2>&1; then
+      echo "mutants: the unmutated tree fails $(cat "$base"/run/*.failed | tr '\n' ' ')"
+      exit 1
+    fi
+    echo "unmutated tree passes, $((SECONDS - start)) s"
+  fi
 fi
 
-for id in "${ids[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$id" > "$out/$id.result" &
-done
-wait
+if [ $schemata -eq 1 ] && [ $build_only -eq 0 ]; then
+  # Proofs run beside the tests, at most PROOF_JOBS at a time, because each
+  # can take a few GB. Rows in their own copies go next, since their builds
+  # take longest.
+  proved_ids=() own_ids=() guarded_ids=()
+  for id in "${ids[@]}"; do
+    if [ "$(listed_status "$id")" = proved ]; then
+      proved_ids+=("$id")
+    elif awk -F'\t' -v id="$id" '$1 == id && $2 == "guarded" { found = 1 } END { exit !found }' \
+         "$table_copy/schemata.plan"; then
+      guarded_ids+=("$id")
+    else
+      own_ids+=("$id")
+    fi
+  done
+  for ((chain = 0; chain < proof_jobs; chain++)); do
+    (
+      for ((index = chain; index < ${#proved_ids[@]}; index += proof_jobs)); do
+        run_table_row "${proved_ids[$index]}" > "$out/${proved_ids[$index]}.result"
+      done
+    ) &
+  done
+  chains=$(jobs -rp | wc -l)
+  for id in "${own_ids[@]}" "${guarded_ids[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge $((jobs + chains)) ]; do wait -n; done
+    run_table_row "$id" > "$out/$id.result" &
+  done
+  wait
+elif [ $schemata -eq 0 ]; then
+  for id in "${ids[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$id" > "$out/$id.result" &
+  done
+  wait
+fi
+if [ $schemata -eq 1 ] && [ $build_only -eq 1 ]; then
+  echo "mutants: table copy built, $((SECONDS - start)) s"
+  exit 0
+fi
 
 results=()
 for id in "${ids[@]}"; do
@@ -313,7 +498,7 @@ for id in "${ids[@]}"; do
   word=$(awk -v id="$id" 'NR == 1 && $1 == id { print $2 } NR > 1 { print "UNPARSED" }' \
     "$out/$id.result" 2> /dev/null | tail -1)
   case $word in
-    KILLED|SURVIVED|ERROR|NOBUILD|GONE|AMBIGUOUS) ;;
+    KILLED|SURVIVED|ERROR|NOBUILD|GONE|AMBIGUOUS|PROVED|UNPROVED|WAIVED) ;;
     BUILT) [ $build_only -eq 1 ] || word=UNPARSED ;;
     *) word=UNPARSED ;;
   esac
@@ -328,8 +513,9 @@ rows_with() {
 }
 
 status=0
-unfinished=$(rows_with ERROR AMBIGUOUS UNPARSED)
+unfinished=$(rows_with ERROR AMBIGUOUS UNPARSED UNPROVED)
 [ -n "$unfinished" ] && echo "mutants: rows that ended in error: $unfinished"
+[ -n "$(rows_with UNPROVED)" ] && echo "mutants: rows whose proof failed: $(rows_with UNPROVED)"
 [ -n "$(rows_with NOBUILD)" ] && echo "mutants: rows that do not build: $(rows_with NOBUILD)"
 [ -n "$(rows_with GONE)" ] && echo "mutants: rows whose line is gone: $(rows_with GONE)"
 errors=$(wc -w <<< "$unfinished")
@@ -343,29 +529,43 @@ if [ $build_only -eq 1 ]; then
   exit $status
 fi
 
-# A survivor passes only when survivors.txt lists it with a reason
+# A survivor passes only when survivors.txt lists it as proved or waived.
+# The table run proves a proved row and does not run a waived one. The other
+# runs take both listings as they stand, after the whole suite.
 killed=$(rows_with KILLED | wc -w)
-listed_count=0
+proved=$(rows_with PROVED | wc -w)
+waived=$(rows_with WAIVED | wc -w)
 unlisted=0
-waived=0
-for id in $(rows_with SURVIVED); do
-  reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print; exit }' "$listed")
-  if [ -n "$reason" ]; then
-    echo "$id survived, listed: $reason"
-    listed_count=$((listed_count + 1))
-    [[ $reason == waived* ]] && waived=$((waived + 1))
-  else
-    echo "$id survived and is not listed with a reason in $listed"
-    unlisted=$((unlisted + 1))
-    status=1
-  fi
+for id in $(rows_with WAIVED); do
+  echo "$id waived: $(listed_reason "$id")"
 done
+for id in $(rows_with SURVIVED); do
+  case $(listed_status "$id") in
+    proved)
+      echo "$id survived, listed as proved: $(listed_reason "$id")"
+      proved=$((proved + 1))
+      ;;
+    waived)
+      echo "$id survived, waived: $(listed_reason "$id")"
+      waived=$((waived + 1))
+      ;;
+    *)
+      echo "$id survived and is not listed as proved or waived in $listed"
+      unlisted=$((unlisted + 1))
+      status=1
+      ;;
+  esac
+done
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived rows waived, where at most two may be"
+  status=1
+fi
 
 if [ ${#ids[@]} -eq 0 ]; then
   echo "mutants: no rows to run"
   status=1
 fi
-echo "mutants: ${#ids[@]} rows, $killed killed, $listed_count survived and listed ($waived waived)," \
+echo "mutants: ${#ids[@]} rows, $killed killed, $proved proved, $waived waived," \
   "$unlisted survived and not listed, $errors error, $no_build no-build, $gone gone," \
   "$((SECONDS - start)) s"
 exit $status
