@@ -284,9 +284,10 @@ listed_reason() {
 # The commands of one row run one after another, because prove.sh keeps one
 # work folder per row.
 run_proofs() {
-  local id=$1 arguments count=0 start=$SECONDS status
+  local id=$1 arguments count=0 status command_start times=""
   while read -r _ arguments; do
     count=$((count + 1))
+    command_start=$SECONDS
     # shellcheck disable=SC2086
     dv/mutants/prove.sh "$id" $arguments > "$out/$id.proof$count.log" 2>&1
     status=$?
@@ -294,12 +295,13 @@ run_proofs() {
       echo "$id UNPROVED prove.sh $id $arguments exited $status ($(tail -n 1 "$out/$id.proof$count.log"))"
       return
     fi
+    times="$times $((SECONDS - command_start))"
   done < <(awk -v id="$id" '$1 == id' "$proofs")
   if [ $count -eq 0 ]; then
     echo "$id UNPROVED no proof command in $proofs"
     return
   fi
-  echo "$id PROVED by $count proof commands ($((SECONDS - start)) s)"
+  echo "$id PROVED by $count proof commands (s each:$times)"
 }
 
 # A row behind the selector, run on the table copy's own simulations

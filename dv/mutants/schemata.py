@@ -431,6 +431,7 @@ def check(table, row_ids, work):
     rows = {row["id"]: row for row in read_table(table)}
     chosen = row_ids or list(rows)
     failures = 0
+    checked = 0
     checked_files = set()
     started = time.time()
     for row_id in chosen:
@@ -438,14 +439,14 @@ def check(table, row_ids, work):
         file = row["file"]
         word, where = plan.get(row_id, ("missing", file))
         if word != "guarded":
-            print(f"{row_id} not checked, {word} at {where}")
+            print(f"{row_id} not checked, {word} at {where}", flush=True)
             continue
         plain = root.joinpath(file).read_text()
         lines = plain.splitlines(keepends=True)
         index = int(where.rsplit(":", 1)[1]) - 1
         top = module_of(root, file, lines, index)
         if top is None:
-            print(f"{row_id} FAILED, no module to check {file} in")
+            print(f"{row_id} FAILED, no module to check {file} in", flush=True)
             failures += 1
             continue
         schemata_text = planted.joinpath(file).read_text()
@@ -456,18 +457,20 @@ def check(table, row_ids, work):
             begin = time.time()
             verdict = equivalent(work, Path(file).stem + "-0", root, file, plain,
                                  schemata_text.replace(SELECTOR, "0"), top)
-            print(f"{file} selector 0 {verdict.upper()} in {top} ({time.time() - begin:.0f} s)")
+            print(f"{file} selector 0 {verdict.upper()} in {top} ({time.time() - begin:.0f} s)", flush=True)
             failures += verdict != "equivalent"
 
+        checked += 1
         mutated = list(lines)
         indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
         mutated[index] = indent + row["new"] + "\n"
         begin = time.time()
         verdict = equivalent(work, row_id, root, file, "".join(mutated),
                              schemata_text.replace(SELECTOR, row_id.lstrip("M")), top)
-        print(f"{row_id} {verdict.upper()} in {top} ({time.time() - begin:.0f} s)")
+        print(f"{row_id} {verdict.upper()} in {top} ({time.time() - begin:.0f} s)", flush=True)
         failures += verdict != "equivalent"
-    print(f"schemata check: {len(chosen)} rows, {failures} failed, {time.time() - started:.0f} s")
+    print(f"schemata check: {checked} rows and {len(checked_files)} files at selector 0 checked,"
+          f" {len(chosen) - checked} rows not checked, {failures} failed, {time.time() - started:.0f} s")
     return failures == 0
 
 
