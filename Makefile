@@ -96,7 +96,7 @@ include dv/coverage.mk
 # every module that a mutant leaves alone.
 MUTANT_SIM := $(TB_BUILD)/mutant/Vmel_tb_top
 
-.PHONY: mutants mutants-all mutants-table mutants-schemata-check tb-mutant
+.PHONY: mutants mutants-all mutants-table mutants-ci mutants-schemata-check tb-mutant
 tb-mutant: $(MUTANT_SIM)
 
 # The old binary is removed so that a changed model library always relinks
@@ -113,6 +113,11 @@ mutants-all:
 
 mutants-table:
 	dv/mutants/run.sh --schemata
+
+# The whole table as CI runs it, where the proofs marked outside in
+# dv/mutants/proofs.txt are left to mutants-table
+mutants-ci:
+	dv/mutants/run.sh --schemata --ci
 
 # Outside CI: the table copy with the selector fixed to a row against that
 # row's own copy, in Yosys, for every row

@@ -18,6 +18,7 @@ run_stage() {
   local stage=$1 jobs=$2 start=$SECONDS result target=$1 options=()
   case $stage in
     test) target=test-full ;;
+    mutants) target=mutants-ci ;;
     formal) options=(-j "$jobs") ;;
   esac
   # The second line of times is the CPU time of everything the stage ran

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs mutants from mutants.tsv, each in its own copy of the tree or all
 # behind one selector (--schemata)
-# Usage: dv/mutants/run.sh [--subset] [--schemata] [--build-only] [id ...]
+# Usage: dv/mutants/run.sh [--subset] [--schemata [--ci]] [--build-only] [id ...]
 set -u
 
 table=dv/mutants/mutants.tsv
@@ -11,6 +11,7 @@ out=${MUTANT_BUILD:-build/mutants}
 jobs=${JOBS:-2}
 subset=0
 schemata=0
+ci_scope=0
 build_only=0
 proof_jobs=${PROOF_JOBS:-2}
 ids=()
@@ -18,6 +19,7 @@ for arg in "$@"; do
   case $arg in
     --subset) subset=1 ;;
     --schemata) schemata=1 ;;
+    --ci) ci_scope=1 ;;
     --build-only) build_only=1 ;;
     *) ids+=("$arg") ;;
   esac
@@ -156,7 +158,14 @@ copy() {
   local dir=$1 id=${2:-} fresh=$1.new file line old new binary
   rm -rf "$fresh"
   mkdir -p "$fresh"
-  git ls-files -z | xargs -0 cp --parents -t "$fresh"
+  # In the table run a row of its own starts from the table copy with the
+  # selector at 0, so ccache serves every module that the row leaves alone
+  if [ $schemata -eq 1 ] && [ -n "$id" ] && [ "$id" != schemata ]; then
+    (cd "$table_copy" && git -C "$OLDPWD" ls-files | cat - <(echo rtl/mel_mutant_pkg.sv) |
+      xargs cp --parents -t "$fresh")
+  else
+    git ls-files -z | xargs -0 cp --parents -t "$fresh"
+  fi
   if [ "$id" = schemata ]; then
     python3 dv/mutants/schemata.py "$fresh" --table "$table" --plan "$fresh/schemata.plan" \
       > "$fresh/apply.out" 2> "$fresh/apply.log"
@@ -284,8 +293,18 @@ listed_reason() {
 # The commands of one row run one after another, because prove.sh keeps one
 # work folder per row.
 run_proofs() {
-  local id=$1 arguments count=0 status command_start times=""
-  while read -r _ arguments; do
+  local id=$1 scope arguments count=0 outside=0 status command_start times=""
+  while read -r _ scope arguments; do
+    case $scope in
+      ci) ;;
+      outside)
+        if [ $ci_scope -eq 1 ]; then
+          outside=$((outside + 1))
+          continue
+        fi
+        ;;
+      *) echo "$id UNPROVED scope '$scope' in $proofs is neither ci nor outside"; return ;;
+    esac
     count=$((count + 1))
     command_start=$SECONDS
     # shellcheck disable=SC2086
@@ -297,6 +316,10 @@ run_proofs() {
     fi
     times="$times $((SECONDS - command_start))"
   done < <(awk -v id="$id" '$1 == id' "$proofs")
+  if [ $outside -gt 0 ] && [ $count -eq 0 ]; then
+    echo "$id PROVED_OUTSIDE by $outside proof commands that run outside CI (make mutants-table)"
+    return
+  fi
   if [ $count -eq 0 ]; then
     echo "$id UNPROVED no proof command in $proofs"
     return
@@ -500,7 +523,7 @@ for id in "${ids[@]}"; do
   word=$(awk -v id="$id" 'NR == 1 && $1 == id { print $2 } NR > 1 { print "UNPARSED" }' \
     "$out/$id.result" 2> /dev/null | tail -1)
   case $word in
-    KILLED|SURVIVED|ERROR|NOBUILD|GONE|AMBIGUOUS|PROVED|UNPROVED|WAIVED) ;;
+    KILLED|SURVIVED|ERROR|NOBUILD|GONE|AMBIGUOUS|PROVED|PROVED_OUTSIDE|UNPROVED|WAIVED) ;;
     BUILT) [ $build_only -eq 1 ] || word=UNPARSED ;;
     *) word=UNPARSED ;;
   esac
@@ -536,6 +559,8 @@ fi
 # runs take both listings as they stand, after the whole suite.
 killed=$(rows_with KILLED | wc -w)
 proved=$(rows_with PROVED | wc -w)
+proved_outside=$(rows_with PROVED_OUTSIDE | wc -w)
+[ "$proved_outside" -gt 0 ] && echo "mutants: rows whose proofs run outside CI, not run here: $(rows_with PROVED_OUTSIDE)"
 waived=$(rows_with WAIVED | wc -w)
 unlisted=0
 for id in $(rows_with WAIVED); do
@@ -567,7 +592,9 @@ if [ ${#ids[@]} -eq 0 ]; then
   echo "mutants: no rows to run"
   status=1
 fi
-echo "mutants: ${#ids[@]} rows, $killed killed, $proved proved, $waived waived," \
+proved_text="$proved proved"
+[ "$proved_outside" -gt 0 ] && proved_text="$((proved + proved_outside)) proved ($proved_outside by proofs not run here)"
+echo "mutants: ${#ids[@]} rows, $killed killed, $proved_text, $waived waived," \
   "$unlisted survived and not listed, $errors error, $no_build no-build, $gone gone," \
   "$((SECONDS - start)) s"
 exit $status
