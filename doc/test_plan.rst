@@ -548,16 +548,22 @@ stream and from the model's placement of the event that the checker matched.
      - A refused epoch switch and a refused register access, from the
        counters read out at the end
 
-Each row of ``dv/mutants/mutants.tsv`` is planted in its own copy of the
-tree. A row runs its named test alone, and a row without one, or a listed
-survivor, runs the whole mutant suite, the unit tests first for the match
+CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
+One copy of the tree carries every row behind a run-time selector, and each
+row runs its named test on that copy's 8 + 2 testbench with the selector set
+to the row. A row that is fixed at elaboration (today M32, in a function
+that a parameter calls) is planted in a copy of its own. A row without a
+named test runs the whole mutant suite, the unit tests first for the match
 core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
-tests at the 8 + 2 size. ``make mutants`` runs the CI subset, the 30 rows listed in
+tests at the 8 + 2 size. A survivor must be listed in
+``dv/mutants/survivors.txt`` as proved or waived, with its reason. A proved
+row runs its proofs from ``dv/mutants/proofs.txt`` in CI, except M02 and
+M14, whose proofs of the full-size validation table take 20 to 30 minutes
+each and run in ``make mutants-table``. ``make mutants-all`` plants every
+row in a copy of its own, and ``make mutants`` does so for the 30 rows of
 ``dv/mutants/ci_subset.txt`` (15 on control lines and 15 on data lines, in
-20 files and every unit but the reconfiguration unit), and ``make
-mutants-all`` runs the whole table. How the subset
-was drawn is given in ``dv/mutants/README.rst``. A survivor must be
-listed with its reason in ``dv/mutants/survivors.txt``.
+18 files and every unit). ``dv/mutants/README.rst`` gives how the rows and
+the subset were drawn and how the selector is planted.
 
 Synthesis and timing
 --------------------
