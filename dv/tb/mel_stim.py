@@ -474,8 +474,9 @@ def scenario_runs(stim):
     tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
     stim.switch(tick, 800)
 
-    # Epoch 0 is released about 4,460 ticks after the switch
-    tick = stim.writes(5600, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
+    # Epoch 0 (L 4,095, W 332) keeps the shadow locked up to about tick
+    # 6,283, so the writes for the triggerless epoch must come after that
+    tick = stim.writes(6400, [(MODE, 1), (SLICE_LEN, 256), (DFE, 100)])
     triggerless_at = 7000
     stim.switch(tick, triggerless_at)
 
@@ -491,10 +492,12 @@ def scenario_runs(stim):
     stim.tag += 1
     tick = stim.validate(tick, source=1)
 
-    # Second and third slices refused, then one more VALIDATE
+    # One more VALIDATE between the second and third refused slices, which
+    # are placed at triggerless_at + 628 and + 884
     stim.validate(triggerless_at + 700)
 
-    # Back to validated mode, which ends the slices
+    # Back to validated mode, which ends the slices. Epoch 1 is released
+    # at about triggerless_at + 1,076.
     validated_at = triggerless_at + 5000
     tick = stim.writes(triggerless_at + 3000, [(MODE, 0), (DFE, 1023)])
     stim.switch(tick, validated_at)
