@@ -292,12 +292,11 @@ Second review
      - Each slot has one run per validation kind with first number, count
        and a set of reason flags.
      - ``corner_table_full`` (refused, lost and refused tags in one run),
-       ``runs_full_slices`` (a VALIDATE run and a slice run on one slot,
-       the slice run opened first and the VALIDATE run sent first) and
-       ``runs_three_kinds`` (runs of all three kinds on one slot, sent in
-       kind order). ``runs_two_kinds`` was meant for the two-kind case, but
-       its mode writes meet a locked shadow bank, so it carries VALIDATE
-       runs only.
+       ``runs_two_kinds`` and ``runs_full_slices`` (a VALIDATE run and a
+       slice run on one slot, the slice run opened first and the VALIDATE
+       run sent first, with the switch to triggerless mode at two different
+       ticks) and ``runs_three_kinds`` (runs of all three kinds on one slot,
+       sent in kind order).
 
 Code review
 -----------

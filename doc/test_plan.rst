@@ -231,11 +231,15 @@ only the other.
      - VALIDATEs while no live epoch is in validated mode, each refused
        with a no-epoch run
    * - ``runs_two_kinds``
-     - Meant to fill the table across a change from validated to triggerless
-       mode, but the mode writes meet a locked shadow bank (the old epoch is
-       released about 6,280 ticks in, after the writes), so every event
-       stays a VALIDATE and only VALIDATE runs are checked.
-       ``runs_full_slices`` covers the intended case
+     - Sixteen VALIDATEs at latency 0 and ``D_fe`` 1,023 fill the table
+       across a switch to triggerless mode at tick 7,000. The mode writes
+       go in after epoch 0 is released at tick 6,283, because the shadow is
+       locked until then. The youngest slot collects a refused slice, then
+       refused, lost and refused tags, then two more refused slices with
+       one more refused tag between them, so it opens its slice run first
+       and must still send its VALIDATE run first. After a switch back to validated mode, a burst of 17
+       VALIDATEs leaves a run alone on the youngest slot, and a register
+       read behind it is answered only when the run word closes that slot
    * - ``runs_three_kinds``
      - Sixteen self-validations (``SELF_DELAY`` equal to ``L``, ``D_fe``
        1,023) hold every slot. The youngest slot collects refused
