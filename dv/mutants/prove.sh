@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Sequential equivalence of one mutant with the unmutated design
-# Usage: dv/mutants/prove.sh [--depth N] [--minutes M] [-G NAME=VALUE ...] <id> [<user file>]
+# Usage: dv/mutants/prove.sh [--depth N] [--minutes M] [-G NAME=VALUE ...] [--invariant FILE] <id> [<user file>]
 #        dv/mutants/prove.sh --selftest
 set -u
 
@@ -10,6 +10,7 @@ table=$root/dv/mutants/mutants.tsv
 depth=20
 minutes=30
 params=()
+invariant=
 selftest=0
 args=()
 while [ $# -gt 0 ]; do
@@ -17,6 +18,8 @@ while [ $# -gt 0 ]; do
     --depth) depth=$2; shift 2 ;;
     --minutes) minutes=$2; shift 2 ;;
     -G) params+=("-G" "$2"); shift 2 ;;
+    --invariant) invariant=$(realpath -e "$2") || { echo "prove: no invariant file $2"; exit 3; }
+      shift 2 ;;
     --selftest) selftest=1; shift ;;
     -*) echo "prove: unknown option $1"; exit 3 ;;
     *) args+=("$1"); shift ;;
@@ -27,19 +30,34 @@ done
 # Each case must end in a counterexample. M37 and M89 are killed by the
 # suite, and M129 changes the builder's own sop output on the second run word
 # of a slot, so a pass or an undecided run of any of them means the check is
-# broken.
+# broken. M40 in the match core is run with every register compared and no
+# guard, which must break the invariant, because stage B keeps a different
+# index next to a marker.
 if [ $selftest -eq 1 ]; then
   status=0
   for case in "M37 rtl/prim/mel_fifo.sv" "M89 rtl/mel_source_readout.sv" \
-              "M129 rtl/mel_event_builder.sv"; do
-    read -r id user <<< "$case"
-    "$0" --depth "$depth" --minutes "$minutes" "$id" "$user"
-    rc=$?
-    if [ $rc -eq 1 ]; then
-      echo "prove selftest: $id disproved as expected"
+              "M129 rtl/mel_event_builder.sv" "M40 rtl/mel_match_buffer.sv /dev/null"; do
+    read -r id user unguarded <<< "$case"
+    if [ -z "$unguarded" ]; then
+      "$0" --depth "$depth" --minutes "$minutes" "$id" "$user"
+      rc=$?
+      if [ $rc -eq 1 ]; then
+        echo "prove selftest: $id disproved as expected"
+      else
+        echo "prove selftest: $id FAILED, exit status $rc where a counterexample was expected"
+        status=1
+      fi
     else
-      echo "prove selftest: $id FAILED, exit status $rc where a counterexample was expected"
-      status=1
+      mkdir -p "$root/build/prove"
+      "$0" --depth "$depth" --minutes "$minutes" --invariant "$unguarded" "$id" "$user" |
+        tee "$root/build/prove/selftest-$id.out"
+      rc=${PIPESTATUS[0]}
+      if [ $rc -eq 2 ] && grep -q "the invariant fails" "$root/build/prove/selftest-$id.out"; then
+        echo "prove selftest: $id breaks the unguarded invariant as expected"
+      else
+        echo "prove selftest: $id FAILED, exit status $rc where a broken invariant was expected"
+        status=1
+      fi
     fi
   done
   [ $status -eq 0 ] && echo "prove selftest: PASS" || echo "prove selftest: FAIL"
@@ -63,6 +81,7 @@ grep -qx "$user" rtl/mel.f || { echo "prove: $user is not in rtl/mel.f"; exit 3;
 
 work=$root/build/prove/$id
 [ "$user" != "$file" ] && work=$work-$top
+for ((i = 1; i < ${#params[@]}; i += 2)); do work=$work-${params[i]}; done
 rm -rf "$work"
 mkdir -p "$work"
 cp "$file" "$work/gate.sv"
@@ -107,6 +126,7 @@ rename $top $side
 hierarchy -top $side
 select -assert-mod-count 1 *
 tee -q -o $side.ports portlist $side
+$([ -n "$invariant" ] && printf 'expose -dff\ntee -q -o %s.state portlist %s' $side $side)
 write_rtlil $side.il
 EOF
   timeout -k 10 "$(left)" yosys -q -l $side.log $side.ys > /dev/null 2>&1 ||
@@ -114,11 +134,21 @@ EOF
 done
 sed -i 's/^module .*//' gold.ports gate.ports
 cmp -s gold.ports gate.ports || { echo "prove: $id changes the ports of $top"; exit 3; }
+if [ -n "$invariant" ]; then
+  sed -i "/^module /d" gold.state gate.state
+  sort -o gold.state gold.state
+  sort -o gate.state gate.state
+  cmp -s gold.state gate.state || { echo "prove: $id changes the registers of $top"; exit 3; }
+fi
 
 # Miter
 # Both sides share every input, and reset is forced low in the first cycle
 # and free afterwards. Every output of the top gets its own assertion.
-python3 - gold.ports > miter.sv << 'EOF' || { echo "prove: $id port list not understood"; exit 3; }
+# With an invariant, every register of the top is compared as well, and a
+# register named in the file only while its guard register is low.
+state=()
+[ -n "$invariant" ] && state=(gold.state "$invariant")
+python3 - gold.ports "${state[@]}" > miter.sv << 'EOF' || { echo "prove: $id miter not written"; exit 3; }
 import re, sys
 ports = []
 for text in open(sys.argv[1]).read().split("\n"):
@@ -135,6 +165,29 @@ if not outputs:
     sys.exit("top has no outputs")
 if "clk" not in names or "rst_n" not in names:
     sys.exit("top has no clk or rst_n, a fault in a combinational module is proved inside a user")
+
+# Registers and their guards
+registers = {}
+guards = {}
+if len(sys.argv) > 2:
+    for text in open(sys.argv[2]).read().split("\n"):
+        if not text.strip():
+            continue
+        found = re.fullmatch(r"(input|output) \[(\d+):0\] (\S+)", text.strip())
+        if not found or (found[1] == "input" and found[3] not in names):
+            sys.exit(f"unparsed register line: {text}")
+        if found[3] not in names:
+            registers[found[3]] = int(found[2]) + 1
+    for text in open(sys.argv[3]).read().split("\n"):
+        fields = text.split("#")[0].split()
+        if not fields:
+            continue
+        if len(fields) != 2 or fields[0] not in registers or registers.get(fields[1]) != 1:
+            sys.exit(f"invariant line names no register and one-bit guard register: {text}")
+        guards[fields[0]] = fields[1]
+labels = {name: "kept_" + re.sub(r"[^A-Za-z0-9_]", "_", name) for name in registers}
+if len(set(labels.values())) != len(labels):
+    sys.exit("two registers give the same assertion label")
 print("module prove_miter (")
 print(",\n".join(f"  input [{width - 1}:0] {name}" for width, name in inputs))
 print(");")
@@ -147,13 +200,22 @@ print("    running_q <= {running_q[0], side_rst_n};")
 print("  end")
 for width, name in outputs:
     print(f"  wire [{width - 1}:0] gold_{name}, gate_{name};")
+for name, width in registers.items():
+    print(f"  wire [{width - 1}:0] gold_{labels[name]}, gate_{labels[name]};")
 for side in ("gold", "gate"):
     connections = [f".{name}({'side_rst_n' if name == 'rst_n' else name})" for _, name in inputs]
     connections += [f".{name}({side}_{name})" for _, name in outputs]
+    # Flattened names such as u_core.head_q or queue_q[1] need escaping
+    connections += [f".\\{name} ({side}_{labels[name]})" for name in registers]
     print(f"  {side} u_{side} (" + ", ".join(connections) + ");")
 print("  always @* begin")
 for _, name in outputs:
     print(f"    differs_{name}: assert (gold_{name} == gate_{name});")
+for name in registers:
+    same = f"gold_{labels[name]} == gate_{labels[name]}"
+    if name in guards:
+        same = f"gold_{labels[guards[name]]} || {same}"
+    print(f"    {labels[name]}: assert ({same});")
 print("    out_of_reset: cover (running_q == 2'b11);")
 print("  end")
 print("endmodule")
@@ -245,6 +307,15 @@ report_difference() {
   timeout -k 10 "$(left)" sby -f trace.sby > trace.out 2>&1
   signal=$(grep -o 'failed assertion prove_miter.differs_[A-Za-z0-9_]*' trace/logfile.txt 2>/dev/null |
     sed 's/.*differs_//' | sort -u | paste -sd ' ')
+  register=$(grep -o 'failed assertion prove_miter.kept_[A-Za-z0-9_]*' trace/logfile.txt 2>/dev/null |
+    sed 's/.*kept_//' | sort -u | paste -sd ' ')
+
+  # A broken invariant is no difference at the ports
+  if [ "$(status_of trace)" = FAIL ] && [ -z "$signal" ] && [ -n "$register" ]; then
+    echo "$id not proved in $top: the invariant fails at step $1, where $register differs" \
+      "and no output does (trace in $work/trace/engine_0)"
+    exit 2
+  fi
   if [ "$(status_of trace)" != FAIL ] || [ -z "$signal" ]; then
     echo "prove: $id ABC found a difference at step $1, and replaying it gave $(status_of trace)," \
       "see $work/trace/logfile.txt"
@@ -265,7 +336,9 @@ if [ "$budget" -gt 30 ]; then
   timeout -k 10 "$budget" yosys-abc -c "read_aiger proof.aig; print_stats; dprove -v -T $((budget - 20))" \
     > dprove.log 2>&1
   if grep -qi "networks are equivalent" dprove.log; then
-    echo "$id equivalent in $top (proved by prove.sh: miter from reset, ABC dprove)"
+    method="ABC dprove"
+    [ -n "$invariant" ] && method="$method, invariant $(realpath --relative-to="$root" "$invariant")"
+    echo "$id equivalent in $top (proved by prove.sh: miter from reset, $method)"
     exit 0
   fi
   frame=$(grep -o 'was asserted in frame [0-9]*' dprove.log | head -n 1 | grep -o '[0-9]*$')
@@ -279,6 +352,11 @@ timeout -k 10 "$rest" yosys-abc -c "read_aiger proof.aig; bmc3 -v -F $depth -T $
   > bmc.log 2>&1
 frame=$(grep -o 'was asserted in frame [0-9]*' bmc.log | head -n 1 | grep -o '[0-9]*$')
 [ -n "$frame" ] && report_difference "$frame"
+if grep -qi "networks are not equivalent" dprove.log 2>/dev/null && [ -n "$invariant" ]; then
+  echo "$id not proved in $top: dprove found a failing assertion that the bounded search did" \
+    "not reach, and it may be the invariant, see $work/dprove.log"
+  exit 2
+fi
 if grep -qi "networks are not equivalent" dprove.log 2>/dev/null; then
   echo "$id not equivalent in $top: dprove found a difference that the bounded search did" \
     "not reach, see $work/dprove.log"
