@@ -324,7 +324,11 @@ run_proofs() {
     echo "$id UNPROVED no proof command in $proofs"
     return
   fi
-  echo "$id PROVED by $count proof commands (s each:$times)"
+  if [ $outside -gt 0 ]; then
+    echo "$id PROVED by $count proof commands (s each:$times), $outside more outside CI"
+  else
+    echo "$id PROVED by $count proof commands (s each:$times)"
+  fi
 }
 
 # A row behind the selector, run on the table copy's own simulations
