@@ -86,8 +86,8 @@ driven net), `unit-test` (the match-core testbench), `test` (`make
 test-full`, the command-line slip check and the top-level tests that need
 the full size, among them the load and reconfiguration measurements),
 `coverage` (the other top-level tests, on the 8 + 2 coverage build),
-`formal` and `mutants` (the 30-row CI subset of the mutant table). Each test
-runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
+`formal` and `mutants` (`make mutants-ci`, every row of the mutant table).
+Each test runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
 runs both shares of the top-level tests without the coverage report.
 
 `dv/ci.sh` builds the stimulus generator and the reference model first and
@@ -104,8 +104,19 @@ of cores that CI plans for, and `.ci/run` gives it every core that the
 process may use, so `taskset` limits it. The test plan is in
 `doc/test_plan.rst`.
 
+The mutant stage builds one copy of the tree that carries every row of the
+mutant table behind a run-time selector, as mcy does with Yosys `mutate
+-ctrl`, and runs each row's test with the selector set to that row. The
+product RTL never holds the selector. Rows listed as proved equivalent run
+their proofs instead, except the two proofs of the full-size validation
+table (M02 and M14, 20 to 30 minutes each), which run in `make
+mutants-table`. `dv/mutants/README.rst` gives the method and its checks.
+
 Outside CI, `make measure` runs the stated load on one and four lanes,
-`make mutants-all` runs every mutant, `make synth` synthesizes the 8 + 2
+`make mutants-table` runs the whole mutant table with every proof, `make
+mutants-all` plants every row in a copy of its own, `make
+mutants-schemata-check` proves in Yosys that the selector copy at each row
+is the same logic as that row's own copy, `make synth` synthesizes the 8 + 2
 top and four units at full size (the full-size total is composed unit by
 unit) and times every unit before placement, `make gls` checks
 the reset of the 8 + 2 netlist from X in Icarus, `make gls-test` runs
@@ -188,7 +199,7 @@ and SDC" says whether a row was measured on the unit's RTL as it is now.
 | `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_cluster_table` |
 | `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not routed after two attempts (the whole strip group, then its match core). The second was resumed from global routing and stopped at 10% of the first detailed-routing iteration, because it could not finish in the working time and the machine ran out of memory | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_sg_match_core` |
 | `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_monitor` | 16,509 | +1,377.2 ps | +5.3 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_monitor` |
+| `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_monitor` |
 | `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
