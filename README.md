@@ -156,8 +156,9 @@ again, and its two rows come from earlier RTL.
 | RTL line and branch coverage at 8 + 2 | 90% | 99.1% of lines, 97.6% of branches over the 33 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
-| Mutants, CI subset (30 rows in `dv/mutants/ci_subset.txt`, 15 control and 15 data) | every one killed or listed | 30 of 30 killed | `make mutants` |
-| Mutants, whole table of 151 rows | every one killed, or proved equivalent by eqy or mcy with at most two waived | one run of all 151 rows on the current RTL (`dv/mutants/README.rst`): 143 killed (M149 by the whole suite in a second pass, because its named test no longer kills it), 6 survived and proved equivalent by `dv/mutants/prove.sh` with a Yosys miter and ABC `dprove`, not eqy or mcy (M02, M14, M90, M91, M104, M118), 2 survived and waived (M40, M129) | `make mutants-all` |
+| Mutants, whole table in CI (153 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | one run before M35 and the M40 proofs joined the table: 145 killed, 5 proved by proofs run in the stage (M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 1 waived (M40, proved since), 1,097 s with two jobs (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. M02 took about 6 minutes on a lightly loaded machine and was undecided within 30 minutes twice on a loaded one | `make mutants-table`, `dv/mutants/prove.sh` |
+| Mutants, every row in a copy of its own | as above | one run of 151 rows on the RTL before M11, M35 and M97 came back: 142 killed and M149 killed by the whole suite in a second pass; `run.sh M11 M97` killed both with `corner_release_race`; the CI subset of 30 rows, 30 killed in 1,578 s with two jobs | `make mutants-all`, `make mutants` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 359,176 cells, 50,068 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +832.5 ps (`mel_validation_table` at full size), +996.4 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
@@ -257,11 +258,18 @@ weakness found by a test, a proof or by reading the design.
   still arriving, and the testbench then reports the slice as never
   received. The generators and the run tests switch back to validated
   mode before the end to avoid it.
-- Two mutants are neither killed nor proved equivalent and are waived, the
-  most that the requirements allow. M40 is proved inside the cluster table
-  and the event builder but only bounded to 10 cycles inside the match
-  core, and M129 differs at the builder's port and is equivalent at the
-  lanes by reading only.
+- CI does not rerun every mutant proof. The proofs of M02 and M14 on the
+  full-size validation table, and those of M40 in the 64-entry match core,
+  the double-column buffer and the strip group, take 5 to 30 minutes each,
+  and their time depends strongly on the load of the machine, so they run
+  in `make mutants-table` and the CI stage reports M02 and M14 as proved by
+  proofs it did not run. M02's proof was undecided within the 30 minutes
+  that `prove.sh` allows by default twice on a loaded machine, and proved in
+  about 6 minutes on a lightly loaded one.
+- The specification does not say what a slot's claim of an old epoch means
+  once that epoch is released before the slot is complete, which needs an
+  old latency below `D_fe + M_IN`. The reference model keeps waiting for the
+  window with the old epoch's `D_fe`, and no test reaches the case.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
   and ABC `dprove` instead of eqy or mcy, which the requirements name,
   because eqy's sat strategy passed partitions that hold a register
