@@ -128,8 +128,9 @@ only the other.
    * - ``cmderr_1``, ``cmderr_2``, ``cmd_errors_detail``
      - CRC errors (bit flips in 2% of IDLE and 8% of VALIDATE frames), two
        one-bit slips, register writes cut short by a VALIDATE, lock from
-       every bit offset, lock loss by four CRC errors, stray DATA frames and
-       the reserved opcode, with tag accounting and the error counters
+       every bit offset, lock loss by four CRC errors, stray DATA frames,
+       the reserved opcode and two switches back to back, of which at least
+       one is refused, with tag accounting and the error counters
    * - ``corner_wrap``
      - A window straddling the timestamp wrap
    * - ``corner_edges``

@@ -417,6 +417,11 @@ def scenario_cmd_errors(stim):
             stamp = stim.command(stamp + 100, [opcode_frame(OP_SWITCH), opcode_frame(OP_DATA, 1),
                                                validate_frame(stim.tag % 64)])
             stim.tag += 1
+        if step == 30:
+            # Two switches back to back, so at least one is refused: the
+            # first for its lead, or else the second for the lock it set
+            stamp = stim.switch(stamp + 100, 0x8000)
+            stamp = stim.switch(stamp, 0x8000)
     tick = stamp + 5000
     for counter in (0, 2, 6, 7, 8, 9, 10, 11):
         tick = stim.read_counter(tick, GLOBAL | counter)
