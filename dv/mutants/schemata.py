@@ -349,6 +349,12 @@ prep -top {top}
 flatten
 memory_map
 opt_clean
+design -save gold
+attrmap -remove src
+attrmap -modattr -remove src
+rename -enumerate
+write_rtlil {netlist}
+design -load gold
 rename {top} gold
 design -stash gold
 read_slang -D SYNTHESIS --ignore-assertions {parameters} --top {top} {gate}
@@ -369,27 +375,32 @@ equiv_induct
 equiv_status -assert
 """
 
-# The top level is checked at its smallest size, because its rows sit in
-# plain assignments and the full size takes far longer to read
-CHECK_PARAMETERS = {"mel_top": "-G NUM_DC=1 -G NUM_SG=1"}
+# The monitor and the validation table at the 8 + 2 size of the mutant
+# testbench, and the top at 1 + 1, because their full sizes take far too
+# long. A row checked at a reduced size must still change the netlist there.
+CHECK_PARAMETERS = {
+    "mel_top": "-G NUM_DC=1 -G NUM_SG=1",
+    "mel_monitor": "-G NUM_SRC=10 -G NUM_DC=8",
+    "mel_validation_table": "-G NUM_SRC=10 -G NUM_SG=2",
+}
 
 
-def module_of(root, file, lines, index):
-    """Top for the check: the file's own module, or for a package the smallest user of the function."""
+def modules_of(root, file, lines, index):
+    """Tops for the check: the file's own module, or for a package every user of the function, smallest first."""
     text = root.joinpath(file).read_text()
     match = re.search(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)", text, re.M)
     if match:
-        return match.group(1)
+        return [match.group(1)]
     function = enclosing_function(lines, index)
     if not function:
-        return None
+        return []
     users = []
     for path in root.joinpath("rtl").rglob("*.sv"):
         body = re.sub(r"//[^\n]*", "", path.read_text())
         found = re.search(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)", body, re.M)
         if found and re.search(rf"\b{function}\s*\(", body):
             users.append((path.stat().st_size, found.group(1)))
-    return min(users)[1] if users else None
+    return [name for _, name in sorted(users)]
 
 
 def equivalent(work, name, root, file, gold_text, gate_text, top):
@@ -402,14 +413,28 @@ def equivalent(work, name, root, file, gold_text, gate_text, top):
         folder.joinpath(f"{side}.sv").write_text(text)
         sides[side] = " ".join(str(folder / f"{side}.sv") if source == file else str(root / source)
                                for source in sources)
+    netlist = folder / "gold.il"
+    netlist.unlink(missing_ok=True)
     folder.joinpath("check.ys").write_text(CHECK_SCRIPT.format(
-        top=top, parameters=CHECK_PARAMETERS.get(top, ""), gold=sides["gold"], gate=sides["gate"]))
+        top=top, parameters=CHECK_PARAMETERS.get(top, ""), gold=sides["gold"], gate=sides["gate"],
+        netlist=netlist))
     try:
         result = subprocess.run(["yosys", "-q", "-l", str(folder / "check.log"), str(folder / "check.ys")],
                                 capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         return "timeout"
     return "equivalent" if result.returncode == 0 else "failed"
+
+
+def gold_netlist(folder):
+    """The gold side as Yosys elaborated it, or None when it is missing or names its folder."""
+    path = folder / "gold.il"
+    if not path.exists():
+        return None
+    text = path.read_text()
+    if str(folder) in text:
+        return None
+    return "".join(line for line in text.splitlines(keepends=True) if not line.startswith("autoidx "))
 
 
 def check(table, row_ids, work):
@@ -444,32 +469,60 @@ def check(table, row_ids, work):
         plain = root.joinpath(file).read_text()
         lines = plain.splitlines(keepends=True)
         index = int(where.rsplit(":", 1)[1]) - 1
-        top = module_of(root, file, lines, index)
-        if top is None:
+        tops = modules_of(root, file, lines, index)
+        if not tops:
             print(f"{row_id} FAILED, no module to check {file} in", flush=True)
             failures += 1
             continue
         schemata_text = planted.joinpath(file).read_text()
-
-        # Selector 0 against the unplanted file, once per file
-        if file not in checked_files:
-            checked_files.add(file)
-            begin = time.time()
-            verdict = equivalent(work, Path(file).stem + "-0", root, file, plain,
-                                 schemata_text.replace(SELECTOR, "0"), top)
-            print(f"{file} selector 0 {verdict.upper()} in {top} ({time.time() - begin:.0f} s)", flush=True)
-            failures += verdict != "equivalent"
-
-        checked += 1
         mutated = list(lines)
         indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
         mutated[index] = indent + row["new"] + "\n"
-        begin = time.time()
-        verdict = equivalent(work, row_id, root, file, "".join(mutated),
-                             schemata_text.replace(SELECTOR, row_id.lstrip("M")), top)
-        print(f"{row_id} {verdict.upper()} in {top} ({time.time() - begin:.0f} s)", flush=True)
+
+        # A package row moves on to the next larger user while its function
+        # is not elaborated, because a user may call it only in an assertion
+        for top in tops:
+            size = CHECK_PARAMETERS.get(top)
+            at = f"{top} at {size}" if size else top
+            suffix = "" if top == Path(file).stem else f"-{top}"
+
+            # Selector 0 against the unplanted file, once per file and top
+            plain_name = Path(file).stem + "-0" + suffix
+            if (file, top) not in checked_files:
+                checked_files.add((file, top))
+                begin = time.time()
+                verdict = equivalent(work, plain_name, root, file, plain,
+                                     schemata_text.replace(SELECTOR, "0"), top)
+                print(f"{file} selector 0 {verdict.upper()} in {at} ({time.time() - begin:.0f} s)",
+                      flush=True)
+                failures += verdict != "equivalent"
+
+            begin = time.time()
+            verdict = equivalent(work, row_id + suffix, root, file, "".join(mutated),
+                                 schemata_text.replace(SELECTOR, row_id.lstrip("M")), top)
+            seconds = time.time() - begin
+
+            # The planted line must change the elaborated netlist, or a reduced
+            # size may have left it out and the check above proved nothing
+            plain_netlist = gold_netlist(work / plain_name)
+            row_netlist = gold_netlist(work / (row_id + suffix))
+            if plain_netlist is None or row_netlist is None:
+                elaborated = "netlist missing"
+            elif plain_netlist == row_netlist:
+                elaborated = "line not in the netlist"
+            else:
+                elaborated = "line elaborated"
+            if verdict != "equivalent" or elaborated == "line elaborated" or (len(tops) == 1 and not size):
+                break
+            if top != tops[-1]:
+                print(f"{row_id} {elaborated} of {at}, trying the next user", flush=True)
+            else:
+                verdict = "not checked"
+
+        checked += verdict != "not checked"
+        print(f"{row_id} {verdict.upper()} in {at} ({seconds:.0f} s), {elaborated}", flush=True)
         failures += verdict != "equivalent"
-    print(f"schemata check: {checked} rows and {len(checked_files)} files at selector 0 checked,"
+    print(f"schemata check: {checked} rows and {len(checked_files)} selector 0 runs checked,"
           f" {len(chosen) - checked} rows not checked, {failures} failed, {time.time() - started:.0f} s")
     return failures == 0
 
