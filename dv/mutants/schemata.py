@@ -376,8 +376,8 @@ equiv_status -assert
 """
 
 # The monitor and the validation table at the 8 + 2 size of the mutant
-# testbench, and the top at 1 + 1, because their full sizes take far too
-# long. A row checked at a reduced size must still change the netlist there.
+# testbench and the top at 1 + 1, to keep the check short. A row checked at
+# a reduced size must still change the netlist there.
 CHECK_PARAMETERS = {
     "mel_top": "-G NUM_DC=1 -G NUM_SG=1",
     "mel_monitor": "-G NUM_SRC=10 -G NUM_DC=8",
