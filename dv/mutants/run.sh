@@ -140,6 +140,22 @@ run_test() {
   fi
 }
 
+# failing_tests <copy> <selector> <test>...: runs the tests JOBS at a time
+# and prints the names of those that do not pass
+failing_tests() {
+  local dir=$1 selector=$2 name
+  shift 2
+  mkdir -p "$dir/run"
+  rm -f "$dir"/run/*.failed
+  for name in "$@"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    # shellcheck disable=SC2086
+    { [ "$(run_test "$dir" "$name" $selector)" = pass ] || echo "$name" > "$dir/run/$name.failed"; } &
+  done
+  wait
+  cat "$dir"/run/*.failed 2> /dev/null | tr '\n' ' '
+}
+
 # Hash of everything that goes into the simulations of a copy
 build_stamp() {
   (cd "$1" && find rtl dv/tb dv/model dv/unit Makefile dv/*.mk syn/*.mk formal/*.mk -type f \
@@ -428,15 +444,11 @@ if [ $schemata -eq 1 ]; then
   done
   base_tests=$(tr ' ' '\n' <<< "$base_tests" | awk 'NF && !seen[$1]++')
   if [ $build_only -eq 0 ]; then
-    rm -f "$table_copy"/run/*.failed
     test_start=$SECONDS
-    for name in $base_tests; do
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-      { [ "$(run_test "$table_copy" "$name" 0)" = pass ] || echo "$name" > "$table_copy/run/$name.failed"; } &
-    done
-    wait
-    if ls "$table_copy"/run/*.failed > /dev/null 2>&1; then
-      echo "mutants: selector 0 fails $(cat "$table_copy"/run/*.failed | tr '\n' ' ')"
+    # shellcheck disable=SC2086
+    failed=$(failing_tests "$table_copy" 0 $base_tests)
+    if [ -n "$failed" ]; then
+      echo "mutants: selector 0 fails $failed"
       exit 1
     fi
     echo "selector 0 passes $(wc -w <<< "$base_tests") tests in $((SECONDS - test_start)) s"
@@ -460,13 +472,10 @@ else
   fi
 
   if [ $build_only -eq 0 ]; then
-    for name in $base_tests; do
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-      { [ "$(run_test "$base" "$name")" = pass ] || echo "$name" > "$base/run/$name.failed"; } &
-    done
-    wait
-    if ls "$base"/run/*.failed > /dev/null 2>&1; then
-      echo "mutants: the unmutated tree fails $(cat "$base"/run/*.failed | tr '\n' ' ')"
+    # shellcheck disable=SC2086
+    failed=$(failing_tests "$base" "" $base_tests)
+    if [ -n "$failed" ]; then
+      echo "mutants: the unmutated tree fails $failed"
       exit 1
     fi
     echo "unmutated tree passes, $((SECONDS - start)) s"
