@@ -134,10 +134,11 @@ ccache among them for the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
-`make formal` and `make mutants` come from one `.ci/run` of the current
-tree limited to two cores. `make mutants-all`, `make synth`, `make gls` and
-`make gls-test` ran separately on the same RTL. `make measure` was not run
-again, and its two rows come from earlier RTL.
+`make formal` and `make mutants-ci` come from `.ci/run` of the current
+tree limited to two cores, and the eight-core row from a second run.
+`make mutants-all`, `make mutants-schemata-check`, `make synth`, `make gls`
+and `make gls-test` ran separately on the same RTL. `make measure` was not
+run again, and its two rows come from earlier RTL.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -145,7 +146,7 @@ again, and its two rows come from earlier RTL.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 51 of 51 at full size (42 tests, the eight `fullload_2` runs and their pooled result), 33 of 33 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 33 of 33 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
@@ -156,7 +157,7 @@ again, and its two rows come from earlier RTL.
 | RTL line and branch coverage at 8 + 2 | 90% | 99.1% of lines, 97.6% of branches over the 33 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (153 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | one run before M35 and the M40 proofs joined the table: 145 killed, 5 proved by proofs run in the stage (M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 1 waived (M40, proved since), 1,097 s with two jobs (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Mutants, whole table in CI (154 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 2,569 s on one job beside the test stage in the two-core `.ci/run` (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. M02 took about 6 minutes on a lightly loaded machine and was undecided within 30 minutes twice on a loaded one | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | one run of 151 rows on the RTL before M11, M35 and M97 came back: 142 killed and M149 killed by the whole suite in a second pass; `run.sh M11 M97` killed both with `corner_release_race`; the CI subset of 30 rows, 30 killed in 1,578 s with two jobs | `make mutants-all`, `make mutants` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist) | `make mutants-schemata-check` |
@@ -166,7 +167,7 @@ again, and its two rows come from earlier RTL.
 | Top-level tests on the 2 + 1 netlist (152,124 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a checkout with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 87 minutes (5,237 s for the stages after a 4 s build of the generator and model): formal 1,242 s beside lint, elab, unit-test and coverage, then test 3,068 s beside the mutant subset 3,991 s; every stage passed, 105 passed and 0 failed | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured on the tree before the last edit of the mutant runner, which folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores | about 30 minutes | not measured to the end: a run of the same tree on a clean clone was stopped at 28 minutes, when every stage but the mutant subset had passed (test 1,434 s, formal 1,005 s, unit-test 555 s, coverage 458 s) and 25 of the 30 rows were killed | `.ci/run` (`make ci`) |
 
 ### Layout
