@@ -162,9 +162,9 @@ First review
        which is listed as a known issue in the README. Under ``make pnr``
        nine units meet every check at 8 + 2: the timebase, command decoder,
        reconfiguration unit, configuration unit, event builder, output
-       framer, the strip group's cluster table, the DC buffer and the
-       monitor (the last three on RTL from before their last change and
-       with the earlier SDC). The
+       framer, the monitor, the strip group's cluster table and the DC
+       buffer (the last two on RTL from before their last change and with
+       the earlier SDC). The
        strip group's match core and the validation table have no routed
        layout after two attempts each, so the 8 + 2 build has not been
        shown to close timing. The README's Layout section has the

@@ -243,12 +243,12 @@ weakness found by a test, a proof or by reading the design.
   iterations from there. The
   split strip group also leaves its input checks, drop FIFO, mask banks,
   prompt OR and readout queue out of both parts.
-- Five rows of the layout table were measured with the earlier SDC, whose
+- Four rows of the layout table were measured with the earlier SDC, whose
   50 ps hold uncertainty cost thousands of hold buffers (3,396 in the DC
   buffer and 6,377 in the validation table, from the resizer lines of their
-  `make pnr-unit` logs), all five on RTL that has changed since (the DC
-  buffer, the monitor, the cluster table, the strip group's match core and
-  the validation table). They have not been laid out again.
+  `make pnr-unit` logs), all four on RTL that has changed since (the DC
+  buffer, the cluster table, the strip group's match core and the
+  validation table). They have not been laid out again.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
