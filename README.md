@@ -135,7 +135,8 @@ Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
 `make formal` and `make mutants-ci` come from `.ci/run` of the current
-tree limited to two cores, and the eight-core row from a second run.
+tree limited to two cores, and the eight-core row from a second run of
+the tree after one more edit of the mutant runner, with the same results.
 `make mutants-all`, `make mutants-schemata-check`, `make synth`, `make gls`
 and `make gls-test` ran separately on the same RTL. `make measure` was not
 run again, and its two rows come from earlier RTL.
@@ -168,7 +169,7 @@ run again, and its two rows come from earlier RTL.
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured on the tree before the last edit of the mutant runner, which folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores | about 30 minutes | not measured to the end: a run of the same tree on a clean clone was stopped at 28 minutes, when every stage but the mutant subset had passed (test 1,434 s, formal 1,005 s, unit-test 555 s, coverage 458 s) and 25 of the 30 rows were killed | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 20 minutes (1,207 s for the stages after a 4 s build of the generator and model): test 1,074 s, mutant stage 1,203 s (all 154 rows), formal 676 s, coverage 264 s, and lint, elab and unit-test in 449 s beside them; every stage passed, 106 passed and 0 failed. A layout run stopped for the whole run kept 9 GB of memory and no core | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -221,11 +222,10 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- `.ci/run` limited to two cores takes 87 minutes, more than the 75 that
-  the CI budget allows a two-core machine (the limit of a CI run is 120).
-  The mutant subset runs on one job beside the test stage and took 3,991 s,
-  most of it building the 8 + 2 testbench for the unmutated tree and for
-  each row. The eight-core time was not measured to the end of a run.
+- `.ci/run` limited to two cores took 71 minutes, close to the 75 that the
+  CI budget allows a two-core machine. Its test stage alone took 50 minutes
+  on two jobs beside the mutant stage, most of it the eight `fullload_2`
+  runs, so one more long test at full size would take it past 75.
 - The 8 + 2 build synthesizes to 359,176 cells and 50,068 flops (`make
   synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
@@ -287,8 +287,8 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 1,242 s with one job in the two-core `.ci/run` and
-  1,005 s with two jobs on eight cores, most of it in the ten horizon
+- `make formal` took 1,260 s with one job in the two-core `.ci/run` and
+  676 s with two jobs on eight cores, most of it in the ten horizon
   tasks and the table's numbering induction.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
