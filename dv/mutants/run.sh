@@ -140,6 +140,31 @@ run_test() {
   fi
 }
 
+# row_tests <test> <file>: the tests a row runs. A named test runs alone. A
+# row without one, or listed as a survivor, runs the whole suite, the unit
+# tests first for the match core.
+row_tests() {
+  case $1 in
+    -|survived*)
+      [[ $2 == rtl/mel_match_buffer.sv ]] && echo unit_match_buffer
+      echo $SUITE
+      ;;
+    *) echo "$1" ;;
+  esac
+}
+
+# first_failure <copy> <selector> <test>...: runs the tests in order until
+# one does not pass, and prints its result and name, or nothing
+first_failure() {
+  local dir=$1 selector=$2 name result
+  shift 2
+  for name in "$@"; do
+    # shellcheck disable=SC2086
+    result=$(run_test "$dir" "$name" $selector)
+    [ "$result" = pass ] || { echo "$result $name"; return; }
+  done
+}
+
 # failing_tests <copy> <selector> <test>...: runs the tests JOBS at a time
 # and prints the names of those that do not pass
 failing_tests() {
@@ -254,15 +279,7 @@ run_one() {
   where=$(cat "$dir/apply.out")
   where=${where#"$dir.new/"}
 
-  # A named test runs alone. A row without one, or listed as a survivor,
-  # runs the whole suite, the unit tests first for the match core.
-  case $test in
-    -|survived*)
-      tests=$SUITE
-      [[ $file == rtl/mel_match_buffer.sv ]] && tests="unit_match_buffer $tests"
-      ;;
-    *) tests=$test ;;
-  esac
+  tests=$(echo $(row_tests "$test" "$file"))
 
   if [[ " $tests " == *" unit_match_buffer "* ]] ||
      { [ $build_only -eq 1 ] && [[ $file == rtl/mel_match_buffer.sv ]]; }; then
@@ -280,20 +297,13 @@ run_one() {
   fi
 
   test_start=$SECONDS
-  for name in $tests; do
-    result=$(run_test "$dir" "$name")
-    case $result in
-      fail)
-        echo "$id KILLED $where by $name (build ${build_time} s, test $((SECONDS - test_start)) s)"
-        return
-        ;;
-      timeout|error)
-        echo "$id ERROR $where $name ended by $result (build ${build_time} s)"
-        return
-        ;;
-    esac
-  done
-  echo "$id SURVIVED $where (build ${build_time} s, test $((SECONDS - test_start)) s)"
+  # shellcheck disable=SC2086
+  read -r result name < <(first_failure "$dir" "" $tests)
+  case ${result:-} in
+    fail) echo "$id KILLED $where by $name (build ${build_time} s, test $((SECONDS - test_start)) s)" ;;
+    '') echo "$id SURVIVED $where (build ${build_time} s, test $((SECONDS - test_start)) s)" ;;
+    *) echo "$id ERROR $where $name ended by $result (build ${build_time} s)" ;;
+  esac
 }
 
 # Status word of a listed survivor (proved or waived), empty when not listed
@@ -349,28 +359,14 @@ run_proofs() {
 
 # A row behind the selector, run on the table copy's own simulations
 run_guarded() {
-  local id=$1 test=$2 where=$3 file=$4 tests name result test_start=$SECONDS
-  case $test in
-    -|survived*)
-      tests=$SUITE
-      [[ $file == rtl/mel_match_buffer.sv ]] && tests="unit_match_buffer $tests"
-      ;;
-    *) tests=$test ;;
+  local id=$1 test=$2 where=$3 file=$4 name result test_start=$SECONDS
+  # shellcheck disable=SC2046
+  read -r result name < <(first_failure "$table_copy" "${id#M}" $(row_tests "$test" "$file"))
+  case ${result:-} in
+    fail) echo "$id KILLED $where by $name (test $((SECONDS - test_start)) s)" ;;
+    '') echo "$id SURVIVED $where (test $((SECONDS - test_start)) s)" ;;
+    *) echo "$id ERROR $where $name ended by $result" ;;
   esac
-  for name in $tests; do
-    result=$(run_test "$table_copy" "$name" "${id#M}")
-    case $result in
-      fail)
-        echo "$id KILLED $where by $name (test $((SECONDS - test_start)) s)"
-        return
-        ;;
-      timeout|error)
-        echo "$id ERROR $where $name ended by $result"
-        return
-        ;;
-    esac
-  done
-  echo "$id SURVIVED $where (test $((SECONDS - test_start)) s)"
 }
 
 # One row of the table run
@@ -409,16 +405,18 @@ if [ $schemata -eq 1 ]; then
   separate=$(awk -F'\t' '$2 != "guarded" { printf " %s (%s)", $1, $2 }' "$table_copy/schemata.plan")
   echo "table copy planted, rows in copies of their own:${separate:- none}"
 
-  # The match-core unit testbenches are built only when a row needs them
-  unit_needed=0
+  # Selector 0 is the unmutated design and must pass every test that a row
+  # will run. The match-core unit testbenches are built only when one of
+  # those is the unit test.
+  base_tests=""
   for id in "${ids[@]}"; do
-    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
     [ -n "$(listed_status "$id")" ] && continue
-    if [ "$test" = unit_match_buffer ] ||
-       { [[ $test == -* || $test == survived* ]] && [[ $file == rtl/mel_match_buffer.sv ]]; }; then
-      unit_needed=1
-    fi
+    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    base_tests="$base_tests $(row_tests "$test" "$file")"
   done
+  base_tests=$(tr ' ' '\n' <<< "$base_tests" | awk 'NF && !seen[$1]++')
+  unit_needed=0
+  grep -qx unit_match_buffer <<< "$base_tests" && unit_needed=1
   build_start=$SECONDS
   if ! build "$table_copy" tb-mutant "$jobs" > /dev/null ||
      { [ $unit_needed -eq 1 ] && ! build "$table_copy" unit-build "$jobs" > /dev/null; }; then
@@ -428,21 +426,6 @@ if [ $schemata -eq 1 ]; then
   tidy "$table_copy"
   echo "table copy built in $((SECONDS - build_start)) s"
 
-  # Selector 0 is the unmutated design and must pass every test that a row
-  # will run
-  base_tests=""
-  for id in "${ids[@]}"; do
-    [ -n "$(listed_status "$id")" ] && continue
-    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-    case $test in
-      -|survived*)
-        base_tests="$base_tests $SUITE"
-        [[ $file == rtl/mel_match_buffer.sv ]] && base_tests="$base_tests unit_match_buffer"
-        ;;
-      *) base_tests="$base_tests $test" ;;
-    esac
-  done
-  base_tests=$(tr ' ' '\n' <<< "$base_tests" | awk 'NF && !seen[$1]++')
   if [ $build_only -eq 0 ]; then
     test_start=$SECONDS
     # shellcheck disable=SC2086
