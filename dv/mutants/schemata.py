@@ -232,16 +232,26 @@ def enclosing_function(lines, index):
     return None
 
 
+MODULE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)", re.M)
+
+
+def rtl_sources(root):
+    """Every RTL file below root with its text, line comments removed."""
+    for path in sorted(root.joinpath("rtl").rglob("*.sv")):
+        yield path, re.sub(r"//[^\n]*", "", path.read_text())
+
+
+def calls(function, text):
+    return re.search(rf"\b{function}\s*\(", text) is not None
+
+
 def constant_callers(root, function):
     """Files that call the function in a parameter declaration."""
     callers = []
-    for path in sorted(root.joinpath("rtl").rglob("*.sv")):
-        text = re.sub(r"//[^\n]*", "", path.read_text())
-        for statement in text.split(";"):
-            if (re.search(r"\b(localparam|parameter)\b", statement)
-                    and re.search(rf"\b{function}\s*\(", statement)):
-                callers.append(str(path.relative_to(root)))
-                break
+    for path, text in rtl_sources(root):
+        if any(re.search(r"\b(localparam|parameter)\b", statement) and calls(function, statement)
+               for statement in text.split(";")):
+            callers.append(str(path.relative_to(root)))
     return callers
 
 
@@ -387,18 +397,16 @@ CHECK_PARAMETERS = {
 
 def modules_of(root, file, lines, index):
     """Tops for the check: the file's own module, or for a package every user of the function, smallest first."""
-    text = root.joinpath(file).read_text()
-    match = re.search(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)", text, re.M)
+    match = MODULE.search(root.joinpath(file).read_text())
     if match:
         return [match.group(1)]
     function = enclosing_function(lines, index)
     if not function:
         return []
     users = []
-    for path in root.joinpath("rtl").rglob("*.sv"):
-        body = re.sub(r"//[^\n]*", "", path.read_text())
-        found = re.search(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_]*)", body, re.M)
-        if found and re.search(rf"\b{function}\s*\(", body):
+    for path, text in rtl_sources(root):
+        found = MODULE.search(text)
+        if found and calls(function, text):
             users.append((path.stat().st_size, found.group(1)))
     return [name for _, name in sorted(users)]
 
