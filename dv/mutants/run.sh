@@ -316,8 +316,8 @@ listed_reason() {
 }
 
 # A proved row counts only when every one of its proof commands exits 0.
-# The commands of one row run one after another, because prove.sh keeps one
-# work folder per row.
+# The commands of one row run one after another, so that a row holds at
+# most one proof's memory at a time.
 run_proofs() {
   local id=$1 scope arguments count=0 outside=0 status command_start times=""
   while read -r _ scope arguments; do
