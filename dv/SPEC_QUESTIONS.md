@@ -1,3 +1,4 @@
+# Specification readings
 
 ## Reference model readings
 
@@ -53,3 +54,9 @@
 38. Replies dropped on a full response queue. The Refusals table refuses a read when the four-entry response queue is full, gives no reply and counts it in global counter 11, and a refused MON_DATA_LO still takes its snapshot. When the queue is full is not visible at the ports, because the framer takes replies only between events. The checker therefore judges each reply when the next one arrives. It expects the reply while fewer than four earlier replies are still unreceived at its entry tick (read tick plus 3), and it expects no reply when four earlier replies entered after the header of one event arrived and that event's trailer arrived at least 1,024 ticks after the entry, so the framer was surely inside the event throughout. Otherwise it accepts either. Every reply it finds missing adds one to the model's count of global counter 11.
 39. Cluster table, revised. The Strip clusters section now gives the chip's timing: a closed cluster keeps its entry until it drains, one per cycle and no earlier than the cycle after its closing tick, and the entry is free from the cycle after it drains. The model keeps the rule of reading 4 and frees the entry for a strip accepted on the closing tick. The chip never drops a strip that the model stores. Where the chip stores a strip that the model dropped, the checker accepts the hit in loss-covered mode as one that may be present.
 40. Cluster order, revised. The model and the Event composition section list the clusters of a strip group in closing order, so an old-epoch cluster with the earlier `T` follows a new-epoch cluster that closed first (`corner_strip_order`). This replaces reading 8.
+
+## Reference model readings, release gap
+
+41. STATUS and the bank registers in the tick before a switch. The Register map samples STATUS in cycle `n` but takes bits 1, 3 and 15:8, and the bank behind 0x10 to 0x1F, from the epoch state of tick `n + 1`. The model now does the same and counts a switch or timestamp reset that starts an epoch in tick `n + 1`. Bit 3 in the tick before a release still follows the model's own release tick, which the ports fix only when no slot holds the release.
+42. Requests in the release gap. The Epoch switches and the shadow lock section gives a switch or timestamp reset inside the release gap two allowed outcomes. The model takes a request to be in the gap when the old epoch's own bounds passed before the request tick, every slot that claims an old-epoch window starting before `X` was complete before it, and the checker has not yet received the trailer of one of them. It then keeps the lock set and counts nothing until the tick in which the new epoch would start (`X`, or the request tick plus 3 for a timestamp reset). The testbench hands over `time_bus` of every cycle through `mel_model_time_bus_seen`. A toggled epoch index in that tick means the request was accepted, and the model moves the old epoch's release to the request tick, moves the old-epoch hits it counted as late since then to the no-epoch counter, and starts the new epoch. Otherwise it counts the refusal in global counter 10. The testbench compares `time_bus` with the model in every cycle, so a toggle anywhere else, or a missing one, fails. While a request waits, a service frame may already show its refusal and those no-epoch hits. A release held back by a trailer now clears the lock at once instead of a tick later, because the block released before the trailer left. This replaces readings 3 and 13 and the last sentence of reading 37 for switches and timestamp resets. `release_backlog` places its switch and its first timestamp reset in the gap, so it now checks that STATUS follows the outcome rather than the refusal itself. A shadow write, a VALIDATE or a STATUS read inside the gap is still decided as if the release came with the trailer, and the generators keep them out of it.
+43. Late and no-epoch hits at the release. The Front-end interface discards a hit as no-epoch only when its index names no live epoch at acceptance, and an epoch is live up to its release. The model counts an old-epoch hit accepted before its release tick as late and one accepted in or after it as no-epoch, which is what the specification says. An earlier reading of the RTL suggested that the block counted such hits as no-epoch in about the last two ticks before its release. `release_edge_hits` accepts one old-epoch pixel per tick from six ticks before to four ticks after a release that the `D_fe + M_IN` wait fixes (an off epoch with `D_fe` 40), and the block counts six late and five no-epoch, as the model does. A release that the horizon holds is not tested at the tick, because the ports do not show its cycle.
