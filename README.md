@@ -83,8 +83,9 @@ It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
 driven net), `unit-test` (the match-core testbench), `test` (`make
-test-full`, the command-line slip check and the top-level tests that need
-the full size, among them the load and reconfiguration measurements),
+test-full`, which runs the command-line slip check, the checker self-tests
+and the top-level tests that need the full size, among them the load and
+reconfiguration measurements),
 `coverage` (the other top-level tests, on the 8 + 2 coverage build),
 `formal` and `mutants` (`make mutants-ci`, every row of the mutant table).
 Each test runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
@@ -108,9 +109,11 @@ The mutant stage builds one copy of the tree that carries every row of the
 mutant table behind a run-time selector, as mcy does with Yosys `mutate
 -ctrl`, and runs each row's test with the selector set to that row. The
 product RTL never holds the selector. Rows listed as proved equivalent run
-their proofs instead, except the two proofs of the full-size validation
-table (M02 and M14, 20 to 30 minutes each), which run in `make
-mutants-table`. `dv/mutants/README.rst` gives the method and its checks.
+their proofs instead. The proofs marked `outside` in `dv/mutants/proofs.txt`
+take too long for CI and run only in `make mutants-table`. These are M02 and
+M14 on the full-size validation table, and M40 in the 64-entry match core,
+the double-column buffer and the strip group. `dv/mutants/README.rst` gives
+the method and its checks.
 
 Outside CI, `make measure` runs the stated load on one and four lanes,
 `make mutants-table` runs the whole mutant table with every proof, `make
@@ -134,12 +137,14 @@ ccache among them for the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
-`make formal` and `make mutants-ci` come from `.ci/run` of the current
-tree limited to two cores, and the eight-core row from a second run of
-the tree after one more edit of the mutant runner, with the same results.
-`make mutants-all`, `make mutants-schemata-check`, `make synth`, `make gls`
-and `make gls-test` ran separately on the same RTL. `make measure` was not
-run again, and its two rows come from earlier RTL.
+`make formal` and `make mutants-ci` come from `.ci/run` limited to two
+cores, and the eight-core row from a second run after one more edit of the
+mutant runner, with the same results. Both ran on the RTL, testbench and
+tests as they are now. `make mutants`, `make mutants-schemata-check`, `make
+synth`, `make gls` and `make gls-test` ran separately on the same RTL. The
+mutant runner and `schemata.py` were restructured after all of these runs,
+and no mutant target has run since. `make mutants-all` and `make measure`
+were not run again, and their rows come from earlier RTL.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -168,7 +173,7 @@ run again, and its two rows come from earlier RTL.
 | Top-level tests on the 2 + 1 netlist (152,124 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured on the tree before the last edit of the mutant runner, which folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured before the edit of the mutant runner that folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 20 minutes (1,207 s for the stages after a 4 s build of the generator and model): test 1,074 s, mutant stage 1,203 s (all 154 rows), formal 676 s, coverage 264 s, and lint, elab and unit-test in 449 s beside them; every stage passed, 106 passed and 0 failed. A layout run stopped for the whole run kept 9 GB of memory and no core | `.ci/run` (`make ci`) |
 
 ### Layout
