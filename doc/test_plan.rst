@@ -431,30 +431,31 @@ only the other.
    * - ``hang_watchdog``
      - The testbench's own hang check
 
-The checker is itself checked by ``make checker-test``, which runs before
-the top-level tests. It plays scripted stimulus through the model alone,
-changes one word of the model's stream and requires the checker to fail on
-it with the expected message: a pixel of an off epoch inside that epoch's
-own window, in an event whose header names the off epoch and in one of the
-validated epoch after it, and a run word with a reason that none of its
-refusals had. The changed pixel is also written into the model's event, so
-only the window invariant can catch it. It then plays ``release_gap``,
-``release_gap_ts_reset`` and ``release_gap_backlog`` with the model's words
-held back 5,000 ticks, as behind a slow lane, once with each outcome of
-the request in the gap, and both runs must pass. Without the
+The checker is itself checked by ``make checker-test``, which ``make test``
+and ``make test-full`` run before their top-level tests. It plays scripted
+stimulus through the model alone, changes one word of the model's stream and
+requires the checker to fail on it with the expected message: a pixel of an
+off epoch inside that epoch's own window, in an event whose header names the
+off epoch and in one of the validated epoch after it, and a run word with a
+reason that none of its refusals had. The changed pixel is also written into
+the model's event, so only the window invariant can catch it. It then plays
+``release_gap``, ``release_gap_ts_reset`` and ``release_gap_backlog`` with
+the model's words held back 5,000 ticks, as behind a slow lane, once with
+each outcome of the request in the gap, and both runs must pass. Without the
 delay, ``release_gap`` must fail when the epoch index on ``time_bus`` is
 inverted at tick 3,500, where the switch is surely refused, or at tick
 7,000, where the requested switch is surely taken. These are the 12 runs of
 ``make checker-test``.
 
 The command-line codes are checked apart from simulation by ``make
-slip-check``, which runs before the top-level tests. It reads the SYNC and
-IDLE codes and the CRC inversion from ``mel_pkg``, checks that the model, the
-generator and the stimulus script use the same codes, shows that no read of
-two idle frames at a wrong offset and no stuck line passes the CRC, and walks
-the lock rules of the specification through every slip of 1 to 15 bits over
-every SYNC and IDLE mix. The walk is a model of those rules, not of the RTL.
-The decoder itself meets slips in ``cmd_slips`` and ``cmd_slips_2``.
+slip-check``, which the same two targets also run first. It reads the SYNC
+and IDLE codes and the CRC inversion from ``mel_pkg``, checks that the
+model, the generator and the stimulus script use the same codes, shows that
+no read of two idle frames at a wrong offset and no stuck line passes the
+CRC, and walks the lock rules of the specification through every slip of 1
+to 15 bits over every SYNC and IDLE mix. The walk is a model of those rules,
+not of the RTL. The decoder itself meets slips in ``cmd_slips`` and
+``cmd_slips_2``.
 
 Unit tests of the match core
 ----------------------------
@@ -562,13 +563,15 @@ named test runs the whole mutant suite, the unit tests first for the match
 core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
 tests at the 8 + 2 size. A survivor must be listed in
 ``dv/mutants/survivors.txt`` as proved or waived, with its reason. A proved
-row runs its proofs from ``dv/mutants/proofs.txt`` in CI, except M02 and
-M14, whose proofs of the full-size validation table take 20 to 30 minutes
-each and run in ``make mutants-table``. ``make mutants-all`` plants every
-row in a copy of its own, and ``make mutants`` does so for the 30 rows of
-``dv/mutants/ci_subset.txt`` (15 on control lines and 15 on data lines, in
-18 files and every unit). ``dv/mutants/README.rst`` gives how the rows and
-the subset were drawn and how the selector is planted.
+row runs its proofs from ``dv/mutants/proofs.txt`` in CI, except the proofs
+marked there as too long for CI, which run only in ``make mutants-table``.
+These are M02 and M14 on the full-size validation table, and M40 in the
+64-entry match core, the double-column buffer and the strip group. ``make
+mutants-all`` plants every row in a copy of its own, and ``make mutants``
+does so for the 30 rows of ``dv/mutants/ci_subset.txt`` (15 on control lines
+and 15 on data lines, in 18 files and every unit). ``dv/mutants/README.rst``
+gives how the rows and the subset were drawn and how the selector is
+planted.
 
 Synthesis and timing
 --------------------
