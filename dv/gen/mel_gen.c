@@ -272,15 +272,20 @@ static void switch_and_release(void) {
   idle_until(released(x));
 }
 
+/* New latency and window, switched in and released before the case goes on */
+static void timing_and_release(int latency, int window) {
+  reg_write(REG_LATENCY, latency);
+  reg_write(REG_WINDOW, window);
+  switch_and_release();
+}
+
 /* Directed corner cases */
 
 /* One validation with the hit at each inclusive edge, one with the next ticks outside */
 static void corner_edges(void) {
   int latency = 200;
   int window = 20;
-  reg_write(REG_LATENCY, latency);
-  reg_write(REG_WINDOW, window);
-  switch_and_release();
+  timing_and_release(latency, window);
   long t = line_tick + 100;
   pixel(t - window - 1, 3, 10, 10, 0);
   pixel(t - window, 4, 11, 10, 0);
@@ -327,9 +332,7 @@ static void corner_full_buffer(void) {
 static void corner_late(void) {
   int latency = 100;
   int window = 50;
-  reg_write(REG_LATENCY, latency);
-  reg_write(REG_WINDOW, window);
-  switch_and_release();
+  timing_and_release(latency, window);
   long t = line_tick + 100;
   pixel(t, 11, 1, 10, DFE_DEFAULT - 12);
   pixel(t, 12, 2, 10, DFE_DEFAULT - 11);
@@ -387,9 +390,7 @@ static void corner_reset(void) {
  * open. The last old-epoch hit is stamped on X - 1 and accepted D_fe later.
  */
 static void corner_switch_open(void) {
-  reg_write(REG_LATENCY, 300);
-  reg_write(REG_WINDOW, 100);
-  switch_and_release();
+  timing_and_release(300, 100);
   reg_write(REG_LATENCY, 50);
   reg_write(REG_WINDOW, 50);
   long x = epoch_switch(600);
@@ -408,9 +409,7 @@ static void corner_switch_open(void) {
 /* Eight strip clusters on the last tick of a window at short latency, the last accepted D_fe after T */
 static void corner_strip_edge(void) {
   int latency = 60;
-  reg_write(REG_LATENCY, latency);
-  reg_write(REG_WINDOW, 40);
-  switch_and_release();
+  timing_and_release(latency, 40);
   long t = line_tick + 100;
   for (int i = 0; i < 8; i++) strip(t, 3, 2 * i + 1, 20, DFE_DEFAULT - 22 - (7 - i));
   pixel(t, 2, 2, 20, 0);
