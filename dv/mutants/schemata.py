@@ -88,28 +88,28 @@ def difference(old_tokens, new_tokens):
     return prefix, suffix
 
 
-def balanced(token_texts):
+def nesting(token_texts):
+    """Each token with the bracket depth after it."""
     depth = 0
     for text in token_texts:
         if text in OPEN:
             depth += 1
         elif text in CLOSE:
             depth -= 1
-            if depth < 0:
-                return False
+        yield text, depth
+
+
+def balanced(token_texts):
+    depth = 0
+    for _, depth in nesting(token_texts):
+        if depth < 0:
+            return False
     return depth == 0
 
 
+# Brackets are never wanted, so the depth after a token is the one it stands at
 def top_level(token_texts, wanted):
-    depth = 0
-    for text in token_texts:
-        if text in OPEN:
-            depth += 1
-        elif text in CLOSE:
-            depth -= 1
-        elif depth == 0 and text in wanted:
-            return True
-    return False
+    return any(depth == 0 and text in wanted for text, depth in nesting(token_texts))
 
 
 def guard_group(numbers, old_line, new_text):
@@ -157,19 +157,16 @@ def split_statement(text):
     found = tokens(text)
     if not found or found[-1][0] != ";":
         return None
-    depth = 0
-    for index, (token, start, end) in enumerate(found):
-        if token in OPEN:
-            depth += 1
-        elif token in CLOSE:
-            depth -= 1
-        elif depth == 0 and token in ("=", "<="):
+    for index, (token, depth) in enumerate(nesting(token for token, _, _ in found)):
+        if depth != 0:
+            continue
+        if token in ("=", "<="):
             if index == 0 or found[0][0] in ("if", "for", "while", "case", "return"):
                 return None
             if found[index + 1:-1] == []:
                 return None
-            return text[:end], text[found[index + 1][1]:found[-1][1]].strip()
-        elif depth == 0 and token in ("?", "begin", "end"):
+            return text[:found[index][2]], text[found[index + 1][1]:found[-1][1]].strip()
+        if token in ("?", "begin", "end"):
             return None
     return None
 
