@@ -104,8 +104,10 @@ make_stimulus() {
   done
 }
 
-# run_test <copy> <test> [selector]: prints pass, fail or timeout. A
-# wall-clock time-out is no kill, the testbench's own cycle watchdog is.
+# run_test <copy> <test> [selector]: prints pass, fail, timeout or error. A
+# wall-clock time-out is no kill, the testbench's own cycle watchdog is. A
+# run fails only on the testbench's FAIL line or a failed assertion, so a
+# simulator crash is an error and not a kill.
 run_test() {
   local dir=$1 name=$2 selector=${3:-} status log
   local select_args=() unit_args=()
@@ -135,8 +137,10 @@ run_test() {
     echo timeout
   elif [ $status -eq 0 ] && grep -q '^PASS ' "$log"; then
     echo pass
-  else
+  elif grep -q -e '^FAIL ' -e ' Assertion failed in ' "$log"; then
     echo fail
+  else
+    echo error
   fi
 }
 

@@ -286,10 +286,6 @@ weakness found by a test, a proof or by reading the design.
   input the chip never produces. Each proof holds for the parameters it
   ran with. These are the full size, and only M129 is also proved at the
   8 + 2 size of the mutant suite.
-- The mutant runner counts a top-level run that does not end with status 0
-  and a PASS line as a kill, whatever stopped it, so a mutant that crashes
-  the simulator counts as killed. Only a wall-clock time-out is kept apart
-  as an error.
 - The validation-table horizon is proved by induction only at small
   sizes (five banks with compensations of 0 and 6 ticks, four slots, `D_fe`
   up to 7, slices from 4 ticks) and only while every horizon candidate lies
