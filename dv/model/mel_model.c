@@ -358,11 +358,19 @@ typedef struct {
   int old_live;
 } mel_epoch_view;
 
+static int claims_pending(int id);
+
 static mel_epoch_view epoch_next_tick(int64_t n) {
   mel_epoch_view view;
   view.idx = m.cur_idx;
   view.num = epoch_at(cur_epoch())->num;
-  view.old_live = live_at(m.epoch_of_idx[!m.cur_idx], n + 1);
+  int old = m.epoch_of_idx[!m.cur_idx];
+  view.old_live = live_at(old, n + 1);
+
+  /* A release that step() makes on tick n + 1 already shows */
+  mel_epoch *o = epoch_at(old);
+  if (view.old_live && o->live && o->release_earliest <= n + 1 && !claims_pending(old)) view.old_live = 0;
+
   for (int i = 0; i < m.num_actions; i++)
     if (m.actions[i].what == ACT_TOGGLE && m.actions[i].tick == n + 1) {
       view.idx = !view.idx;
@@ -1350,11 +1358,14 @@ static void validate_request(int64_t n, int fields, int64_t k) {
 
 /* Tick loop */
 static void run_actions(int64_t tick) {
-  /* A toggle goes first, so a request of the same tick sees the new epoch */
+  /*
+   * A toggle and the unlock after a release go first, so a request of the
+   * same tick sees the new epoch and a clear lock
+   */
   for (int pass = 0; pass < 2; pass++)
     for (int i = 0; i < m.num_actions;) {
       mel_action act = m.actions[i];
-      if (act.tick != tick || (pass == 0 && act.what != ACT_TOGGLE)) {
+      if (act.tick != tick || (pass == 0 && act.what != ACT_TOGGLE && act.what != ACT_UNLOCK)) {
         i++;
         continue;
       }
