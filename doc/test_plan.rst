@@ -428,6 +428,17 @@ only the other.
        window. Service frames run back to back on four lanes, so a frame
        sent in that time must pass the yield check, and the event must not
        arrive ahead of it
+   * - ``release_lock_edge``
+     - Thirty epochs, each ended by a timestamp reset, whose own bound fixes
+       the release tick ``r``: the ``D_fe + M_IN`` wait in mode off, the
+       validated bound at latency 0 and the self-validation bound at latency
+       300. The epoch's ``D_fe`` or window puts one request on an exact
+       tick: STATUS at ``r - 1`` to ``r + 2``, and a shadow write, a switch
+       and a timestamp reset at ``r`` and ``r + 1``. STATUS must show the old
+       epoch gone from ``r - 1`` on and the lock clear from ``r + 1``, a
+       request at ``r`` must be refused and one at ``r + 1`` carried out, and
+       two old-index pixels accepted at ``r - 1`` and ``r`` must count as
+       late and as a no-epoch discard
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -1734,5 +1734,80 @@ def scenario_window_past_end(stim):
 SCENARIOS['window_past_end'] = scenario_window_past_end
 
 
+# Requests in the ticks around a release that the ports fix. Each round ends
+# the current epoch with a timestamp reset, and that epoch's own bound gives
+# its release tick r: the D_fe + M_IN wait in mode off, the validated
+# horizon bound at latency 0 or the self-validation bound at latency 300.
+# Its D_fe or window puts one probe exactly on r + offset: a STATUS read, a
+# shadow write, a switch or a timestamp reset. No validation claims the old
+# epoch, so nothing else holds the release. Two old-index pixels stamped on
+# the epoch's last tick are accepted on r - 1 and r.
+def scenario_release_lock_edge(stim):
+    # Ticks from the first frame of a command to the units, and to the first
+    # tick after a timestamp reset
+    one_frame, three_frames, reset_first = 20, 52, 23
+
+    # Bank of the epoch to release, so that r + offset lands on the frame grid
+    def bank(kind, offset):
+        if kind == 'off':
+            return [(MODE, 3), (LATENCY, 0), (WINDOW, 0), (DFE, 45 - offset)], 61 - offset
+        if kind == 'validated':
+            return [(MODE, 0), (LATENCY, 0), (WINDOW, 13 - offset), (DFE, 40)], 1069 - offset
+        return [(MODE, 2), (LATENCY, 300), (WINDOW, 8 - offset), (DFE, 40)], 317 - offset
+
+    def exact_slot(n, delay):
+        start = n - delay
+        if stim.slot(start) != start:
+            raise ValueError('probe at %d is off the frame grid' % n)
+        return start
+
+    probes = [(kind, what, offset)
+              for kind in ('off', 'validated', 'self')
+              for what, offset in (('status', -1), ('status', 0), ('status', 1), ('status', 2),
+                                   ('write', 0), ('write', 1), ('switch', 0), ('switch', 1),
+                                   ('reset', 0), ('reset', 1))]
+
+    tick = stim.sync(0)
+    writes, bound = bank(*probes[0][::2])
+    tick = stim.writes(tick, writes)
+    start = stim.command(tick, [opcode_frame(OP_TS_RESET)]) - FRAME + reset_first
+    clear = start + 4095 + 332 + 1056 + 2
+
+    for index, (kind, what, offset) in enumerate(probes):
+        if index + 1 < len(probes):
+            writes, next_bound = bank(*probes[index + 1][::2])
+            tick = stim.writes(clear + 8, writes)
+        else:
+            next_bound, tick = bound, clear + 8
+
+        # The epoch with this probe's bank ends, and the next bank starts
+        start = stim.command(tick, [opcode_frame(OP_TS_RESET)]) - FRAME + reset_first
+        release = start + bound
+        at = release + offset
+        for dc, accepted in ((index % 4, release - 1), (4 + index % 4, release)):
+            stim.pixel(start - 1, dc % stim.num_dc, index, 5, accepted - start - 6)
+
+        if what == 'status':
+            stim.read(exact_slot(at, one_frame), STATUS)
+            clear = release + 2
+        elif what == 'write':
+            stim.write(exact_slot(at, three_frames), WINDOW, 0x100 + index)
+            stim.read(release + 40, WINDOW)
+            clear = release + 60
+        elif what == 'switch':
+            begins = at + 70
+            stim.switch(exact_slot(at, three_frames), (begins - start) & 0xFFFF)
+            clear = begins + next_bound + 2
+        else:
+            stim.command(exact_slot(at, one_frame), [opcode_frame(OP_TS_RESET)])
+            clear = at + 3 + next_bound + 2
+        stim.read(clear + 4, STATUS)
+        bound = next_bound
+    return 5000
+
+
+SCENARIOS['release_lock_edge'] = scenario_release_lock_edge
+
+
 if __name__ == '__main__':
     main()
