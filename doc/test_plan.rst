@@ -439,6 +439,17 @@ only the other.
        request at ``r`` must be refused and one at ``r + 1`` carried out, and
        two old-index pixels accepted at ``r - 1`` and ``r`` must count as
        late and as a no-epoch discard
+   * - ``slices_lane_flip``
+     - A switch from a triggerless epoch of 1,024-tick slices, ``D_fe``
+       1,023 and two lanes to one of 256-tick slices, ``D_fe`` 40 and four
+       lanes. The old epoch's slices are placed up to 1,040 ticks after
+       their end, so they interleave with the new ones, and the lanes go
+       from two to four and back with each. One old slice is placed on the
+       same tick as the first new one and must leave first, the old epoch's
+       last slice is cut short at the switch, and neither epoch's slices
+       hold hits of the other. VALIDATEs meanwhile are refused with the
+       no-epoch reason, one tag is lost on the line, and their run words
+       change no lanes
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -1809,5 +1809,62 @@ def scenario_release_lock_edge(stim):
 SCENARIOS['release_lock_edge'] = scenario_release_lock_edge
 
 
+# A switch between two triggerless epochs on different lane counts. Epoch 1
+# has 1,024-tick slices, D_fe 1,023 and two lanes, epoch 2 has 256-tick
+# slices, D_fe 40 and four lanes. The old epoch's slices are placed up to
+# 1,040 ticks after their end, so after the switch they interleave with the
+# new epoch's slices and the lane count goes back and forth with them. One
+# old slice is placed on the same tick as the first new one and must go
+# first, and the old epoch's last slice is cut short at the switch. VALIDATEs
+# while no epoch is validated become run words, which change no lanes.
+def scenario_slices_lane_flip(stim):
+    first_at = 1000
+    old_len, new_len = 1024, 256
+
+    # The old slice that ends 728 ticks before the switch is placed with the
+    # new epoch's first slice, 312 ticks after the switch
+    switch_at = first_at + 6 * old_len - 1 + 728
+    back_at = switch_at + 4000
+
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 1), (SLICE_LEN, old_len), (DFE, 1023), (LANES, 1)])
+    stim.switch(tick, first_at)
+
+    # Epoch 0 (L 4,095, W 332) is released at about 6,483
+    tick = stim.writes(6560, [(SLICE_LEN, new_len), (DFE, 40), (LANES, 3)])
+    stim.switch(tick, switch_at)
+
+    # Back to validated mode on one lane once epoch 1 is gone
+    tick = stim.writes(switch_at + 2000, [(MODE, 0), (LANES, 0), (LATENCY, 600), (WINDOW, 200),
+                                          (DFE, 320)])
+    stim.switch(tick, back_at)
+
+    stim.traffic(first_at + 200, back_at + 1500, 0.02, 0.004)
+
+    # Both sides of the switch and of slice boundaries, on quiet sources
+    tied_end = switch_at - 729
+    edges = (tied_end, tied_end + 1, switch_at - 1, switch_at, switch_at + new_len - 1,
+             switch_at + new_len)
+    quiet(stim, tied_end - 1100, switch_at + new_len + 1100, pixels=(1, 2), strips=(1,))
+    for index, hit in enumerate(edges):
+        stim.pixel(hit, 1 + index % 2, 10 + index, 8)
+        stim.strip(hit, 1, 3 * index, 6)
+
+    # Old-epoch hits accepted D_fe late, after the switch
+    stim.pixel(switch_at - 1, 2, 40, 8, 1023 - 8 - 2)
+    stim.strip(switch_at - 1, 1, 30, 6, 1023 - 6 - 2)
+
+    # Refused VALIDATEs around the switch, one tag lost on the line
+    refused_lost_refused(stim, switch_at + 100)
+    stim.validate(switch_at + 900)
+
+    # Validated events after the switch back
+    stim.validations(back_at + 700, back_at + 1400, 200)
+    return 10000
+
+
+SCENARIOS['slices_lane_flip'] = scenario_slices_lane_flip
+
+
 if __name__ == '__main__':
     main()
