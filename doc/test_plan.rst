@@ -450,6 +450,16 @@ only the other.
        hold hits of the other. VALIDATEs meanwhile are refused with the
        no-epoch reason, one tag is lost on the line, and their run words
        change no lanes
+   * - ``runs_tag_wrap``
+     - Run words whose tags cross from 63 to 0, at lane changes. After a
+       switch to four lanes at latency 0 and ``D_fe`` 1,023 the first
+       VALIDATE carries tag 40, so a lost run of tags 0 to 39 leaves on the
+       one lane in use before its event changes the lanes. Sixteen
+       VALIDATEs with windows that overlap by five ticks fill the table, and
+       the youngest slot's run collects tags 56 to 63 and 0 to 3 as full and
+       lost. After a switch back to one lane, a lost run of 62 tags from 4
+       across the wrap to 1 leaves on four lanes ahead of the event that
+       changes them
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -1866,5 +1866,47 @@ def scenario_slices_lane_flip(stim):
 SCENARIOS['slices_lane_flip'] = scenario_slices_lane_flip
 
 
+# Runs whose tags cross the wrap from 63 to 0, at lane changes. After a
+# switch to four lanes at latency 0 and D_fe 1,023, the first VALIDATE
+# carries tag 40, so tags 0 to 39 leave as a lost run on the one lane in
+# use, and its event then brings in the four lanes. Fifteen more VALIDATEs
+# fill the table with windows that overlap by five ticks, and tags 56 to 63
+# and 0 to 3 are refused or lost into one run of the youngest slot. After a
+# switch back to one lane, a VALIDATE reports 62 lost tags from 4 across the
+# wrap to 1, ahead of the event that changes the lanes.
+def scenario_runs_tag_wrap(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023), (LANES, 3)])
+    stim.switch(tick, 800)
+    stim.traffic(600, 10600, 0.01, 0.002)
+
+    # Sixteen slots, each hit on the edge of two windows
+    stim.tag = 40
+    tick = 960
+    for index in range(16):
+        stim.pixel(tick - 2, index % stim.num_dc, 100 + index, 6)
+        tick = stim.validate(tick, source=0)
+
+    # Refused, one lost on the line, refused
+    for _ in range(8):
+        tick = stim.validate(tick, source=1)
+    refused_lost_refused(stim, tick)
+    stim.validate(tick + 3 * FRAME)
+
+    # Epoch 0 (L 4,095, W 332) is released at about 6,283
+    tick = stim.writes(6400, [(LANES, 0), (LATENCY, 600), (WINDOW, 200), (DFE, 320)])
+    stim.switch(tick, 7500)
+
+    # Epoch 1 is released at about 8,580. A VALIDATE before that would claim
+    # an epoch-1 window that completes only after the release.
+    stim.tag += 62
+    tick = stim.validate(8800, source=1)
+    stim.validations(tick + 200, 10600, 300)
+    return 10000
+
+
+SCENARIOS['runs_tag_wrap'] = scenario_runs_tag_wrap
+
+
 if __name__ == '__main__':
     main()
