@@ -460,6 +460,14 @@ only the other.
        lost. After a switch back to one lane, a lost run of 62 tags from 4
        across the wrap to 1 leaves on four lanes ahead of the event that
        changes them
+   * - ``order_self_validate``
+     - Slot order across kinds. After a switch from validated mode to
+       self-validation (``SELF_DELAY`` 1,500, ``L`` 300, ``W`` 100), each
+       strip pulse gives a slot that completes about 1,530 ticks after it.
+       VALIDATEs between the pulses claim only the old validated epoch at
+       latency 4,095, so they are complete at once, and each must still
+       leave behind every self-validation placed before it. Neither kind
+       claims hits of the other's epoch
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -1908,5 +1908,33 @@ def scenario_runs_tag_wrap(stim):
 SCENARIOS['runs_tag_wrap'] = scenario_runs_tag_wrap
 
 
+# Strict slot order across kinds. After a switch from validated mode to
+# self-validation at SELF_DELAY 1,500 and latency 300, a strip pulse gives a
+# slot whose window completes about 1,530 ticks later. The VALIDATEs that
+# follow claim only the old validated epoch at latency 4,095 and are complete
+# at once, yet each must wait behind the self-validations placed before it.
+# Neither kind claims hits of the other's epoch.
+def scenario_order_self_validate(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 300), (WINDOW, 100), (SELF_DELAY, 1500),
+                              (SELF_HOLDOFF, 200)])
+    stim.switch(tick, 1500)
+    stim.traffic(400, 9000, 0.02, 0.0)
+
+    # Strip pulses at a 350-tick pitch
+    for index, pulse in enumerate(range(1600, 8000, 350)):
+        stim.strip(pulse, index % stim.num_sg, index % 32, 12)
+
+    # VALIDATEs between the pulses while epoch 0 is live. They stop about
+    # 1,400 ticks before its release, which comes at about 6,983.
+    tick = 4700
+    while tick < 5600:
+        tick = stim.any_validate(tick + stim.rng.randrange(40, 120))
+    return 10000
+
+
+SCENARIOS['order_self_validate'] = scenario_order_self_validate
+
+
 if __name__ == '__main__':
     main()
