@@ -468,6 +468,15 @@ only the other.
        latency 4,095, so they are complete at once, and each must still
        leave behind every self-validation placed before it. Neither kind
        claims hits of the other's epoch
+   * - ``self_pulses_ts_reset``
+     - Strip pulses on every pin tick across a timestamp reset between two
+       self-validation epochs with different delays, hold-offs, latencies
+       and lane counts. The old hold-off of 3 runs on across the restart, a
+       pulse on the old epoch's second-last tick is taken with the old bank
+       and timeline, and one on its last tick with the new ones. Every taken
+       pulse claims both epochs, the old one with windows that straddle the
+       restart. Before that, a timestamp reset that arrives while a switch
+       is pending must be refused, and the switch still takes place
    * - ``hang_watchdog``
      - The testbench's own hang check
 

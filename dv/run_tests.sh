@@ -31,7 +31,7 @@ tmr_scrub lane_changes lane_changes_2 cmd_errors_detail noepoch_runs runs_two_ki
 runs_three_kinds runs_full_slices ts_reset_pending pairs_full_queue service_defer
 service_overlap service_defer_never service_defer_zero compensation_writes cmd_slips
 cmd_slips_2 truncation_counters
-release_lock_edge slices_lane_flip runs_tag_wrap order_self_validate
+release_lock_edge slices_lane_flip runs_tag_wrap order_self_validate self_pulses_ts_reset
 "
 
 size_of() {
@@ -199,6 +199,7 @@ scripted release_lock_edge release_lock_edge 1
 scripted slices_lane_flip slices_lane_flip 1
 scripted runs_tag_wrap runs_tag_wrap 1
 scripted order_self_validate order_self_validate 1
+scripted self_pulses_ts_reset self_pulses_ts_reset 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

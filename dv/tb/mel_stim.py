@@ -1936,5 +1936,39 @@ def scenario_order_self_validate(stim):
 SCENARIOS['order_self_validate'] = scenario_order_self_validate
 
 
+# Strip pulses on every tick across a timestamp reset between two
+# self-validation epochs. The pulses before the restart take the delay,
+# hold-off and timeline of the old epoch, those whose hold-off look at
+# t + 3 falls after it take the new ones, and every taken pulse claims both
+# epochs, the old one with windows that straddle the restart. Before that, a
+# timestamp reset that arrives while a switch is pending is refused, and
+# the switch still takes place at its tick.
+def scenario_self_pulses_ts_reset(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 300), (WINDOW, 100), (DFE, 100),
+                              (SELF_DELAY, 350), (SELF_HOLDOFF, 3)])
+    tick = stim.switch(tick, 1000)
+    tick = stim.command(tick + FRAME, [opcode_frame(OP_TS_RESET)])
+    stim.read(tick, STATUS)
+    stim.read(1100, STATUS)
+
+    # Epoch 0 (L 4,095, W 332) is released at about 6,483
+    tick = stim.writes(6600, [(LATENCY, 150), (WINDOW, 80), (DFE, 60), (SELF_DELAY, 200),
+                              (SELF_HOLDOFF, 0), (LANES, 1)])
+    first = stim.command(tick, [opcode_frame(OP_TS_RESET)]) - FRAME + 23
+    stim.traffic(1200, first + 3000, 0.02, 0.002)
+    quiet(stim, first - 1200, first + 400, strips=range(stim.num_sg))
+    for index, pulse in enumerate(range(first - 10, first + 5)):
+        stim.strip(pulse, index % stim.num_sg, index, 10)
+
+    # The old epoch is held by the slots that claim it until their trailers
+    # leave, at about first + 700, and the read comes well after that
+    stim.read(first + 2000, STATUS)
+    return 10000
+
+
+SCENARIOS['self_pulses_ts_reset'] = scenario_self_pulses_ts_reset
+
+
 if __name__ == '__main__':
     main()
