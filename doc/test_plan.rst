@@ -471,9 +471,10 @@ only the other.
    * - ``self_pulses_ts_reset``
      - Strip pulses on every pin tick across a timestamp reset between two
        self-validation epochs with different delays, hold-offs, latencies
-       and lane counts. The old hold-off of 3 runs on across the restart, a
-       pulse on the old epoch's second-last tick is taken with the old bank
-       and timeline, and one on its last tick with the new ones. Every taken
+       and lane counts. With the old hold-off of 3, pulses are taken five
+       ticks before the restart, with the old bank and timeline, and on the
+       old epoch's last tick, with the new ones, because the epoch that
+       decides is the one current three ticks after the pin. Every taken
        pulse claims both epochs, the old one with windows that straddle the
        restart. Before that, a timestamp reset that arrives while a switch
        is pending must be refused, and the switch still takes place
