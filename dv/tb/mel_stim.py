@@ -1937,12 +1937,12 @@ SCENARIOS['order_self_validate'] = scenario_order_self_validate
 
 
 # Strip pulses on every tick across a timestamp reset between two
-# self-validation epochs. The pulses before the restart take the delay,
-# hold-off and timeline of the old epoch, those whose hold-off look at
-# t + 3 falls after it take the new ones, and every taken pulse claims both
-# epochs, the old one with windows that straddle the restart. Before that, a
-# timestamp reset that arrives while a switch is pending is refused, and
-# the switch still takes place at its tick.
+# self-validation epochs. A pulse at pin tick t is decided by the epoch
+# current at t + 3, so a pulse on the old epoch's last tick already takes
+# the new delay, hold-off and timeline, while the old hold-off still runs
+# on. Every taken pulse claims both epochs, the old one with windows that
+# straddle the restart. Before that, a timestamp reset that arrives while a
+# switch is pending is refused, and the switch still takes place at its tick.
 def scenario_self_pulses_ts_reset(stim):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(MODE, 2), (LATENCY, 300), (WINDOW, 100), (DFE, 100),
