@@ -276,7 +276,12 @@ weakness found by a test, a proof or by reading the design.
 - The specification does not say what a slot's claim of an old epoch means
   once that epoch is released before the slot is complete, which needs an
   old latency below `D_fe + M_IN`. The reference model keeps waiting for the
-  window with the old epoch's `D_fe`, and no test reaches the case.
+  window with the old epoch's `D_fe`, and the block sends the event as soon
+  as the release drops the claim. No test in the suite reaches the case. It
+  is reached with an old epoch of `L` 0, `W` 20 and `D_fe` 1,023, a switch
+  at 7,500 and VALIDATEs at 7,600 and 7,892, whose old windows lie wholly
+  after the old epoch's end: the block sent both events before those
+  windows were complete, and the model waited for them.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
   and ABC `dprove` instead of eqy or mcy, which the requirements name,
   because eqy's sat strategy passed partitions that hold a register
