@@ -478,6 +478,47 @@ only the other.
        pulse claims both epochs, the old one with windows that straddle the
        restart. Before that, a timestamp reset that arrives while a switch
        is pending must be refused, and the switch still takes place
+   * - ``status_release_edge``
+     - Sixteen switches between off epochs with ``D_fe`` 0, which the
+       ``D_fe + M_IN`` wait releases at ``X + 16``. After each switch
+       STATUS is read once in the locked frame before ``X`` and once in one
+       of the cycles ``X + 10`` to ``X + 25``, a different one each time.
+       Bit 3 must read 0 from ``X + 15`` on and bit 2 from ``X + 17`` on.
+       The block sets bit 3 again in ``X + 16`` and ``X + 17`` and still
+       shows the lock in ``X + 17``, so the test is a known failure
+   * - ``status_epoch_wrap``
+     - 262 epochs, so the epoch number wraps from 255 to 0 in STATUS and in
+       the event headers. Switches go between off epochs with ``D_fe`` 0,
+       each with a STATUS read in the locked frame before ``X`` and one 24
+       ticks after it, and epoch 128 starts with a timestamp reset. Epochs
+       255 and 256 are validated, and two VALIDATEs in epoch 256 claim hits
+       of both, so their headers carry epoch number 0 and their hits both
+       epoch indices
+   * - ``service_lane_changes``
+     - Service frames every 350 cycles on stalled strobes while every epoch
+       changes the lane count (4, 1, 3, 2, 4 and 1 lanes) and
+       ``SVC_MAX_DEFER`` is set to 0, 0xFFFF, 40, 0, 1,000 and 150 in turn.
+       The third epoch starts with a timestamp reset, which must not move
+       the due times. The schedule, yield and overdue checks of the service
+       frames apply at every lane count, and STATUS and ID are read while the
+       shadow is locked and after each release
+   * - ``switch_lead_edges``
+     - Epoch switches with leads of 63, 32,768, 65,535 and 0 ticks, which
+       are refused, and of 64 and 32,767 ticks, which are taken. STATUS is
+       read after each refusal, after a switch cut short by a register read
+       (which is still carried out), after four CRC errors and the lock that
+       SYNC frames bring back, and around the long switch, during which a
+       timestamp reset is refused. Global counters 8, 9 and 10 are read in
+       between
+   * - ``register_ignored_accesses``
+     - Writes to read-only and unmapped addresses, among them MON_DATA_LO
+       and MON_DATA_HI between a LO and a HI read, which must leave the
+       snapshot as it was. On the 8 + 2 build, mask and counter accesses to
+       double column 8 and strip group 66 must read as missing (mask reads
+       with the invalid flag, counters zero), and a mask write there must
+       not reach double column 0 or strip group 64, which a modulo decode
+       would hit. Hits on the pixels and strips of those words must still
+       reach the event
    * - ``hang_watchdog``
      - The testbench's own hang check
 

@@ -32,6 +32,8 @@ runs_three_kinds runs_full_slices ts_reset_pending pairs_full_queue service_defe
 service_overlap service_defer_never service_defer_zero compensation_writes cmd_slips
 cmd_slips_2 truncation_counters
 release_lock_edge slices_lane_flip runs_tag_wrap order_self_validate self_pulses_ts_reset
+status_epoch_wrap status_release_edge service_lane_changes switch_lead_edges
+register_ignored_accesses
 "
 
 size_of() {
@@ -200,6 +202,11 @@ scripted slices_lane_flip slices_lane_flip 1
 scripted runs_tag_wrap runs_tag_wrap 1
 scripted order_self_validate order_self_validate 1
 scripted self_pulses_ts_reset self_pulses_ts_reset 1
+scripted status_epoch_wrap epoch_wrap 1
+scripted status_release_edge release_status 1
+scripted service_lane_changes svc_lanes 1
+scripted switch_lead_edges switch_lead 1
+scripted register_ignored_accesses ignored_accesses 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

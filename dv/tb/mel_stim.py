@@ -1969,6 +1969,239 @@ def scenario_self_pulses_ts_reset(stim):
 
 SCENARIOS['self_pulses_ts_reset'] = scenario_self_pulses_ts_reset
 
+# Switch whose X lies `lead` ticks after the tick in which the command
+# reaches the reconfiguration unit. Returns X on the tick count.
+def switch_lead(stim, tick, lead, base=0):
+    start = stim.slot(tick, 3)
+    at = start + 3 * FRAME - 1 + DECODE_DELAY + lead
+    stim.switch(start, (at - base) & 0xFFFF)
+    return at
+
+
+# VALIDATE framed so that V lands on a given tick of the count
+def validate_on(stim, v, source=0):
+    sent = stim.slot(v - 15)
+    if not 0 <= v - sent < 16:
+        raise ValueError('no free frame for a VALIDATE at %d' % v)
+    return stim.validate(sent, source, v - sent)
+
+
+# Off epochs with D_fe 0, which the D_fe + M_IN wait alone releases 16
+# ticks after X. Returns a tick about 1,500 ticks after the release of
+# epoch 0 (L 4,095, W 332).
+def off_epochs(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 3), (DFE, 0)])
+    x = switch_lead(stim, tick, 300)
+    return x + 7000
+
+
+# Switch to the next off epoch with one STATUS read in the locked frame
+# before X and one that reaches the configuration unit `after` ticks past
+# X. Returns X and the first free tick, which is past the lock.
+def off_switch(stim, tick, after, base=0):
+    start = stim.slot(tick, 9)
+    x = switch_lead(stim, start, 96 - after, base)
+    stim.read(start + 3 * FRAME, STATUS)
+    return x, stim.read(start + 8 * FRAME, STATUS)
+
+
+# STATUS read from X + 10 to X + 25 around the release of an off epoch,
+# which comes at X + 16. Bit 3 must drop for reads from X + 15 on and stay
+# low, and bit 2 must clear for reads from X + 17 on.
+def scenario_release_status(stim):
+    tick = off_epochs(stim)
+    for after in range(10, 26):
+        _, tick = off_switch(stim, tick, after)
+    stim.traffic(500, tick, 0.004, 0.001)
+    return 10000
+
+
+# More than 256 epochs, so the epoch number in STATUS and in the headers
+# wraps. Each switch has a STATUS read in the locked frame before X and one
+# well past the release. Epochs 255 and 256 are validated, and a VALIDATE
+# in epoch 256 claims hits of both, so its header carries epoch number 0
+# and its hits both indices. Epoch 128 starts with a timestamp reset.
+def scenario_epoch_wrap(stim):
+    tick = off_epochs(stim)
+    stim.traffic(500, 46000, 0.004, 0.001)
+    base = 0
+    for epoch in range(2, 263):
+        if epoch == 128:
+            start = stim.slot(tick)
+            stim.command(start, [opcode_frame(OP_TS_RESET)])
+            base = start + FRAME - 1 + TS_RESET_DELAY
+            stim.read(start + FRAME, STATUS)
+            tick = stim.read(start + 2 * FRAME, STATUS)
+            continue
+
+        # Validated pair across the wrap
+        if epoch == 255:
+            tick = stim.writes(tick, [(MODE, 0), (LATENCY, 200), (WINDOW, 300), (DFE, 100)])
+        elif epoch == 256:
+            tick = stim.writes(tick, [(LATENCY, 300), (WINDOW, 200)])
+        elif epoch == 257:
+            tick = stim.writes(tick, [(MODE, 3), (DFE, 0)])
+        x, tick = off_switch(stim, tick, 24, base)
+
+        if epoch == 255:
+            for index in range(6):
+                stim.pixel(x + 120 + 40 * index, index, 10 + index, 12)
+            stim.strip(x + 200, 0, 4, 10)
+            validate_on(stim, x + 700)
+            tick = x + 800
+        elif epoch == 256:
+            for index in range(8):
+                stim.pixel(x - 80 + 10 * index, index, 40 + index, 12)
+                stim.pixel(x + 10 * index, index, 60 + index, 12)
+            stim.strip(x - 30, 1, 9, 10)
+            stim.strip(x + 30, 1, 10, 10)
+            validate_on(stim, x + 400)
+            validate_on(stim, x + 520, source=1)
+
+            # Epoch 255 is released about 1,560 ticks after X
+            stim.read(x + 3000, STATUS)
+            tick = x + 3200
+        elif epoch == 257:
+            tick = x + 3000
+    return 20000
+
+
+# Service frames every 350 cycles on stalled lanes while every epoch
+# changes the lane count and SVC_MAX_DEFER moves between 0, small values
+# and 0xFFFF. The third boundary is a timestamp reset. STATUS and ID reads
+# go in while the shadow is locked and once the old epoch is gone.
+def scenario_svc_lanes(stim):
+    stim.settings.append('reg_track 1')
+    stim.settings.append('lanes_stall 24')
+    stim.settings.append('lane_skew 7')
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200), (SVC_MAX_DEFER, 300)])
+    stim.write(tick, SVC_INTERVAL, 350)
+
+    counts = [4, 1, 3, 2, 4, 1]
+    defers = [0, 0xFFFF, 40, 0, 1000, 150]
+    base = 0
+    x = 3000
+    for index, lanes in enumerate(counts):
+        tick = stim.write(x - 1500, LANES, lanes - 1)
+        if index == 2:
+            start = stim.slot(x - 23)
+            stim.command(start, [opcode_frame(OP_TS_RESET)])
+            base = start + FRAME - 1 + TS_RESET_DELAY
+            x = base
+        else:
+            stim.switch(tick, (x - base) & 0xFFFF)
+        stim.read(x - 400 if index != 2 else x + 40, STATUS)
+
+        # Epochs with L 600 and W 200 are released about 1,860 ticks after X
+        stim.write(x + 2500, SVC_MAX_DEFER, defers[index])
+        stim.read(x + 3300, STATUS)
+        stim.read(x + 3400, ID)
+        x += 9000 if index == 0 else 5000
+
+    stim.traffic(500, x - 4000, 0.03, 0.006)
+    stim.validations(500, x - 4000, 300)
+    stim.write(x - 3000, SVC_INTERVAL, 0)
+    return 20000
+
+
+# Switch leads on both edges of the accepted range, from 63 to 32,768
+# ticks, and STATUS after every refusal, after a switch cut short by a
+# read, and after a lock loss. The last switch takes 32,767 ticks to come,
+# and a timestamp reset on the way is refused.
+def scenario_switch_lead(stim):
+    tick = off_epochs(stim)
+    stim.traffic(500, 44000, 0.004, 0.001)
+
+    for lead in (63, 32768, 65535, 65536):
+        switch_lead(stim, tick, lead)
+        tick = stim.read(tick, STATUS)
+    tick = stim.read_counter(tick, GLOBAL | 10)
+
+    # A read cuts the switch short and is still carried out
+    tick = stim.command(tick, [opcode_frame(OP_SWITCH), opcode_frame(OP_DATA, 0x40),
+                               opcode_frame(OP_READ, STATUS)])
+    tick = stim.read_counter(tick, GLOBAL | 8)
+
+    # Four CRC errors lose lock, SYNC frames bring it back
+    tick = stim.command(tick, [0xFFFF] * 4)
+    tick = stim.sync(tick + 3 * FRAME)
+    tick = stim.read(tick, STATUS)
+    tick = stim.read_counter(tick, GLOBAL | 9)
+
+    # Shortest lead, then the longest once the lock is clear
+    _, tick = off_switch(stim, tick, 24)
+    start = stim.slot(tick, 3)
+    x = switch_lead(stim, start, 32767)
+    tick = stim.read(start + 3 * FRAME, STATUS)
+    tick = stim.command(tick + 2000, [opcode_frame(OP_TS_RESET)])
+    tick = stim.read(tick, STATUS)
+    stim.read(x - 40, STATUS)
+    tick = stim.read(x + 40, STATUS)
+    stim.read_counter(tick, GLOBAL | 10)
+    return 10000
+
+
+# Accesses that must change nothing: writes to read-only and unmapped
+# addresses, writes to MON_DATA between a LO and a HI read, and mask and
+# counter accesses to source numbers that this build does not have. A
+# decoder that took the source number modulo the sources present would
+# reach double column 0 and strip group 64 instead, so their mask words,
+# hits and counters are checked as well.
+def scenario_ignored_accesses(stim):
+    tick = stim.sync(0)
+    missing_dc = stim.num_dc if stim.num_dc < 64 else 72
+    missing_sg = 64 + stim.num_sg if stim.num_sg < 8 else 72
+    alias_dc = missing_dc % stim.num_dc
+    alias_sg = 64 + (missing_sg - 64) % stim.num_sg
+
+    # Read-only and unmapped writes, then reads of the same addresses
+    tick = stim.write(tick, MON_SEL, GLOBAL | 11)
+    tick = stim.read(tick, MON_DATA_LO)
+    for addr in (MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x07, 0x0D, 0x20, 0xFF):
+        tick = stim.write(tick, addr, 0xFFFF)
+    for addr in (MON_DATA_HI, MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x07, 0x0D,
+                 0x20, 0xFF):
+        tick = stim.read(tick, addr)
+
+    # Mask words of the missing sources, and the same words of their aliases
+    for source in (missing_dc, missing_sg):
+        tick = stim.writes(tick, [(MASK_ADDR, source << 8 | 1), (MASK_DATA, 0xFFFF)])
+        for bank in (0x80, 0):
+            tick = stim.write(tick, MASK_ADDR, source << 8 | bank | 1)
+            tick = stim.read(tick, MASK_DATA)
+    for source in (alias_dc, alias_sg):
+        for bank in (0x80, 0):
+            tick = stim.write(tick, MASK_ADDR, source << 8 | bank | 1)
+            tick = stim.read(tick, MASK_DATA)
+    tick = stim.read_counter(tick, GLOBAL | 11)
+
+    # Hits of the alias words in the next epoch, which a wrong mask would drop
+    tick = stim.writes(tick, [(LATENCY, 300), (WINDOW, 300)])
+    x = switch_lead(stim, tick, 200)
+    for index in range(16):
+        stim.pixel(x + 100 + 9 * index, alias_dc, 16 + index, 10)
+    stim.strip(x + 150, alias_sg - 64, 16, 10)
+    stim.strip(x + 220, alias_sg - 64, 30, 10)
+    tick = validate_on(stim, x + 600)
+
+    # Counters of the missing sources read zero
+    tick += 2000
+    for source in (missing_dc, missing_sg):
+        for counter in range(4):
+            tick = stim.read_counter(tick, source << 2 | counter)
+    tick = stim.read_counter(tick, alias_dc << 2)
+    stim.read_counter(tick, alias_sg << 2)
+    return 10000
+
+
+SCENARIOS['switch_lead'] = scenario_switch_lead
+SCENARIOS['ignored_accesses'] = scenario_ignored_accesses
+SCENARIOS['epoch_wrap'] = scenario_epoch_wrap
+SCENARIOS['release_status'] = scenario_release_status
+SCENARIOS['svc_lanes'] = scenario_svc_lanes
+
 
 if __name__ == '__main__':
     main()
