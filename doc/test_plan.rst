@@ -498,10 +498,13 @@ only the other.
      - Service frames every 350 cycles on stalled strobes while every epoch
        changes the lane count (4, 1, 3, 2, 4 and 1 lanes) and
        ``SVC_MAX_DEFER`` is set to 0, 0xFFFF, 40, 0, 1,000 and 150 in turn.
-       The third epoch starts with a timestamp reset, which must not move
-       the due times. The schedule, yield and overdue checks of the service
-       frames apply at every lane count, and STATUS and ID are read while the
-       shadow is locked and after each release
+       From the second switch on, eight VALIDATEs around ``X`` claim the
+       same 40 old-epoch hits, so frames fall due behind a backlog of events
+       in which the lane count changes. The third epoch starts with a
+       timestamp reset, which must not move the due times. The schedule,
+       yield and overdue checks of the service frames apply at every lane
+       count, and STATUS and ID are read while the shadow is locked and
+       after each release
    * - ``switch_lead_edges``
      - Epoch switches with leads of 63, 32,768, 65,535 and 0 ticks, which
        are refused, and of 64 and 32,767 ticks, which are taken. STATUS is

@@ -2069,8 +2069,11 @@ def scenario_epoch_wrap(stim):
 
 # Service frames every 350 cycles on stalled lanes while every epoch
 # changes the lane count and SVC_MAX_DEFER moves between 0, small values
-# and 0xFFFF. The third boundary is a timestamp reset. STATUS and ID reads
-# go in while the shadow is locked and once the old epoch is gone.
+# and 0xFFFF. From the second switch on, eight VALIDATEs straddle X and
+# claim the same 40 old-epoch hits, so a backlog of events on both lane
+# counts holds the frames back, and the lanes change in the middle of it.
+# The third boundary is a timestamp reset. STATUS and ID reads go in while
+# the shadow is locked and once the old epoch is gone.
 def scenario_svc_lanes(stim):
     stim.settings.append('reg_track 1')
     stim.settings.append('lanes_stall 24')
@@ -2083,6 +2086,7 @@ def scenario_svc_lanes(stim):
     defers = [0, 0xFFFF, 40, 0, 1000, 150]
     base = 0
     x = 3000
+    quiet_from = 500
     for index, lanes in enumerate(counts):
         tick = stim.write(x - 1500, LANES, lanes - 1)
         if index == 2:
@@ -2094,14 +2098,25 @@ def scenario_svc_lanes(stim):
             stim.switch(tick, (x - base) & 0xFFFF)
         stim.read(x - 400 if index != 2 else x + 40, STATUS)
 
+        # Backlog across the switch, VALIDATEs in tag order
+        if index:
+            for hit in range(40):
+                stim.pixel(x - 900 + 10 * hit, hit % stim.num_dc, 100 + hit,
+                           stim.rng.randint(4, 20))
+            stim.validations(quiet_from, x - 300, 300)
+            tick = stim.slot(x - 64)
+            for _ in range(8):
+                tick = stim.validate(tick, source=stim.rng.randrange(2))
+            quiet_from = tick + 300
+
         # Epochs with L 600 and W 200 are released about 1,860 ticks after X
         stim.write(x + 2500, SVC_MAX_DEFER, defers[index])
         stim.read(x + 3300, STATUS)
         stim.read(x + 3400, ID)
         x += 9000 if index == 0 else 5000
 
-    stim.traffic(500, x - 4000, 0.03, 0.006)
-    stim.validations(500, x - 4000, 300)
+    stim.traffic(500, x - 4000, 0.01, 0.003)
+    stim.validations(quiet_from, x - 4000, 300)
     stim.write(x - 3000, SVC_INTERVAL, 0)
     return 20000
 
