@@ -6,10 +6,15 @@ GLS_NETLIST := $(SYN_BUILD)/gls/netlist.v
 SYN_SCRIPTS := syn/synth.sh syn/synth.tcl syn/synth_report.py syn/sta.tcl syn/timing_report.py \
                syn/pnr/constraint.sdc
 
-.PHONY: synth gls gls-test pnr-report
+.PHONY: synth synth-unit gls gls-test pnr-report
 
 synth:
 	syn/synth.sh all $(SYN_BUILD) $(RTL_FILES)
+
+# One unit at its layout parameters with the hierarchy kept, cells per instance
+synth-unit:
+	@mkdir -p $(SYN_BUILD)/unit
+	set -o pipefail; syn/synth_unit.py $(UNIT) $(SYN_BUILD)/unit | tee $(SYN_BUILD)/unit/$(UNIT).txt
 
 $(SYN_NETLIST): $(RTL_FILES) $(SYN_SCRIPTS)
 	syn/synth.sh all $(SYN_BUILD) $(RTL_FILES)

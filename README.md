@@ -123,7 +123,9 @@ is the same logic as that row's own copy, `make synth` synthesizes the 8 + 2
 top and four units at full size (the full-size total is composed unit by
 unit) and times every unit before placement, `make gls` checks
 the reset of the 8 + 2 netlist from X in Icarus, `make gls-test` runs
-top-level tests on a 2 + 1 netlist, and `make pnr-unit UNIT=name` (or
+top-level tests on a 2 + 1 netlist, `make synth-unit UNIT=name` synthesizes
+one unit with the parameters of its layout and the hierarchy kept and lists
+cells, flops and area per submodule instance, and `make pnr-unit UNIT=name` (or
 `make pnr` for every unit) takes one unit through the OpenROAD flow at the
 8 + 2 size.
 
