@@ -39,8 +39,6 @@ module mel_validation_table
 );
 
   localparam int unsigned PTR_W = SLOT_W + 1;
-  localparam int unsigned CREDIT_W = $clog2(MATCH_Q_DEPTH + 1);
-  localparam int unsigned BCAST_GAP = 4;
 
   // Covers the frame, decode and our own request pipeline for a VALIDATE
   localparam int unsigned VAL_MARGIN = 32;
@@ -284,12 +282,9 @@ module mel_validation_table
 
   ptr_t                                    head_q;
   ptr_t                                    tail_q;
-  ptr_t                                    bptr_q;
   logic                                    full;
-  logic   [   SLOT_W-1:0]                  tail_idx;
   logic   [   SLOT_W-1:0]                  head_idx;
 
-  assign tail_idx = tail_q[SLOT_W-1:0];
   assign head_idx = head_q[SLOT_W-1:0];
 
   // ---------------------------------------------------------------------
@@ -443,121 +438,40 @@ module mel_validation_table
   // Broadcast
   // ---------------------------------------------------------------------
 
-  typedef struct packed {
-    logic                  valid;
-    logic [SLOT_W-1:0]     slot;
-    logic [1:0]            claim;
-    tsx_t [1:0]            start;
-    logic [1:0][WIN_W-1:0] width;
-  } bc_stage_t;
+  logic [NUM_SLOTS-1:0][1:0]            slot_claim;
+  tsx_t [NUM_SLOTS-1:0][1:0]            slot_start;
+  logic [NUM_SLOTS-1:0][1:0][WIN_W-1:0] slot_width;
 
-  bc_stage_t                             stage_a_q;
-  bc_stage_t                             stage_b_q;
-  bc_stage_t                             stage_c_q;
-  bc_stage_t                             stage_d_q;
-  tsx_t      [        1:0]               end_b_q;
-  tsx_t      [        1:0]               due_c_q;
-  logic                                  complete_d_q;
-  logic      [ SLOT_W-1:0]               bptr_idx;
-  logic                                  bcast_pending;
-  logic                                  bptr_skip;
-  logic                                  bcast_fire;
-  logic      [        1:0]               gap_q;
-  logic      [NUM_SRC-1:0][CREDIT_W-1:0] credit_q;
-  logic      [NUM_SRC-1:0]               credit_nonzero;
-  logic                                  credit_ok_q;
-  bcast_t                                bcast_q;
-
-  assign bptr_idx = bptr_q[SLOT_W-1:0];
-  assign bcast_pending = (bptr_q != tail_q);
-  assign bptr_skip = bcast_pending && run_only_q[bptr_idx];
-  assign bcast_fire    = stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx) &&
-                         (gap_q == '0) && credit_ok_q;
-
-  // Completeness pipeline of the oldest slot not yet broadcast
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_a_q    <= '0;
-      stage_b_q    <= '0;
-      stage_c_q    <= '0;
-      stage_d_q    <= '0;
-      end_b_q      <= '0;
-      due_c_q      <= '0;
-      complete_d_q <= 1'b0;
-    end else begin
-      stage_a_q.valid <= bcast_pending && !run_only_q[bptr_idx] && !bcast_fire;
-      stage_a_q.slot <= bptr_idx;
-      stage_a_q.claim <= info_q[bptr_idx].claim;
-      stage_a_q.start <= info_q[bptr_idx].start;
-      stage_a_q.width <= info_q[bptr_idx].width;
-
-      stage_b_q <= stage_a_q;
-      stage_c_q <= stage_b_q;
-      stage_d_q <= stage_c_q;
-      for (int e = 0; e < 2; e++) begin
-        end_b_q[e] <= stage_a_q.start[e] + tsx_t'(stage_a_q.width[e]);
-        due_c_q[e] <= end_b_q[e] + dfe_m_q[e];
-      end
-      complete_d_q <= (!stage_c_q.claim[0] || !tsx_before(
-          tinfo_q.now, due_c_q[0]
-      )) && (!stage_c_q.claim[1] || !tsx_before(
-          tinfo_q.now, due_c_q[1]
-      ));
-
-      if (bcast_fire) begin
-        stage_b_q.valid <= 1'b0;
-        stage_c_q.valid <= 1'b0;
-        stage_d_q.valid <= 1'b0;
-      end
-    end
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_window
+    assign slot_claim[i] = info_q[i].claim;
+    assign slot_start[i] = info_q[i].start;
+    assign slot_width[i] = info_q[i].width;
   end
 
-  // Broadcast pointer, spacing and output register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bptr_q  <= '0;
-      gap_q   <= '0;
-      bcast_q <= '0;
-    end else begin
-      bcast_q.valid <= 1'b0;
-      if (gap_q != '0) begin
-        gap_q <= gap_q - 1'b1;
-      end
-      if (bcast_fire) begin
-        bcast_q.valid <= 1'b1;
-        bcast_q.slot  <= bptr_idx;
-        for (int e = 0; e < 2; e++) begin
-          bcast_q.win[e].claim <= stage_d_q.claim[e];
-          bcast_q.win[e].start <= stage_d_q.start[e];
-          bcast_q.win[e].width <= stage_d_q.width[e];
-          bcast_q.win[e].base  <= tinfo_q.base[e];
-        end
-        bptr_q <= bptr_q + ptr_t'(1);
-        gap_q  <= 2'(BCAST_GAP - 1);
-      end else if (bptr_skip) begin
-        bptr_q <= bptr_q + ptr_t'(1);
-      end
-    end
-  end
-
-  assign bcast_o = bcast_q;
-
-  // Credits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q    <= {NUM_SRC{CREDIT_W'(MATCH_Q_DEPTH)}};
-      credit_ok_q <= 1'b0;
-    end else begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        credit_q[s] <= credit_q[s] + CREDIT_W'(credit_i[s]) - CREDIT_W'(bcast_fire);
-      end
-      credit_ok_q <= &credit_nonzero;
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit
-    assign credit_nonzero[s] = (credit_q[s] != '0);
-  end
+  mel_vt_broadcast #(
+      .NUM_SRC      (NUM_SRC),
+      .NUM_SLOTS    (NUM_SLOTS),
+      .SLOT_W       (SLOT_W),
+      .MATCH_Q_DEPTH(MATCH_Q_DEPTH),
+      .bcast_t      (bcast_t)
+  ) u_bcast (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now_i        (tinfo_q.now),
+      .base_i       (tinfo_q.base),
+      .dfe_m_i      (dfe_m_q),
+      .head_i       (head_q),
+      .tail_i       (tail_q),
+      .alloc_valid_i(do_alloc),
+      .used_i       (used_q),
+      .run_only_i   (run_only_q),
+      .claim_i      (slot_claim),
+      .start_i      (slot_start),
+      .width_i      (slot_width),
+      .credit_i     (credit_i),
+      .bcast_o      (bcast_o),
+      .slot_ready_o (slot_ready_o)
+  );
 
   // ---------------------------------------------------------------------
   // Slot ring
@@ -580,8 +494,8 @@ module mel_validation_table
       .run_first_i      (run_first),
       .run_count_i      (run_count),
       .run_flags_i      (run_flags),
-      .bcast_valid_i    (bcast_q.valid),
-      .bcast_slot_i     (bcast_q.slot),
+      .bcast_valid_i    (bcast_o.valid),
+      .bcast_slot_i     (bcast_o.slot),
       .ne_i             (ne_i),
       .slot_start_i     (slot_start_i),
       .slot_done_i      (slot_done_i),
@@ -657,25 +571,6 @@ module mel_validation_table
 
   assign slot_o = slot_q;
 
-  // Ready slot for the framer
-  //
-  // The oldest unbroadcast slot counts once it is seen complete, and a slot
-  // that is broadcast or skipped counts until the builder is done with it. The
-  // framer holds service frames back on this, because the builder offers no
-  // header while it drains between slots.
-  logic slot_ready_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_ready_q <= 1'b0;
-    end else begin
-      slot_ready_q <= (bptr_q != head_q) ||
-                       (stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx));
-    end
-  end
-
-  assign slot_ready_o = slot_ready_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glb_evt_o <= '0;
@@ -687,68 +582,6 @@ module mel_validation_table
   end
 
 `ifndef SYNTHESIS
-  logic                 any_bcast_q;
-  logic [NUM_SLOTS-1:0] sent_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_q <= '0;
-    end else begin
-      if (do_alloc) begin
-        sent_q[tail_idx] <= 1'b0;
-      end
-      if (bcast_fire) begin
-        sent_q[bptr_idx] <= 1'b1;
-      end
-    end
-  end
-
-  logic [2:0] since_bcast_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      any_bcast_q   <= 1'b0;
-      since_bcast_q <= '1;
-    end else begin
-      if (bcast_q.valid) begin
-        any_bcast_q   <= 1'b1;
-        since_bcast_q <= 3'd1;
-      end else if (since_bcast_q != '1) begin
-        since_bcast_q <= since_bcast_q + 1'b1;
-      end
-    end
-  end
-
-  // A broadcast never passes an older slot that still needs one
-  a_bcast_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (bcast_fire && (bptr_q != head_q)) |->
-    (run_only_q[bptr_idx-1'b1] || sent_q[bptr_idx-1'b1]));
-
-  a_bcast_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> (&credit_nonzero));
-
-  a_bcast_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (bcast_q.valid && any_bcast_q) |-> (since_bcast_q >= 3'(BCAST_GAP)));
-
-  a_bcast_slot_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bcast_fire |-> (used_q[bptr_idx] && !run_only_q[bptr_idx]));
-
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit_assert
-    a_credit_range :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_q[s] <= CREDIT_W'(MATCH_Q_DEPTH));
-
-    a_credit_not_negative :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (bcast_fire && !credit_i[s]) |-> (credit_q[s] != '0));
-  end
-
-  a_bptr_between :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((bptr_q - head_q) <= ptr_t'(tail_q - head_q)) && ((tail_q - bptr_q) <= ptr_t'(tail_q - head_q)));
-
   a_start_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_start_i |-> (slot_q.valid && !started_q[head_idx]));

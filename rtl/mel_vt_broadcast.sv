@@ -1,0 +1,246 @@
+// Broadcast of the validation table
+//
+// The slot at the broadcast pointer runs through a four-stage pipeline that
+// checks whether every window it claims is complete. It fires once it is
+// complete, the spacing since the last broadcast has run out and every source
+// held a credit in the cycle before, and run-only slots are stepped over.
+// Each source hands a credit back whenever a match vector leaves its queue.
+module mel_vt_broadcast
+  import mel_pkg::*;
+#(
+    parameter int unsigned NUM_SRC       = NUM_SRC_MAX,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,
+    parameter int unsigned SLOT_W        = $clog2(NUM_SLOTS),
+    parameter int unsigned MATCH_Q_DEPTH = mel_pkg::MATCH_Q_DEPTH,
+    // verilator lint_on VARHIDDEN
+    parameter type         bcast_t       = mel_pkg::bcast_t
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  tsx_t                                        now_i,
+    input  logic   [          1:0][TS_W-1:0]            base_i,
+    input  tsx_t   [          1:0]                      dfe_m_i,
+    input  logic   [     SLOT_W:0]                      head_i,
+    input  logic   [     SLOT_W:0]                      tail_i,
+    input  logic                                        alloc_valid_i,
+    input  logic   [NUM_SLOTS-1:0]                      used_i,
+    input  logic   [NUM_SLOTS-1:0]                      run_only_i,
+    input  logic   [NUM_SLOTS-1:0][     1:0]            claim_i,
+    input  tsx_t   [NUM_SLOTS-1:0][     1:0]            start_i,
+    input  logic   [NUM_SLOTS-1:0][     1:0][WIN_W-1:0] width_i,
+    input  logic   [  NUM_SRC-1:0]                      credit_i,
+    output bcast_t                                      bcast_o,
+    output logic                                        slot_ready_o
+);
+
+  localparam int unsigned PTR_W = SLOT_W + 1;
+  localparam int unsigned CREDIT_W = $clog2(MATCH_Q_DEPTH + 1);
+  localparam int unsigned BCAST_GAP = 4;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [SLOT_W-1:0]     slot;
+    logic [1:0]            claim;
+    tsx_t [1:0]            start;
+    logic [1:0][WIN_W-1:0] width;
+  } bc_stage_t;
+
+  bc_stage_t                             stage_a_q;
+  bc_stage_t                             stage_b_q;
+  bc_stage_t                             stage_c_q;
+  bc_stage_t                             stage_d_q;
+  tsx_t      [        1:0]               end_b_q;
+  tsx_t      [        1:0]               due_c_q;
+  logic                                  complete_d_q;
+  ptr_t                                  bptr_q;
+  logic      [ SLOT_W-1:0]               bptr_idx;
+  logic                                  bcast_pending;
+  logic                                  bptr_skip;
+  logic                                  bcast_fire;
+  logic      [        1:0]               gap_q;
+  logic      [NUM_SRC-1:0][CREDIT_W-1:0] credit_q;
+  logic      [NUM_SRC-1:0]               credit_nonzero;
+  logic                                  credit_ok_q;
+  bcast_t                                bcast_q;
+
+  assign bptr_idx = bptr_q[SLOT_W-1:0];
+  assign bcast_pending = (bptr_q != tail_i);
+  assign bptr_skip = bcast_pending && run_only_i[bptr_idx];
+  assign bcast_fire    = stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx) &&
+                         (gap_q == '0) && credit_ok_q;
+
+  // Completeness pipeline of the oldest slot not yet broadcast
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_a_q    <= '0;
+      stage_b_q    <= '0;
+      stage_c_q    <= '0;
+      stage_d_q    <= '0;
+      end_b_q      <= '0;
+      due_c_q      <= '0;
+      complete_d_q <= 1'b0;
+    end else begin
+      stage_a_q.valid <= bcast_pending && !run_only_i[bptr_idx] && !bcast_fire;
+      stage_a_q.slot <= bptr_idx;
+      stage_a_q.claim <= claim_i[bptr_idx];
+      stage_a_q.start <= start_i[bptr_idx];
+      stage_a_q.width <= width_i[bptr_idx];
+
+      stage_b_q <= stage_a_q;
+      stage_c_q <= stage_b_q;
+      stage_d_q <= stage_c_q;
+      for (int e = 0; e < 2; e++) begin
+        end_b_q[e] <= stage_a_q.start[e] + tsx_t'(stage_a_q.width[e]);
+        due_c_q[e] <= end_b_q[e] + dfe_m_i[e];
+      end
+      complete_d_q <= (!stage_c_q.claim[0] || !tsx_before(
+          now_i, due_c_q[0]
+      )) && (!stage_c_q.claim[1] || !tsx_before(
+          now_i, due_c_q[1]
+      ));
+
+      if (bcast_fire) begin
+        stage_b_q.valid <= 1'b0;
+        stage_c_q.valid <= 1'b0;
+        stage_d_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Broadcast pointer, spacing and output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bptr_q  <= '0;
+      gap_q   <= '0;
+      bcast_q <= '0;
+    end else begin
+      bcast_q.valid <= 1'b0;
+      if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+      if (bcast_fire) begin
+        bcast_q.valid <= 1'b1;
+        bcast_q.slot  <= bptr_idx;
+        for (int e = 0; e < 2; e++) begin
+          bcast_q.win[e].claim <= stage_d_q.claim[e];
+          bcast_q.win[e].start <= stage_d_q.start[e];
+          bcast_q.win[e].width <= stage_d_q.width[e];
+          bcast_q.win[e].base  <= base_i[e];
+        end
+        bptr_q <= bptr_q + ptr_t'(1);
+        gap_q  <= 2'(BCAST_GAP - 1);
+      end else if (bptr_skip) begin
+        bptr_q <= bptr_q + ptr_t'(1);
+      end
+    end
+  end
+
+  assign bcast_o = bcast_q;
+
+  // Credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q    <= {NUM_SRC{CREDIT_W'(MATCH_Q_DEPTH)}};
+      credit_ok_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        credit_q[s] <= credit_q[s] + CREDIT_W'(credit_i[s]) - CREDIT_W'(bcast_fire);
+      end
+      credit_ok_q <= &credit_nonzero;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit
+    assign credit_nonzero[s] = (credit_q[s] != '0);
+  end
+
+  // Ready slot for the framer
+  //
+  // The oldest unbroadcast slot counts once it is seen complete, and a slot
+  // that is broadcast or skipped counts until the builder is done with it. The
+  // framer holds service frames back on this, because the builder offers no
+  // header while it drains between slots.
+  logic slot_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ready_q <= 1'b0;
+    end else begin
+      slot_ready_q <= (bptr_q != head_i) ||
+                       (stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx));
+    end
+  end
+
+  assign slot_ready_o = slot_ready_q;
+
+`ifndef SYNTHESIS
+  logic                 any_bcast_q;
+  logic [NUM_SLOTS-1:0] sent_q;
+  logic [   SLOT_W-1:0] tail_idx;
+
+  assign tail_idx = tail_i[SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        sent_q[tail_idx] <= 1'b0;
+      end
+      if (bcast_fire) begin
+        sent_q[bptr_idx] <= 1'b1;
+      end
+    end
+  end
+
+  logic [2:0] since_bcast_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_bcast_q   <= 1'b0;
+      since_bcast_q <= '1;
+    end else begin
+      if (bcast_q.valid) begin
+        any_bcast_q   <= 1'b1;
+        since_bcast_q <= 3'd1;
+      end else if (since_bcast_q != '1) begin
+        since_bcast_q <= since_bcast_q + 1'b1;
+      end
+    end
+  end
+
+  // A broadcast never passes an older slot that still needs one
+  a_bcast_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bcast_fire && (bptr_q != head_i)) |->
+    (run_only_i[bptr_idx-1'b1] || sent_q[bptr_idx-1'b1]));
+
+  a_bcast_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> (&credit_nonzero));
+
+  a_bcast_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bcast_q.valid && any_bcast_q) |-> (since_bcast_q >= 3'(BCAST_GAP)));
+
+  a_bcast_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bcast_fire |-> (used_i[bptr_idx] && !run_only_i[bptr_idx]));
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit_assert
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_q[s] <= CREDIT_W'(MATCH_Q_DEPTH));
+
+    a_credit_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bcast_fire && !credit_i[s]) |-> (credit_q[s] != '0));
+  end
+
+  a_bptr_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((bptr_q - head_i) <= ptr_t'(tail_i - head_i)) && ((tail_i - bptr_q) <= ptr_t'(tail_i - head_i)));
+`endif
+
+endmodule
