@@ -349,30 +349,33 @@ module mel_vt_formal
   logic [3:0] stage_at_pointer;
 
   assign stage_valid = {
-    dut.stage_d_q.valid, dut.stage_c_q.valid, dut.stage_b_q.valid, dut.stage_a_q.valid
+    dut.u_bcast.stage_d_q.valid,
+    dut.u_bcast.stage_c_q.valid,
+    dut.u_bcast.stage_b_q.valid,
+    dut.u_bcast.stage_a_q.valid
   };
   assign stage_at_pointer = {
-    dut.stage_d_q.slot == dut.bptr_idx,
-    dut.stage_c_q.slot == dut.bptr_idx,
-    dut.stage_b_q.slot == dut.bptr_idx,
-    dut.stage_a_q.slot == dut.bptr_idx
+    dut.u_bcast.stage_d_q.slot == dut.u_bcast.bptr_idx,
+    dut.u_bcast.stage_c_q.slot == dut.u_bcast.bptr_idx,
+    dut.u_bcast.stage_b_q.slot == dut.u_bcast.bptr_idx,
+    dut.u_bcast.stage_a_q.slot == dut.u_bcast.bptr_idx
   };
 
   a_inv_stages :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((stage_valid == '0) || ((stage_valid & ~stage_at_pointer) == '0) &&
-     dut.bcast_pending && !dut.run_only_q[dut.bptr_idx]));
+     dut.u_bcast.bcast_pending && !dut.run_only_q[dut.u_bcast.bptr_idx]));
 
   a_inv_bcast_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!bcast.valid || (bcast.slot == SLOT_W'(SLOT_BITS'(dut.bptr_idx - 1'b1)))));
+    (!bcast.valid || (bcast.slot == SLOT_W'(SLOT_BITS'(dut.u_bcast.bptr_idx - 1'b1)))));
 
   // Broadcasts are four cycles apart, so the ne pipeline holds at most one
   a_inv_ne_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     (((dut.u_slots.ne_wait_q & (dut.u_slots.ne_wait_q - 1'b1)) == '0) &&
-     (!dut.u_slots.ne_wait_q[0] || (dut.gap_q == 2'd2)) &&
-     (!dut.u_slots.ne_wait_q[1] || (dut.gap_q == 2'd1)) &&
+     (!dut.u_slots.ne_wait_q[0] || (dut.u_bcast.gap_q == 2'd2)) &&
+     (!dut.u_slots.ne_wait_q[1] || (dut.u_bcast.gap_q == 2'd1)) &&
      (!(|dut.u_slots.ne_wait_q[2:0]) || !bcast.valid)));
 
   // The property module mirrors the table's ne pipeline
@@ -1075,7 +1078,7 @@ module mel_vt_formal
   assign reset_state[3] = !dut.val_in_q.valid && !dut.val_pend_q && !dut.val_lost_pend_q &&
       !dut.u_self.strip_or_q && (dut.u_self.holdoff_q == '0) && !dut.u_self.v_valid_q &&
       !dut.u_self.req_valid_o && (dut.used_q == '0) && (dut.head_q == '0) &&
-      (dut.tail_q == '0) && (dut.bptr_q == '0);
+      (dut.tail_q == '0) && (dut.u_bcast.bptr_q == '0);
   // Only the nodes that the tree drives, the others are undefined
   always_comb begin
     reset_state[4] = (dut.u_horizon.now_q == '0) && (dut.u_horizon.live_q == '0) &&

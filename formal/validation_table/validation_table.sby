@@ -40,9 +40,9 @@ horizon: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 prep -top mel_vt_formal
 prove: chformal -cover -remove
 horizon: chformal -cover -remove
@@ -54,8 +54,8 @@ layered: chformal -assert -assert2assume @order
 numbers: select -set keep mel_vt_formal/dut.u_vt_props.a_run_only_has_run mel_vt_formal/dut.u_vt_props.a_enter_number mel_vt_formal/dut.u_vt_props.a_event_number mel_vt_formal/dut.u_vt_props.g_run* mel_vt_formal/dut.u_vt_props.a_inv_offer mel_vt_formal/dut.u_vt_props.a_inv_numbers mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %%
 horizon: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
 hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
-credit: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/dut.stage_d_q
-cut: cutpoint mel_vt_formal/dut.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
+credit: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/dut.u_bcast.stage_d_q
+cut: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
 prove: chformal -assert -remove mel_vt_formal/* @keep %d
 hz: select -set base mel_vt_formal/*a_hz_inv_time mel_vt_formal/*a_hz_inv_stage_time mel_vt_formal/*a_hz_inv_live_lag mel_vt_formal/*a_hz_inv_reset_state mel_vt_formal/*a_hz_inv_reset_slicer mel_vt_formal/*a_hz_inv_settle mel_vt_formal/*a_hz_inv_bank mel_vt_formal/*a_hz_inv_bank_lag mel_vt_formal/*a_hz_inv_bank_age mel_vt_formal/*a_hz_inv_bank_live mel_vt_formal/*a_hz_inv_lw_range mel_vt_formal/*a_hz_inv_val_decide mel_vt_formal/*a_hz_inv_val_times mel_vt_formal/*a_hz_inv_val_start mel_vt_formal/*a_hz_inv_self_start mel_vt_formal/*a_hz_inv_self_time mel_vt_formal/*a_hz_inv_alloc mel_vt_formal/*a_hz_inv_epochs mel_vt_formal/*a_hz_inv_switch_time mel_vt_formal/*a_hz_inv_release_late mel_vt_formal/*a_hz_inv_release_idle mel_vt_formal/*a_hz_inv_drain mel_vt_formal/*a_hz_inv_live_rise mel_vt_formal/*a_hz_inv_table_rise mel_vt_formal/*a_hz_inv_live_stage mel_vt_formal/*a_hz_inv_live_run mel_vt_formal/*a_hz_inv_old_run mel_vt_formal/*a_hz_inv_rise_run mel_vt_formal/*a_hz_inv_first_tick mel_vt_formal/*a_hz_inv_level_reset mel_vt_formal/*a_hz_inv_out_range mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
 hz: select -set goals mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
@@ -81,6 +81,7 @@ horizon: chformal -assert -remove mel_vt_formal/* @keep %d
 ../../rtl/mel_timebase.sv
 ../../rtl/mel_vt_horizon.sv
 ../../rtl/mel_vt_slots.sv
+../../rtl/mel_vt_broadcast.sv
 ../../rtl/mel_vt_self.sv
 ../../rtl/mel_vt_slicer.sv
 ../../rtl/mel_reconfig.sv
