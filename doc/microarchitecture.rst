@@ -74,11 +74,15 @@ and the readout queue are one design.
        scan, head release
    * - ``mel_validation_table``
      - 1
-     - Decisions, completeness, broadcast, credits, horizon candidates, oldest
-       slot toward the builder
+     - VALIDATE capture, decisions, horizon candidates, oldest slot toward the
+       builder
    * - ``mel_vt_slots``
      - 1
      - Slot ring, slot payload, runs of refused numbers, nonempty capture
+   * - ``mel_vt_broadcast``
+     - 1
+     - Completeness pipeline, broadcast pointer and register, spacing,
+       credits, ready slot toward the framer
    * - ``mel_vt_self``
      - 1
      - Strip-OR self-validations with hold-off
@@ -248,7 +252,10 @@ Slots are broadcast strictly in slot order. The oldest slot not yet
 broadcast passes a four-stage pipeline that decides completeness, which for
 every claimed epoch ``e`` is ``now >= start_e + W_e + D_fe,e + M_IN``. It
 fires when it is complete, the spacing has run out and every source has a
-credit. Run-only slots are skipped.
+credit. Run-only slots are skipped. This pipeline, the broadcast pointer,
+the spacing counter, the credit counts and ``slot_ready`` sit in
+``mel_vt_broadcast``. The table hands it the window fields of every slot,
+and it selects the slot at its own pointer.
 
 Expiry horizon
 --------------
@@ -393,8 +400,8 @@ allocation or one refusal per cycle and keeps the head and tail pointers,
 every slot's payload and control bits, its three runs and the ``ne`` vector
 that comes back ``NE_LATENCY`` cycles after the slot's broadcast. It hands
 its whole state back to the table, which reads the oldest slot for the
-builder, the slot at the broadcast pointer for the completeness pipeline and
-every slot for the horizon. A VALIDATE run only ever holds six-bit tags, and
+builder and every slot for the horizon, and passes the windows of every slot
+on to ``mel_vt_broadcast``. A VALIDATE run only ever holds six-bit tags, and
 a self-validation or a slice is only refused when the table is full. The ring
 therefore ties the upper ten bits of a VALIDATE run's first number and the
 lost and no-epoch flags of the other two runs to zero, which lets synthesis
