@@ -23,6 +23,7 @@ module mel_vt_broadcast
     input  tsx_t   [          1:0]                      dfe_m_i,
     input  logic   [     SLOT_W:0]                      head_i,
     input  logic   [     SLOT_W:0]                      tail_i,
+    // Read by the assertions only
     input  logic                                        alloc_valid_i,
     input  logic   [NUM_SLOTS-1:0]                      used_i,
     input  logic   [NUM_SLOTS-1:0]                      run_only_i,
