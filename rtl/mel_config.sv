@@ -135,9 +135,15 @@ module mel_config
   logic mask_write;
   logic mask_read;
 
+  // The release copy goes first, because the lock is already clear in the
+  // release_valid cycle and a write in that cycle must land on the copy.
   always_comb begin
     cfg_next = cfg;
     write_ok = 1'b0;
+
+    if (epoch_ctl_i.release_valid) begin
+      cfg_next.bank[epoch_ctl_i.release_idx] = cfg.bank[!epoch_ctl_i.release_idx];
+    end
 
     if (req_write) begin
       unique case (addr)
@@ -188,11 +194,6 @@ module mel_config
         end
       endcase
     end
-
-    // Release: the retired bank becomes a copy of the active one
-    if (epoch_ctl_i.release_valid) begin
-      cfg_next.bank[epoch_ctl_i.release_idx] = cfg.bank[!epoch_ctl_i.release_idx];
-    end
   end
 
   assign cfg_we     = (req_write && write_ok) || epoch_ctl_i.release_valid;
@@ -238,7 +239,21 @@ module mel_config
   logic                        read_invalid;
   read_src_e                   read_src;
 
-  assign read_bank = is_active_field ? cfg.bank[cur_idx] : cfg.bank[shadow_idx];
+  // From the release tick until the copy lands, the shadow fields read as
+  // the active bank that they are about to hold
+  logic                        releasing_q;
+  logic                        copy_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      releasing_q <= 1'b0;
+    end else begin
+      releasing_q <= epoch_ctl_i.releasing;
+    end
+  end
+
+  assign copy_ahead = releasing_q && epoch_ctl_i.releasing;
+  assign read_bank  = (is_active_field || copy_ahead) ? cfg.bank[cur_idx] : cfg.bank[shadow_idx];
 
   always_comb begin
     unique case (field)
@@ -264,7 +279,7 @@ module mel_config
         read_data[0]    = locked_i;
         read_data[1]    = cur_idx;
         read_data[2]    = shadow_locked;
-        read_data[3]    = time_info_i.live[shadow_idx];
+        read_data[3]    = time_info_i.live[shadow_idx] && !epoch_ctl_i.releasing;
         read_data[15:8] = time_info_i.epoch_num[cur_idx];
       end
       ADDR_COMP_GAMMA:    read_data = 16'(cfg.glb.comp_gamma);
@@ -442,12 +457,20 @@ module mel_config
     else $fatal(1, "mel_config: NUM_SRC above NUM_SRC_MAX");
   end
 
-  a_release_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_ctl_i.release_valid |-> epoch_ctl_i.shadow_lock);
+  a_release_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_ctl_i.release_valid |-> epoch_ctl_i.releasing && $past(
+      epoch_ctl_i.shadow_lock
+  ));
 
   a_release_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_ctl_i.release_valid |=> cfg_o.bank[0] == cfg_o.bank[1]);
+    epoch_ctl_i.release_valid && !(req_write && write_ok && is_epoch_field) |=>
+      cfg_o.bank[0] == cfg_o.bank[1]);
+
+  a_write_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_ctl_i.release_valid && req_write && is_epoch_field |-> write_ok);
 
   a_snapshot_only_on_low_read :
   assert property (@(posedge clk) disable iff (!rst_n) !snapshot_take |=> $stable(mon_snapshot_q));

@@ -328,6 +328,8 @@ package mel_pkg;
     logic                         release_valid;
     logic                         release_idx;
     logic                         shadow_lock;
+    // Release decided, from two cycles before release_valid through it
+    logic                         releasing;
   } epoch_ctl_t;
 
   // ---------------------------------------------------------------------

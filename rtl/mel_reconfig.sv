@@ -5,6 +5,9 @@
 // from then on. The toggle fires so that the time bus shows X with the new
 // epoch index. The old index is released once its last legal hit has had
 // D_fe + M_IN ticks to arrive and its horizon has passed the last old tick.
+// We decide the release two cycles ahead of release_valid, so that STATUS
+// shows it from the tick before, and the lock clears in the release_valid
+// cycle.
 module mel_reconfig
   import mel_pkg::*;
 #(
@@ -23,6 +26,8 @@ module mel_reconfig
     output logic       refused_switch_o
 );
 
+  localparam int unsigned RELEASE_AHEAD = 2;
+
   typedef enum logic [1:0] {
     ST_IDLE    = 2'd0,
     ST_PENDING = 2'd1,
@@ -33,7 +38,10 @@ module mel_reconfig
   state_e           state_q;
   logic             toggle_q;
   logic             ts_reset_q;
+  logic             release_due_q;
+  logic             release_tick_q;
   logic             release_q;
+  logic             releasing;
   logic             refused_q;
   ts_t              toggle_at_q;
   logic             old_idx_q;
@@ -51,7 +59,7 @@ module mel_reconfig
 
   assign ts_lead = time_info_i.ts[time_info_i.cur_idx];
   assign lead = cmd_epoch_i.switch_at - ts_lead + ts_t'(TIME_LEAD);
-  assign locked = (state_q != ST_IDLE);
+  assign locked = (state_q != ST_IDLE) && !release_q;
   assign switch_ok = cmd_epoch_i.switch_valid && !locked
                      && (lead >= ts_t'(SWITCH_LEAD)) && !lead[TS_W-1];
   assign reset_ok = cmd_epoch_i.ts_reset && !cmd_epoch_i.switch_valid && !locked;
@@ -63,7 +71,11 @@ module mel_reconfig
   assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
       last_old_q, horizon_i.time_x[old_idx_q]
   );
-  assign fe_reached = tsx_before(fe_due_q, time_info_i.now);
+
+  // The wait is checked two ticks early, because the decision leads the
+  // release tick by two
+  assign fe_reached = tsx_before(fe_due_q, time_info_i.now + tsx_t'(RELEASE_AHEAD));
+  assign releasing = release_due_q || release_tick_q || release_q;
 
   // Toggle on the tick before X: time_info leads by one tick, so the timebase
   // flips the index in time for X. We compare against X - 2 one cycle early
@@ -74,7 +86,6 @@ module mel_reconfig
       state_q     <= ST_IDLE;
       toggle_q    <= 1'b0;
       ts_reset_q  <= 1'b0;
-      release_q   <= 1'b0;
       refused_q   <= 1'b0;
       toggle_at_q <= '0;
       old_idx_q   <= 1'b0;
@@ -85,19 +96,11 @@ module mel_reconfig
     end else begin
       toggle_q   <= 1'b0;
       ts_reset_q <= 1'b0;
-      release_q  <= 1'b0;
       refused_q  <= (cmd_epoch_i.switch_valid && !switch_ok) || (cmd_epoch_i.ts_reset && !reset_ok);
 
       unique case (state_q)
         ST_IDLE: begin
-          if (switch_ok) begin
-            state_q     <= ST_PENDING;
-            toggle_at_q <= cmd_epoch_i.switch_at - ts_t'(2);
-          end else if (reset_ok) begin
-            state_q    <= ST_PENDING;
-            toggle_q   <= 1'b1;
-            ts_reset_q <= 1'b1;
-          end
+          // Requests are taken below
         end
 
         ST_PENDING: begin
@@ -122,10 +125,36 @@ module mel_reconfig
             state_q <= ST_IDLE;
           end else begin
             fe_done_q <= fe_done_q || fe_reached;
-            release_q <= fe_done_q && horizon_past;
           end
         end
       endcase
+
+      // Requests, taken when idle or in the release cycle
+      if (switch_ok) begin
+        state_q     <= ST_PENDING;
+        toggle_at_q <= cmd_epoch_i.switch_at - ts_t'(2);
+      end else if (reset_ok) begin
+        state_q    <= ST_PENDING;
+        toggle_q   <= 1'b1;
+        ts_reset_q <= 1'b1;
+      end
+    end
+  end
+
+  // Release pipeline
+  logic release_decide;
+
+  assign release_decide = (state_q == ST_DRAIN) && fe_done_q && horizon_past && !releasing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_due_q  <= 1'b0;
+      release_tick_q <= 1'b0;
+      release_q      <= 1'b0;
+    end else begin
+      release_due_q  <= release_decide;
+      release_tick_q <= release_due_q;
+      release_q      <= release_tick_q;
     end
   end
 
@@ -134,6 +163,7 @@ module mel_reconfig
   assign epoch_ctl_o.release_valid = release_q;
   assign epoch_ctl_o.release_idx   = old_idx_q;
   assign epoch_ctl_o.shadow_lock   = locked;
+  assign epoch_ctl_o.releasing     = releasing;
   assign refused_switch_o          = refused_q;
 
 `ifndef SYNTHESIS
@@ -151,8 +181,18 @@ module mel_reconfig
   assert property (@(posedge clk) disable iff (!rst_n)
     toggle_q && !ts_reset_q |-> ts_lead == toggle_at_q + ts_t'(1));
 
-  a_release_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> epoch_ctl_o.shadow_lock);
+  a_lock_through_release_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) release_tick_q |-> epoch_ctl_o.shadow_lock);
+
+  a_unlock_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> !epoch_ctl_o.shadow_lock);
+
+  a_release_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> $past(
+      release_due_q, 2
+  ) && $past(
+      epoch_ctl_o.shadow_lock
+  ));
 
   a_release_old_idx :
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> old_idx_q != time_info_i.cur_idx);
@@ -169,12 +209,10 @@ module mel_reconfig
       cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset
   ));
 
-  a_unlock_after_release :
+  a_unlock_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       epoch_ctl_o.shadow_lock
-  ) |-> $past(
-      release_q
-  ));
+  ) |-> release_q);
 
   a_no_refuse_and_lock :
   assert property (@(posedge clk) disable iff (!rst_n) refused_switch_o |-> !$rose(
