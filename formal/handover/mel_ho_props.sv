@@ -28,12 +28,14 @@ module mel_ho_props
     input tsx_t                 last_old_i,
     input logic       [DFE_W:0] fe_span_i,
     input tsx_t                 fe_due_i,
-    input logic                 fe_done_i
+    input logic                 fe_done_i,
+    input logic                 release_due_i,
+    input logic                 release_tick_i
 );
 
   localparam int unsigned RESET_TO_BUS = 3;
   localparam int unsigned REFUSE_DELAY = 4;
-  localparam int unsigned PROGRESS_BOUND = 4;
+  localparam int unsigned PROGRESS_BOUND = 3;
   localparam logic [REG_ADDR_W-1:0] ADDR_MASK_DATA = 8'h09;
   localparam logic [REG_ADDR_W-1:0] ADDR_SHADOW_BASE = 8'h10;
 
@@ -46,17 +48,20 @@ module mel_ho_props
   assign bus_ts  = time_bus_i[TS_W-1:0];
   assign bus_idx = time_bus_i[TS_W];
 
-  // Acceptance by the rule of the specification
+  // Acceptance by the rule of the specification. The lock is already clear
+  // in the release cycle, so a request there is taken.
   ts_t  lead;
   logic lead_ok;
   logic request;
   logic accept;
   logic lock_q;
+  logic lock_now;
 
-  assign lead    = cmd_epoch_i.switch_at - bus_ts;
-  assign lead_ok = (lead >= ts_t'(SWITCH_LEAD)) && !lead[TS_W-1];
-  assign request = cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset;
-  assign accept  = !lock_q && (cmd_epoch_i.switch_valid ? lead_ok : cmd_epoch_i.ts_reset);
+  assign lead     = cmd_epoch_i.switch_at - bus_ts;
+  assign lead_ok  = (lead >= ts_t'(SWITCH_LEAD)) && !lead[TS_W-1];
+  assign request  = cmd_epoch_i.switch_valid || cmd_epoch_i.ts_reset;
+  assign lock_now = lock_q && !epoch_ctl_i.release_valid;
+  assign accept   = !lock_now && (cmd_epoch_i.switch_valid ? lead_ok : cmd_epoch_i.ts_reset);
 
   // Handover in progress
   logic          pending_q;
@@ -124,29 +129,26 @@ module mel_ho_props
     end
   end
 
-  // Release conditions of the old epoch
-  tsx_t           fe_due;
-  horizon_t       horizon_prev_q;
-  logic           horizon_past;
-  logic           horizon_past_prev;
-  logic           release_ready;
-  logic     [2:0] ready_cycles_q;
+  // Release conditions of the old epoch. The unit decides three cycles
+  // before release_valid, so the horizon is kept for three cycles.
+  tsx_t       fe_due;
+  logic       horizon_past;
+  logic [2:0] horizon_past_q;
+  logic       release_ready;
+  logic [2:0] ready_cycles_q;
 
   assign fe_due = last_old_q + tsx_t'(cfg_i.bank[old_idx_q].dfe) + tsx_t'(M_IN);
   assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
       last_old_q, horizon_i.time_x[old_idx_q]
   );
-  assign horizon_past_prev = !horizon_prev_q.valid[old_idx_q] || tsx_before(
-      last_old_q, horizon_prev_q.time_x[old_idx_q]
-  );
   assign release_ready = lock_q && switched_q && !tsx_before(tick, fe_due) && horizon_past;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      horizon_prev_q <= '0;
+      horizon_past_q <= '0;
       ready_cycles_q <= '0;
     end else begin
-      horizon_prev_q <= horizon_i;
+      horizon_past_q <= {horizon_past_q[1:0], horizon_past};
       if (!release_ready || epoch_ctl_i.release_valid) begin
         ready_cycles_q <= '0;
       end else if (ready_cycles_q != '1) begin
@@ -169,7 +171,7 @@ module mel_ho_props
   assign shadow_write = reg_req_i.valid && reg_req_i.write &&
                         ((reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]) ||
                          (reg_req_i.addr == ADDR_MASK_DATA));
-  assign locked_write = shadow_write && lock_q;
+  assign locked_write = shadow_write && lock_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +200,12 @@ module mel_ho_props
 
   // Acceptance, refusal and the lock
   a_lock_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.shadow_lock == lock_q));
+  assert property (@(posedge clk) disable iff (!rst_n) (epoch_ctl_i.shadow_lock == lock_now));
+
+  // The release is announced two cycles ahead, for STATUS
+  a_release_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (epoch_ctl_i.releasing == (release_due_i || release_tick_i || epoch_ctl_i.release_valid)));
 
   a_refusal_counted :
   assert property (@(posedge clk) disable iff (!rst_n) (refused_switch_i == refuse_expected_q));
@@ -240,7 +247,7 @@ module mel_ho_props
 
   a_release_after_horizon :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!epoch_ctl_i.release_valid || horizon_past_prev));
+    (!epoch_ctl_i.release_valid || horizon_past_q[2]));
 
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n) (ready_cycles_q <= 3'(PROGRESS_BOUND)));
@@ -314,7 +321,7 @@ module mel_ho_props
   localparam logic [1:0] STATE_PENDING = 2'd1;
   localparam logic [1:0] STATE_SPAN = 2'd2;
   localparam logic [1:0] STATE_DRAIN = 2'd3;
-  localparam int unsigned DRAIN_TICKS_MAX = HORIZON_AGE_MAX + 3;
+  localparam int unsigned DRAIN_TICKS_MAX = HORIZON_AGE_MAX + 5;
 
   logic           old_idx;
   logic [DFE_W:0] old_span;
@@ -398,7 +405,7 @@ module mel_ho_props
      ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
       (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
       (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
-      (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))) &&
+      (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i))) &&
       (!epoch_ctl_i.release_valid || (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(3))) &&
       (!deadline_valid_q[old_idx] || (deadline_q[old_idx] == fe_due_i)) &&
       (drain_ticks != tsx_t'(DRAIN_TICKS_MAX) || epoch_ctl_i.release_valid))));
@@ -419,9 +426,20 @@ module mel_ho_props
 
   a_inv_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((ready_cycles_q <= 3'd2) && ((ready_cycles_q != 3'd2) || epoch_ctl_i.release_valid) &&
+    ((ready_cycles_q <= 3'd3) && ((ready_cycles_q != 3'd3) || epoch_ctl_i.release_valid) &&
+     ((ready_cycles_q < 3'd2) || release_tick_i || epoch_ctl_i.release_valid) &&
+     ((ready_cycles_q == '0) || release_due_i || release_tick_i || epoch_ctl_i.release_valid) &&
      ((ready_cycles_q == '0) || ((reconfig_state_i == STATE_DRAIN) && switched_q &&
                                  (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))))));
+
+  // The release pipeline runs in the drain, one stage at a time, after the
+  // wait and the horizon have passed
+  a_inv_release_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((!release_due_i || ((reconfig_state_i == STATE_DRAIN) && switched_q && fe_done_i &&
+                         horizon_past_q[0] && !release_tick_i && !epoch_ctl_i.release_valid)) &&
+     (!release_tick_i || ((reconfig_state_i == STATE_DRAIN) && switched_q && fe_done_i &&
+                          horizon_past_q[1] && !epoch_ctl_i.release_valid))));
 
   // Reach
   c_switch_accepted :
@@ -463,6 +481,12 @@ module mel_ho_props
   c_switch_after_release :
   cover property (@(posedge clk) disable iff (!rst_n)
     (accept && cmd_epoch_i.switch_valid && (toggles_q == 2'd1)));
+
+  c_request_at_release :
+  cover property (@(posedge clk) disable iff (!rst_n) (accept && epoch_ctl_i.release_valid));
+
+  c_write_at_release :
+  cover property (@(posedge clk) disable iff (!rst_n) (shadow_write && epoch_ctl_i.release_valid));
 
   c_locked_write :
   cover property (@(posedge clk) disable iff (!rst_n) locked_write_q[REFUSE_DELAY-1]);

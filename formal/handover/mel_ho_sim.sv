@@ -102,7 +102,9 @@ module mel_ho_sim
       .last_old_i      (u_reconfig.last_old_q),
       .fe_span_i       (u_reconfig.fe_span_q),
       .fe_due_i        (u_reconfig.fe_due_q),
-      .fe_done_i       (u_reconfig.fe_done_q)
+      .fe_done_i       (u_reconfig.fe_done_q),
+      .release_due_i   (u_reconfig.release_due_q),
+      .release_tick_i  (u_reconfig.release_tick_q)
   );
 
   // Stimulus state
