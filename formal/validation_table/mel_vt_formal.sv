@@ -478,7 +478,8 @@ module mel_vt_formal
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_bank
-    assign bank_settled[e] = (bank_age_q[e] >= 2'd2) && (cfg_i.bank[e] == cfg_prev_q.bank[e]);
+    assign bank_settled[e] = (bank_age_q[e] >= 2'd1) && (dut.u_vt_props.since_reset_q >= 5'd2) &&
+        (cfg_i.bank[e] == cfg_prev_q.bank[e]);
 
     tsx_t bank_lw;
     tsx_t bank_fixed_age;
@@ -502,14 +503,16 @@ module mel_vt_formal
        ((dut.u_vt_props.since_reset_q < 5'd2) || (bank_age_q[e] == '0) ||
         (dut.fixed_age_q[e] == fixed_age_of(cfg_prev_q.bank[e])))));
 
-    // A live bank has not changed since reset or for two cycles, and one
-    // that comes live was locked in the cycle before
+    // A live bank has not changed since reset or for one cycle, and one that
+    // comes live is not written in that cycle. A timestamp reset taken in the
+    // release cycle brings the released bank live one cycle after its copy.
     a_hz_inv_bank_age :
     assert property (@(posedge clk) disable iff (!rst_n)
       ((dut.u_vt_props.since_reset_q == '0) ||
-       ((!(time_info.live[e] && !dut.tinfo_q.live[e]) || (bank_age_q[e] != '0)) &&
+       ((!(time_info.live[e] && !dut.tinfo_q.live[e]) ||
+         (cfg_i.bank[e] == cfg_prev_q.bank[e])) &&
         (!dut.live_now[e] ||
-         (3'(bank_age_q[e]) + 3'd1 >= ((dut.u_vt_props.since_reset_q >= 5'd3) ? 3'd3 :
+         (3'(bank_age_q[e]) + 3'd2 >= ((dut.u_vt_props.since_reset_q >= 5'd3) ? 3'd3 :
                                        3'(dut.u_vt_props.since_reset_q)))))));
 
     a_hz_inv_bank_live :
@@ -559,8 +562,7 @@ module mel_vt_formal
       (u_reconfig.fe_span_q >= (DFE_W + 1)'(M_IN)) &&
       (!draining ||
        (u_reconfig.fe_due_q == u_reconfig.last_old_q + tsx_t'(u_reconfig.fe_span_q))) &&
-      (!u_reconfig.fe_done_q ||
-       (drain_cycles_q >= DRAIN_COUNT_W'(u_reconfig.fe_span_q) + DRAIN_COUNT_W'(2))) &&
+      (!u_reconfig.fe_done_q || (drain_cycles_q >= DRAIN_COUNT_W'(u_reconfig.fe_span_q))) &&
       (!(draining && (since_reset == 5'd12) && (drain_cycles_q >= DRAIN_COUNT_W'(DRAIN_VALID))) ||
        horizon.valid[u_reconfig.old_idx_q]))));
 
@@ -646,17 +648,26 @@ module mel_vt_formal
        ((drain_cycles_q == DRAIN_COUNT_W'(1)) && !dut.tinfo_q.live[time_info.cur_idx])) &&
       (!draining || (drain_cycles_q >= DRAIN_COUNT_W'(2))))));
 
-  // No release, nor the bank copy after it, before the drain has run
+  // No release, nor the bank copy after it, before the drain has run. The
+  // release decision then steps through two registers in the drain.
   a_hz_inv_release_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((since_reset == 5'd12) || (!u_reconfig.release_q && !release_prev_q)));
+    (((since_reset == 5'd12) ||
+      (!u_reconfig.release_due_q && !u_reconfig.release_tick_q && !u_reconfig.release_q &&
+       !release_prev_q)) &&
+     (!u_reconfig.release_due_q ||
+      (draining && u_reconfig.fe_done_q && !u_reconfig.release_tick_q && !u_reconfig.release_q)) &&
+     (!u_reconfig.release_tick_q ||
+      (draining && u_reconfig.fe_done_q && !u_reconfig.release_q))));
 
   // The bank copy comes in the cycle after the release, when the
-  // reconfiguration unit is idle again
+  // reconfiguration unit is idle again or holds a request that it took in
+  // the release cycle
   a_hz_inv_release_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((cmd_gap_q != '0) && (cmd_gap_q <= 5'(FRAME_CYCLES)) &&
-     (!release_prev_q || ((u_reconfig.state_q == 2'd0) && !u_reconfig.toggle_q))));
+     (!release_prev_q || ((u_reconfig.state_q == 2'd0) && !u_reconfig.toggle_q) ||
+      (u_reconfig.state_q == 2'd1))));
 
   // An old slicer with slices left keeps the drain within the age rule,
   // because its next start lies between the age limit and the last old tick
@@ -821,7 +832,8 @@ module mel_vt_formal
 
     a_hz_inv_release_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(u_reconfig.release_q && (u_reconfig.old_idx_q == 1'(e)) && in_age_rule) ||
+      (!((u_reconfig.release_due_q || u_reconfig.release_tick_q || u_reconfig.release_q) &&
+         (u_reconfig.old_idx_q == 1'(e)) && in_age_rule) ||
        !dut.slice_next_valid[e]));
 
     a_hz_inv_cur_limit :
