@@ -463,7 +463,8 @@ Configuration
 the bank of epoch index ``i``. The bank of ``time_info.cur_idx`` is active
 and the other is the shadow while only one epoch is live. Writes to epoch
 fields land in the shadow bank and are refused while the shadow is locked.
-At release the active bank is copied into the released one.
+At release the active bank is copied into the released one, and a write in
+the same cycle lands on the copy (see Epoch control).
 
 The whole ``cfg_t`` (192 bits, two banks of 70 bits and 52 global bits)
 sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
@@ -528,12 +529,62 @@ toggles in the next cycle.
 
 The old index is released once ``D_fe + M_IN`` ticks (with the old bank's
 ``D_fe``) have passed since ``X - 1`` and the old horizon has passed
-``X - 1`` or is invalid. ``release_valid`` with ``release_idx`` then frees
-the old epoch, and ``shadow_lock`` stays high through the release cycle.
-Note that in validated mode the fixed age of the horizon alone keeps the old
-bank for ``L + W + 1,055`` ticks past ``X - 1``, which is longer than any
-``D_fe + M_IN``, and in triggerless mode the last slice holds the horizon
-until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as well. The
-``D_fe`` wait therefore decides the release only for a self-validation epoch
-whose ``L + W + 8`` is below ``D_fe + M_IN``, and for an epoch in mode off,
-whose horizon follows ``now``.
+``X - 1`` or is invalid. The unit decides this two cycles ahead of
+``release_valid`` and passes the decision down two registers, because the
+units that see the release need it in different cycles. Take ``r`` as the
+release tick, the first tick at which an old-index hit at a source port is a
+no-epoch discard. A hit accepted in tick ``a`` meets the live bit of
+``time_info`` in cycle ``a + 2``, so the live bit must drop in cycle
+``r + 2``, while STATUS must show the release from a read in ``r - 1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - What happens
+   * - ``r - 2``
+     - Decision. The wait is compared with ``now + 2``, so a release that
+       the wait fixes lands on ``X + D_fe + M_IN``.
+   * - ``r - 1``
+     - ``releasing`` rises. STATUS bit 3 reads zero from here, since a read
+       shows tick ``n + 1``.
+   * - ``r``
+     - Release cycle. The lock is still set, so a switch, a timestamp reset
+       or an epoch write is refused. Reads of 0x10 to 0x17 return the active
+       bank from here until the copy lands.
+   * - ``r + 1``
+     - ``release_valid``. ``shadow_lock`` is already low, so a request is
+       accepted. The configuration copies the active bank into the old one
+       and puts a write of this cycle on top of the copy. The sources
+       register the release, and the timebase clears the live bit.
+   * - ``r + 2``
+     - ``time_info`` shows the old index dead, which the checks of hits
+       accepted in ``r`` see.
+
+The wait is known at the switch, so it is met exactly. A release that the
+horizon decides lags the bound of the epoch's mode, because the horizon
+reaches us seven stages behind ``now`` (the tree and its output register),
+and the decision leads ``r`` by two more. For an epoch whose bound decides,
+``r`` is therefore ``X + L + W + 1,064`` in validated mode and
+``X + L + W + 17`` in self-validation mode. For example, after a switch at
+``X`` = 1,200 out of a validated epoch with ``L`` = 4,095 and ``W`` = 332,
+the old bank is released in tick 6,691 when no slot holds it.
+
+We do not shorten this by taking the bound straight from the bank
+registers. A slot written just before the decision shows in the horizon
+only seven cycles later, and the margins in the bounds do not cover that.
+A strip pulse in tick ``p`` is in the slot ring at ``p + 6`` and in the
+horizon at ``p + 13``, while the self-validation bound counts it only 8
+ticks back. A VALIDATE reaches the ring 26 ticks after its frame starts,
+or later when a self-validation or a lost run takes the decision slot
+first, against 32 ticks in the validated bound. A release on the bound
+tick could therefore drop old-epoch hits that such a slot still claims.
+
+Note that in validated mode the fixed age of the horizon keeps the old bank
+for more than ``L + W + 1,055`` ticks past ``X - 1``, which is longer than
+any ``D_fe + M_IN``, and in triggerless mode the last slice holds the
+horizon until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as
+well. The ``D_fe`` wait therefore decides the release only for a
+self-validation epoch whose ``L + W`` is below its ``D_fe``, and for an
+epoch in mode off, whose horizon follows ``now``.
