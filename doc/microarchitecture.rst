@@ -529,13 +529,14 @@ toggles in the next cycle.
 
 The old index is released once ``D_fe + M_IN`` ticks (with the old bank's
 ``D_fe``) have passed since ``X - 1`` and the old horizon has passed
-``X - 1`` or is invalid. The unit decides this two cycles ahead of
-``release_valid`` and passes the decision down two registers, because the
-units that see the release need it in different cycles. Take ``r`` as the
-release tick, the first tick at which an old-index hit at a source port is a
-no-epoch discard. A hit accepted in tick ``a`` meets the live bit of
-``time_info`` in cycle ``a + 2``, so the live bit must drop in cycle
-``r + 2``, while STATUS must show the release from a read in ``r - 1``:
+``X - 1`` or is invalid. The unit decides this three cycles before
+``release_valid`` and passes the decision through a short register chain,
+because the units that see the release need it in different cycles. Take
+``r`` as the release tick, the first tick at which an old-index hit at a
+source port is a no-epoch discard. A hit accepted in tick ``a`` meets the
+live bit of ``time_info`` in cycle ``a + 2``, so the live bit must drop in
+cycle ``r + 2``, while STATUS must show the release from a read in
+``r - 1``:
 
 .. list-table::
    :header-rows: 1

@@ -5,9 +5,9 @@
 // from then on. The toggle fires so that the time bus shows X with the new
 // epoch index. The old index is released once its last legal hit has had
 // D_fe + M_IN ticks to arrive and its horizon has passed the last old tick.
-// We decide the release two cycles ahead of release_valid, so that STATUS
-// shows it from the tick before, and the lock clears in the release_valid
-// cycle.
+// We decide the release three cycles before release_valid, so that STATUS
+// shows it from the cycle after the decision, and the lock clears in the
+// release_valid cycle.
 module mel_reconfig
   import mel_pkg::*;
 #(
