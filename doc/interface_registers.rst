@@ -471,17 +471,28 @@ whenever no handover is in progress.
 The shadow lock is set in the cycle after acceptance. The new epoch starts
 at tick ``X``, or for a timestamp reset three ticks after the cycle in which
 the command reaches the reconfiguration unit (``TS_RESET_DELAY`` after bit 0
-of its frame). The old bank is released once ``D_fe + M_IN`` ticks (with the
-old bank's ``D_fe``) have passed since tick ``X - 1`` and the horizon of the
-old epoch has passed ``X - 1``, so no pending or future validation can claim
-an old-epoch hit any more. The lock stays set through the release cycle and
-clears in the cycle after it. The release copies the active configuration
-bank into the shadow bank, so software starts every new set of epoch writes
-from the configuration in force.
+of its frame). The old bank is released in tick ``r``, the first tick at
+which no pending or future validation can claim an old-epoch hit any more
+and both of these hold:
 
-The release cycle is fixed at the ports only when the ``D_fe + M_IN`` wait
-or the mode's bound in the Expiry horizon table is the last condition to
-hold. When a slot that claims an old-epoch window starting before ``X``
+- ``r >= X + D_fe + M_IN``, with the old bank's ``D_fe``, so every
+  old-epoch hit has arrived.
+- ``r >= X + B + 9``, where ``B`` is the age of the mode's bound in the
+  Expiry horizon table (``L + W + 1,055`` in validated mode, ``L + W + 8``
+  in self-validation mode and 0 otherwise). The nine ticks are the time the
+  block takes to see that the bound has passed ``X - 1`` and to decide the
+  release. A release on the bound's own tick could miss a slot written in
+  the ticks just before it, which reaches the horizon only seven ticks
+  later.
+
+An old-epoch hit accepted from ``r`` on is a no-epoch discard, and STATUS
+bit 3 reads zero from a read in ``r - 1``. The lock stays set through the
+release cycle ``r`` and clears in the cycle after it. The release copies
+the active configuration bank into the shadow bank, so software starts
+every new set of epoch writes from the configuration in force.
+
+The release cycle is fixed at the ports only when one of these two
+conditions is the last to hold. When a slot that claims an old-epoch window starting before ``X``
 holds the horizon instead, the release comes after that slot is complete
 and before its trailer has left the lanes, at a cycle that depends on
 broadcast credits and queues inside the block. We call that interval the
@@ -508,7 +519,7 @@ epoch field or a mask inside the gap can likewise be carried out or
 refused, and a VALIDATE inside it gets an event or a no-epoch run when the
 old epoch is the only live one in validated mode. For example, after a
 switch at ``X`` = 1,200 out of an epoch with ``L`` = 4,095 and ``W`` = 332,
-the epoch's own bounds allow the release from tick 6,683. A focal-plane
+the epoch's own bounds allow the release from tick 6,691. A focal-plane
 VALIDATE with compensation 1,023, framed at tick 6,624, still claims hits
 stamped up to 1,199, and its 40-hit event leaves one lane several hundred
 ticks later, so a switch that reaches the unit at tick 6,772 may be taken

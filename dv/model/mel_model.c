@@ -19,6 +19,7 @@
 #define HORIZON_MARGIN 32
 /* The horizon bounds a future VALIDATE with the largest compensation, not the registers */
 #define HORIZON_COMP 1023
+#define RELEASE_LAG 8
 #define STALE_TICKS 70000
 
 mel_expect mel_exp;
@@ -469,9 +470,9 @@ static int64_t release_bound(int id, int64_t first_new) {
   int64_t horizon = first_new;
   int span = e->cfg.latency + e->cfg.window;
   if (e->cfg.mode == MODE_VALIDATED)
-    horizon = first_new + HORIZON_MARGIN + HORIZON_COMP + span + 1;
+    horizon = first_new + HORIZON_MARGIN + HORIZON_COMP + span + 1 + RELEASE_LAG;
   else if (e->cfg.mode == MODE_SELF)
-    horizon = first_new + 8 + span + 1;
+    horizon = first_new + 8 + span + 1 + RELEASE_LAG;
   else if (e->cfg.mode == MODE_TRIGGERLESS)
     horizon = first_new + e->cfg.dfe + MEL_M_IN + 2;
   return arrive > horizon ? arrive : horizon;

@@ -1589,7 +1589,7 @@ SCENARIOS['self_mask_switch'] = scenario_self_mask_switch
 
 
 # Requests near a release. Epoch 0 (latency 4,095, window 332) ends at the
-# switch to X = 1,200, so its own bounds allow the release from tick 6,683.
+# switch to X = 1,200, so its own bounds allow the release from tick 6,691.
 # Forty old-epoch pixels stamped in the last ten ticks before X are claimed
 # by a focal-plane VALIDATE with the largest compensation, framed at 6,624,
 # which is complete when it is placed. The request reaches the
@@ -1752,8 +1752,8 @@ def scenario_release_lock_edge(stim):
         if kind == 'off':
             return [(MODE, 3), (LATENCY, 0), (WINDOW, 0), (DFE, 45 - offset)], 61 - offset
         if kind == 'validated':
-            return [(MODE, 0), (LATENCY, 0), (WINDOW, 13 - offset), (DFE, 40)], 1069 - offset
-        return [(MODE, 2), (LATENCY, 300), (WINDOW, 8 - offset), (DFE, 40)], 317 - offset
+            return [(MODE, 0), (LATENCY, 0), (WINDOW, 5 - offset), (DFE, 40)], 1069 - offset
+        return [(MODE, 2), (LATENCY, 292), (WINDOW, 8 - offset), (DFE, 40)], 317 - offset
 
     def exact_slot(n, delay):
         start = n - delay
