@@ -103,7 +103,11 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``runs_three_kinds``, ``runs_full_slices``, ``ts_reset_pending``,
   ``pairs_full_queue``, ``service_defer``, ``service_overlap``,
   ``service_defer_never``, ``service_defer_zero``, ``compensation_writes``,
-  ``cmd_slips``, ``cmd_slips_2`` and ``truncation_counters``.
+  ``cmd_slips``, ``cmd_slips_2``, ``truncation_counters``,
+  ``release_lock_edge``, ``slices_lane_flip``, ``runs_tag_wrap``,
+  ``order_self_validate``, ``self_pulses_ts_reset``, ``status_epoch_wrap``,
+  ``status_release_edge``, ``service_lane_changes``, ``switch_lead_edges``
+  and ``register_ignored_accesses``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -432,7 +436,7 @@ only the other.
      - Thirty epochs, each ended by a timestamp reset, whose own bound fixes
        the release tick ``r``: the ``D_fe + M_IN`` wait in mode off, the
        validated bound at latency 0 and the self-validation bound at latency
-       300. The epoch's ``D_fe`` or window puts one request on an exact
+       292. The epoch's ``D_fe`` or window puts one request on an exact
        tick: STATUS at ``r - 1`` to ``r + 2``, and a shadow write, a switch
        and a timestamp reset at ``r`` and ``r + 1``. STATUS must show the old
        epoch gone from ``r - 1`` on and the lock clear from ``r + 1``, a
