@@ -48,13 +48,11 @@ ci:
 	dv/ci.sh
 
 # Place and route of one unit at the 8 + 2 size (outside CI)
-# The strip group is past 40,000 cells and is laid out as its match core and
-# its cluster table.
 FLOW_HOME ?= /opt/orfs/flow
 UNIT      ?= mel_dc_buffer
 PNR_CORES ?= $(shell nproc)
 PNR_DIR    = $(abspath $(BUILD))/pnr/$(UNIT)
-PNR_UNITS := mel_dc_buffer mel_sg_match_core mel_cluster_table mel_cmd_decoder mel_timebase \
+PNR_UNITS := mel_dc_buffer mel_strip_group mel_cmd_decoder mel_timebase \
              mel_config mel_reconfig mel_monitor mel_validation_table mel_event_builder \
              mel_output_framer
 PNR_FLOW   = $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \

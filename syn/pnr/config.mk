@@ -28,15 +28,6 @@ ifeq ($(UNIT),mel_top)
 export VERILOG_TOP_PARAMS = NUM_DC 8 NUM_SG 2
 endif
 
-# Strip group in two parts
-# The whole strip group is about 47,700 cells and needs about 14 GB in
-# detailed routing, more than a shared machine gives it, so its two large
-# blocks are laid out on their own. The match core wrapper sets the strip
-# payload type, which a top-level parameter cannot.
-ifeq ($(UNIT),mel_sg_match_core)
-export VERILOG_FILES += $(PROJECT_ROOT)/syn/pnr/mel_sg_match_core.sv
-endif
-
 # Corners
 export CORNER        = WC
 export CORNERS       = WC BC

@@ -185,13 +185,12 @@ flow from one configuration and SDC (`syn/pnr/`), with setup checked at the
 slow corner (WC) and hold at the fast corner (BC). Cells are logic cells
 without fill and tap cells. The port delays refer to the clock at one flop
 of the unit, because on a balanced chip tree a neighbour's flops see the
-clock when this unit's own flops do. The strip group is laid out as its
-match core and its cluster table, because the whole unit did not finish
-routing in an earlier `make pnr-unit UNIT=mel_strip_group` run of about
-four hours on this machine. A run of `make pnr-unit` that is stopped keeps
-its stage results in the build folder, and the same command in the same
-folder goes on from the last finished stage, which is how the DC buffer
-and the monitor were completed.
+clock when this unit's own flops do. Every unit is laid out whole. The
+strip group's detailed routing took 71 minutes on seven threads and 15 GB
+of memory, so a large unit must have the machine to itself. A run of `make
+pnr-unit` that is stopped keeps its stage results in the build folder, and
+the same command in the same folder goes on from the last finished stage,
+which is how the DC buffer and the monitor were completed.
 
 The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
 hold, because a hold check compares one clock edge with itself and cycle
@@ -203,13 +202,12 @@ and SDC" says whether a row was measured on the unit's RTL as it is now.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_timebase` |
 | `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,126 | +1,294.1 ps | +21.4 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,561 | +1,564.4 ps | +7.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_config` |
+| `mel_reconfig` | 1,126 | +1,294.1 ps | +21.4 ps | 0 | Met | RTL before the unit's last change, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,561 | +1,564.4 ps | +7.6 ps | 0 | Met | RTL before the unit's last change, hold 20 ps | `make pnr-unit UNIT=mel_config` |
 | `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_monitor` |
-| `mel_cluster_table` (strip group) | 4,661 | +663.4 ps | +8.7 ps | 0 | Met | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_cluster_table` |
-| `mel_sg_match_core` (strip group) | 45,001 after global routing | +918.1 ps after global routing | | not reached | Not routed after two attempts (the whole strip group, then its match core). The second was resumed from global routing and stopped at 10% of the first detailed-routing iteration, because it could not finish in the working time and the machine ran out of memory | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_sg_match_core` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed, core utilization 45 %, placement density 0.60) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
 | `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_validation_table` |
 
@@ -238,24 +236,22 @@ weakness found by a test, a proof or by reading the design.
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
-- `make pnr` at 8 + 2 does not pass. Nine units meet every check after
-  routing. The validation table (52,067 cells and +464.7 ps of setup slack
-  after global routing) and the strip group's match core (45,001 cells,
-  +918.1 ps) have no routed layout after two attempts each, and are listed
-  as misses with those figures. Their detailed routing needs about 10 GB
-  and several hours each on this machine, more than a session gives when
-  other layouts run beside them. The validation table's second attempt
-  ended its first detailed-routing iteration with 10,679 violations. The
-  DC buffer (7,104) and the monitor (5,048) needed six and four more
-  iterations from there. The
-  split strip group also leaves its input checks, drop FIFO, mask banks,
-  prompt OR and readout queue out of both parts.
-- Four rows of the layout table were measured with the earlier SDC, whose
-  50 ps hold uncertainty cost thousands of hold buffers (3,396 in the DC
-  buffer and 6,377 in the validation table, from the resizer lines of their
-  `make pnr-unit` logs), all four on RTL that has changed since (the DC
-  buffer, the cluster table, the strip group's match core and the
-  validation table). They have not been laid out again.
+- `make pnr` at 8 + 2 does not pass. Every unit but the validation table
+  meets every check after routing, the strip group laid out whole (46,496
+  cells, +786.7 ps of setup slack and +6.1 ps of hold slack). The
+  validation table (52,067 cells and +464.7 ps of setup slack after global
+  routing, on RTL before the unit's last change and with the earlier SDC)
+  has no routed layout after two attempts, and is listed as a miss with
+  those figures. Its second attempt ended its first detailed-routing
+  iteration with 10,679 violations.
+- Four rows of the layout table are not on the RTL or the SDC that ships.
+  The DC buffer and the validation table were measured with the earlier
+  SDC, whose 50 ps hold uncertainty cost thousands of hold buffers (3,396
+  in the DC buffer and 6,377 in the validation table, from the resizer
+  lines of their `make pnr-unit` logs), on RTL that has changed since. The
+  reconfiguration and configuration units were measured with the current
+  SDC on their RTL before the release fix, which decides the release two
+  ticks ahead. None of the four has been laid out again.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
