@@ -139,14 +139,15 @@ ccache among them for the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
-`make formal` and `make mutants-ci` come from `.ci/run` limited to two
-cores, and the eight-core row from a second run after one more edit of the
-mutant runner, with the same results. Both ran on the RTL, testbench and
-tests as they are now. `make mutants`, `make mutants-schemata-check`, `make
-synth`, `make gls` and `make gls-test` ran separately on the same RTL. The
-mutant runner and `schemata.py` were restructured after all of these runs,
-and no mutant target has run since. `make mutants-all` and `make measure`
-were not run again, and their rows come from earlier RTL.
+`make formal` and `make mutants-ci` come from the eight-core `.ci/run` of
+the RTL, testbench and tests as they are now. The two-core `.ci/run` row
+comes from the tree before the release fix, the table's broadcast module
+and the ten tests added with them. `make mutants`, `make
+mutants-schemata-check`, `make synth`, `make gls` and `make gls-test` ran
+on the RTL before the release fix and the table's broadcast module, except
+the schemata rows of the changed files, which were checked again (see that
+row). `make mutants-all` and `make measure` were not run again, and their
+rows come from earlier RTL.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -154,7 +155,7 @@ were not run again, and their rows come from earlier RTL.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 33 of 33 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 43 of 43 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
@@ -162,10 +163,10 @@ were not run again, and their rows come from earlier RTL.
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test-full` (`reconfig_1`) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.1% of lines, 97.6% of branches over the 33 tests of the coverage build | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.3% of lines, 98.2% of branches over the 43 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (154 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 2,569 s on one job beside the test stage in the two-core `.ci/run` (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Mutants, whole table in CI (154 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 2,569 s on one job beside the test stage in the two-core `.ci/run` of the earlier tree, 1,938 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. M02 took about 6 minutes on a lightly loaded machine and was undecided within 30 minutes twice on a loaded one | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | one run of 151 rows on the RTL before M11, M35 and M97 came back: 142 killed and M149 killed by the whole suite in a second pass; `run.sh M11 M97` killed both with `corner_release_race`; the CI subset of 30 rows, 30 killed in 1,578 s with two jobs | `make mutants-all`, `make mutants` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist) | `make mutants-schemata-check` |
@@ -176,7 +177,7 @@ were not run again, and their rows come from earlier RTL.
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured before the edit of the mutant runner that folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 20 minutes (1,207 s for the stages after a 4 s build of the generator and model): test 1,074 s, mutant stage 1,203 s (all 154 rows), formal 676 s, coverage 264 s, and lint, elab and unit-test in 449 s beside them; every stage passed, 106 passed and 0 failed. A layout run stopped for the whole run kept 9 GB of memory and no core | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 32 minutes (1,943 s): test 1,811 s, mutant stage 1,938 s (all 154 rows), formal 1,148 s, coverage 506 s, unit-test 514 s, elab 136 s, lint 66 s; every stage passed, 116 passed and 0 failed. A layout run (synthesis to global routing of the validation table) and a Yosys equivalence check ran beside it. The same stages took 20 minutes without them on the tree before the release fix | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -230,7 +231,9 @@ weakness found by a test, a proof or by reading the design.
 - `.ci/run` limited to two cores took 71 minutes, close to the 75 that the
   CI budget allows a two-core machine. Its test stage alone took 50 minutes
   on two jobs beside the mutant stage, most of it the eight `fullload_2`
-  runs, so one more long test at full size would take it past 75.
+  runs, so one more long test at full size would take it past 75. That
+  run was on the tree before the ten tests added on the coverage build
+  since, which take 1 to 6 s each there, and it has not been repeated.
 - The 8 + 2 build synthesizes to 359,176 cells and 50,068 flops (`make
   synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
@@ -270,7 +273,9 @@ weakness found by a test, a proof or by reading the design.
   in `make mutants-table` and the CI stage reports M02 and M14 as proved by
   proofs it did not run. M02's proof was undecided within the 30 minutes
   that `prove.sh` allows by default twice on a loaded machine, and proved in
-  about 6 minutes on a lightly loaded one.
+  about 6 minutes on a lightly loaded one. After the broadcast moved into
+  `mel_vt_broadcast`, M02's proof ran again and passed in 471 s. M14's
+  proof has not run on the moved line.
 - The specification does not say what a slot's claim of an old epoch means
   once that epoch is released before the slot is complete, which needs an
   old latency below `D_fe + M_IN`. The reference model keeps waiting for the
