@@ -186,7 +186,8 @@ flow from one configuration and SDC (`syn/pnr/`), with setup checked at the
 slow corner (WC) and hold at the fast corner (BC). Cells are logic cells
 without fill and tap cells. The port delays refer to the clock at one flop
 of the unit, because on a balanced chip tree a neighbour's flops see the
-clock when this unit's own flops do. Every unit is laid out whole. The
+clock when this unit's own flops do. Every unit is laid out whole, with a
+core utilization of 45 % and a placement density of 0.60. The
 strip group's detailed routing took 71 minutes on seven threads and 15 GB
 of memory, so a large unit must have the machine to itself. A run of `make
 pnr-unit` that is stopped keeps its stage results in the build folder, and
@@ -208,7 +209,7 @@ and SDC" says whether a row was measured on the unit's RTL as it is now.
 | `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed, core utilization 45 %, placement density 0.60) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
 | `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_validation_table` |
 
