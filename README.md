@@ -275,8 +275,8 @@ weakness found by a test, a proof or by reading the design.
   proofs it did not run. M02's proof was undecided within the 30 minutes
   that `prove.sh` allows by default twice on a loaded machine, and proved in
   about 6 minutes on a lightly loaded one. After the broadcast moved into
-  `mel_vt_broadcast`, M02's proof ran again and passed in 471 s. M14's
-  proof has not run on the moved line.
+  `mel_vt_broadcast`, both ran again on the moved lines and passed, M02 in
+  471 s and M14 in 533 s, each beside a layout run.
 - The specification does not say what a slot's claim of an old epoch means
   once that epoch is released before the slot is complete, which needs an
   old latency below `D_fe + M_IN`. The reference model keeps waiting for the
