@@ -169,7 +169,7 @@ rows come from earlier RTL.
 | Mutants, whole table in CI (154 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 2,569 s on one job beside the test stage in the two-core `.ci/run` of the earlier tree, 1,938 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. M02 took about 6 minutes on a lightly loaded machine and was undecided within 30 minutes twice on a loaded one | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | one run of 151 rows on the RTL before M11, M35 and M97 came back: 142 killed and M149 killed by the whole suite in a second pass; `run.sh M11 M97` killed both with `corner_release_race`; the CI subset of 30 rows, 30 killed in 1,578 s with two jobs | `make mutants-all`, `make mutants` |
-| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The 32 rows of the files changed by the release fix and the broadcast module were checked again on the current RTL | `make mutants-schemata-check` |
+| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The 23 rows of the files changed by the release fix and the broadcast module were checked again on the current RTL | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 359,176 cells, 50,068 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +832.5 ps (`mel_validation_table` at full size), +996.4 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
