@@ -189,7 +189,8 @@ of the unit, because on a balanced chip tree a neighbour's flops see the
 clock when this unit's own flops do. Every unit is laid out whole, with a
 core utilization of 45 % and a placement density of 0.60. The
 strip group's detailed routing took 71 minutes on seven threads and 15 GB
-of memory, so a large unit must have the machine to itself. A run of `make
+of memory, and the validation table's 51 minutes and 14 GB, so a large unit
+must have the machine to itself. A run of `make
 pnr-unit` that is stopped keeps its stage results in the build folder, and
 the same command in the same folder goes on from the last finished stage,
 which is how the DC buffer and the monitor were completed.
@@ -204,14 +205,14 @@ and SDC" says whether a row was measured on the unit's RTL as it is now.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_timebase` |
 | `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,126 | +1,294.1 ps | +21.4 ps | 0 | Met | RTL before the unit's last change, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,561 | +1,564.4 ps | +7.6 ps | 0 | Met | RTL before the unit's last change, hold 20 ps | `make pnr-unit UNIT=mel_config` |
+| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,424 | +1,602.7 ps | +8.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_config` |
 | `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_monitor` |
 | `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 52,067 after global routing | +464.7 ps after global routing | | 10,679 after the first detailed-routing iteration | Not routed after two attempts. The second was resumed from global routing and stopped after the first detailed-routing iteration (84 minutes, 10.2 GB), because it could not finish in the working time | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_validation_table` | 37,892 | +609.4 ps | +6.1 ps | 0 | Met (every one of 42,398 nets routed, third attempt) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -240,22 +241,14 @@ weakness found by a test, a proof or by reading the design.
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
-- `make pnr` at 8 + 2 does not pass. Every unit but the validation table
-  meets every check after routing, the strip group laid out whole (46,496
-  cells, +786.7 ps of setup slack and +6.1 ps of hold slack). The
-  validation table (52,067 cells and +464.7 ps of setup slack after global
-  routing, on RTL before the unit's last change and with the earlier SDC)
-  has no routed layout after two attempts, and is listed as a miss with
-  those figures. Its second attempt ended its first detailed-routing
-  iteration with 10,679 violations.
-- Four rows of the layout table are not on the RTL or the SDC that ships.
-  The DC buffer and the validation table were measured with the earlier
-  SDC, whose 50 ps hold uncertainty cost thousands of hold buffers (3,396
-  in the DC buffer and 6,377 in the validation table, from the resizer
-  lines of their `make pnr-unit` logs), on RTL that has changed since. The
-  reconfiguration and configuration units were measured with the current
-  SDC on their RTL before the release fix, which decides the release two
-  ticks ahead. None of the four has been laid out again.
+- `make pnr` at 8 + 2 has not passed on the current RTL as one run. Every
+  unit meets every check after routing, and every row but one was
+  measured on the unit's current RTL with the current SDC. The DC buffer's
+  row (31,265 cells, +978.8 ps of setup and +2.7 ps of hold slack) comes
+  from RTL that has changed since and from the earlier SDC, whose 50 ps
+  hold uncertainty cost it 3,396 hold buffers (the resizer line of its
+  `make pnr-unit` log). It has not been laid out again, because a unit of
+  its size needs the machine to itself.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
