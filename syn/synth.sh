@@ -1,10 +1,16 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing (synth.sh all|gls OUT_DIR RTL_FILES...)
+# Synthesis and slow-corner timing (synth.sh all|gls OUT_DIR RTL_FILES...),
+# or one unit alone (synth.sh unit OUT_DIR TOP PARAMS RTL_FILES...)
 set -euo pipefail
 
 what=$1
 out=$2
 shift 2
+if [[ $what == unit ]]; then
+  unit_top=$1
+  unit_params=$2
+  shift 2
+fi
 files="$*"
 here=$(cd "$(dirname "$0")" && pwd)
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
@@ -49,6 +55,12 @@ run_sta() {
 }
 
 mkdir -p "$out"
+
+# One unit at the parameters given, for syn/synth_unit.py
+if [[ $what == unit ]]; then
+  run_yosys "$unit_top" "$unit_top" "$unit_params"
+  exit
+fi
 
 # Netlist test build at 2 double columns and 1 strip group
 if [[ $what == gls ]]; then

@@ -2,11 +2,12 @@
 """Synthesize one unit at its layout parameters and list cells per instance."""
 
 import argparse
-import json
 import os
 import re
 import subprocess
 import sys
+
+from synth_report import Design, load_stat
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CONFIG = os.path.join(ROOT, "syn", "pnr", "config.mk")
@@ -29,36 +30,18 @@ def layout_setup(unit):
     return lines[0].strip(), lines[1].split()
 
 
-def run_yosys(unit, params, files, out):
-    os.makedirs(out, exist_ok=True)
-    for name in ("netlist.v", "stat.json", "stat.txt", "check.txt"):
-        path = os.path.join(out, name)
-        if os.path.exists(path):
-            os.remove(path)
-    env = dict(os.environ, SYNTH_TOP=unit, SYNTH_OUT=out, SYNTH_PARAMS=params,
-               SYNTH_FILES=" ".join(files))
-    env.setdefault("FLOW_HOME", "/opt/orfs/flow")
-    log = os.path.join(out, "yosys.log")
+def run_yosys(unit, params, files, parent):
+    """synth.sh writes the unit's netlist and stat to parent/unit."""
     result = subprocess.run(
-        ["yosys", "-q", "-l", log, "-c", os.path.join(ROOT, "syn", "synth.tcl")],
-        env=env, stdout=subprocess.DEVNULL, check=False)
+        [os.path.join(ROOT, "syn", "synth.sh"), "unit", parent, unit, params] + files,
+        stdout=subprocess.DEVNULL, check=False)
     if result.returncode != 0:
-        raise StatError(f"yosys failed, see {log}")
-    with open(os.path.join(out, "check.txt"), encoding="utf-8") as check:
-        problems = [line.rstrip() for line in check if "Warning" in line]
-    if problems:
-        print("\n".join(problems[:20]), file=sys.stderr)
-        raise StatError("check found problems in the mapped netlist")
+        raise StatError(f"synthesis failed, see {os.path.join(parent, unit, 'yosys.log')}")
 
 
 def load_modules(path):
-    with open(path, encoding="utf-8") as stat_file:
-        text = stat_file.read()
-    # stat prints liberty loading messages ahead of the JSON
-    if "{" not in text:
-        raise StatError(f"no JSON in {path}")
     try:
-        stat = json.loads(text[text.index("{"):])
+        stat = load_stat(path)
         modules = {name.lstrip("\\"): data for name, data in stat["modules"].items()}
         design_cells = stat["design"]["num_cells"]
         for name, data in modules.items():
@@ -69,7 +52,7 @@ def load_modules(path):
         raise StatError(f"cannot parse {path}: {error}") from error
     if not modules:
         raise StatError(f"no module in {path}")
-    return modules, design_cells
+    return stat, modules, design_cells
 
 
 def load_instances(netlist, modules):
@@ -90,11 +73,10 @@ def load_instances(netlist, modules):
     return children
 
 
-class Unit:
-    def __init__(self, modules, children):
-        self.modules = modules
+class Unit(Design):
+    def __init__(self, stat, children):
+        super().__init__(stat)
         self.children = children
-        self.memo = {}
 
     def own(self, module):
         """Cells, flops and area of the module alone."""
@@ -109,33 +91,24 @@ class Unit:
                 area -= count * self.modules[name]["area"]
                 continue
             cells += count
-            if "DFF" in name:
+            if name.startswith("DFF"):
                 flops += count
         if cells != data["num_cells"]:
             raise StatError(f"{module}: {cells} cells by type, stat gives {data['num_cells']}")
         return cells, flops, area
 
-    def total(self, module):
-        if module not in self.memo:
-            cells, flops, _ = self.own(module)
-            submodules = 0
-            for cell_type, count in self.modules[module]["num_cells_by_type"].items():
-                name = cell_type.lstrip("\\")
-                if name in self.modules:
-                    sub_cells, sub_flops, _ = self.total(name)
-                    cells += count * sub_cells
-                    flops += count * sub_flops
-                    submodules += count
-            listed = len(self.children.get(module, []))
-            if listed != submodules:
-                raise StatError(f"{module}: stat lists {submodules} submodules, "
-                                f"the netlist {listed}")
-            self.memo[module] = (cells, flops, self.modules[module]["area"])
-        return self.memo[module]
+    def check_instances(self, module):
+        """The netlist holds as many submodule instances as stat counts."""
+        submodules = sum(count for cell_type, count in self.modules[module]["num_cells_by_type"].items()
+                         if cell_type.lstrip("\\") in self.modules)
+        listed = len(self.children.get(module, []))
+        if listed != submodules:
+            raise StatError(f"{module}: stat lists {submodules} submodules, the netlist {listed}")
 
     def rows(self, module, path, depth):
+        self.check_instances(module)
         own_cells, own_flops, own_area = self.own(module)
-        cells, flops, area = self.total(module)
+        cells, flops, area = self.totals(module)
         yield (depth, path, module, own_cells, cells, own_flops, flops, own_area, area)
         for instance, child in sorted(self.children.get(module, [])):
             yield from self.rows(child, instance, depth + 1)
@@ -161,11 +134,11 @@ def main():
 
     try:
         params, files = layout_setup(args.unit)
-        run_yosys(args.unit, params, files, out)
-        modules, design_cells = load_modules(os.path.join(out, "stat.json"))
+        run_yosys(args.unit, params, files, os.path.abspath(args.out))
+        stat, modules, design_cells = load_modules(os.path.join(out, "stat.json"))
         if args.unit not in modules:
             raise StatError(f"{args.unit} is not in the stat of {out}")
-        unit = Unit(modules, load_instances(os.path.join(out, "netlist.v"), modules))
+        unit = Unit(stat, load_instances(os.path.join(out, "netlist.v"), modules))
         rows = list(unit.rows(args.unit, args.unit, 0))
     except (StatError, OSError) as error:
         print(f"synth-unit {args.unit}: {error}", file=sys.stderr)
