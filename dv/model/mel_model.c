@@ -359,7 +359,7 @@ typedef struct {
   int old_live;
 } mel_epoch_view;
 
-static int claims_pending(int id);
+static int release_due(int id, int64_t tick);
 
 static mel_epoch_view epoch_next_tick(int64_t n) {
   mel_epoch_view view;
@@ -369,8 +369,7 @@ static mel_epoch_view epoch_next_tick(int64_t n) {
   view.old_live = live_at(old, n + 1);
 
   /* A release that step() makes on tick n + 1 already shows */
-  mel_epoch *o = epoch_at(old);
-  if (view.old_live && o->live && o->release_earliest <= n + 1 && !claims_pending(old)) view.old_live = 0;
+  if (view.old_live && release_due(old, n + 1)) view.old_live = 0;
 
   for (int i = 0; i < m.num_actions; i++)
     if (m.actions[i].what == ACT_TOGGLE && m.actions[i].tick == n + 1) {
@@ -495,6 +494,12 @@ static int claims_pending(int id) {
       if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick) return 1;
   }
   return 0;
+}
+
+/* The epoch's own bounds allow its release by this tick, and no slot still claims it */
+static int release_due(int id, int64_t tick) {
+  mel_epoch *e = epoch_at(id);
+  return e && e->live && e->release_earliest <= tick && !claims_pending(id);
 }
 
 /*
@@ -1386,7 +1391,7 @@ static void run_actions(int64_t tick) {
 static void step(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *o = epoch_at(old);
-  if (o && o->live && o->release_earliest <= tick && !claims_pending(old)) {
+  if (release_due(old, tick)) {
     release_epoch(old, tick);
 
     /*
