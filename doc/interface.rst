@@ -37,7 +37,7 @@ tick (3.0 ns at 333.33 MHz).
    * - ``cmd_serial``
      - in
      - 1
-     - Command line, one bit per clock (see Command line)
+     - Command line, one bit per clock (see Command line and timebase)
    * - ``time_bus``
      - out
      - 17
@@ -209,10 +209,11 @@ whose ``X`` is less than ``MIN_SWITCH_LEAD`` (64) ticks ahead, or not
 before the current tick plus 2^15, is refused and counted as well.
 
 A timestamp reset is an epoch switch that takes effect at a fixed delay
-after its command (see Command line) and also restarts the timeline: the
-new epoch's first tick has timestamp 0. If the old timeline had reached
-timestamp ``R - 1`` on the tick before, the old epoch gets ``off = R``: a
-validation at ``V`` in the new timeline lies at ``V + R`` in the old one.
+after its command (see Command line and timebase) and also restarts the
+timeline: the new epoch's first tick has timestamp 0. If the old timeline
+had reached timestamp ``R - 1`` on the tick before, the old epoch gets
+``off = R``: a validation at ``V`` in the new timeline lies at ``V + R`` in
+the old one.
 
 A validation claims the hits of both live epochs, each under its own
 epoch's rule, but only of epochs whose mode uses its kind: VALIDATE commands
@@ -252,11 +253,11 @@ Ordering
 --------
 
 Events leave in the order in which their validations were accepted into the
-validation table (see Validations). Inside an event, sources appear in
-increasing source number: double columns 0 to 63, then strip groups 64 to
-71. Inside one double column, hits appear in the order in which they were
-accepted at the column bus. Inside one strip group, clusters appear in the
-order in which they close, that is in increasing ``T + D_fe +
+validation table (see Validations and events). Inside an event, sources
+appear in increasing source number: double columns 0 to 63, then strip
+groups 64 to 71. Inside one double column, hits appear in the order in which
+they were accepted at the column bus. Inside one strip group, clusters
+appear in the order in which they close, that is in increasing ``T + D_fe +
 CLUSTER_CLOSE`` with the ``D_fe`` of their own epoch and, for an equal
 closing tick, in increasing first strip. Within one epoch this is increasing
 ``T``. Across a switch that changes ``D_fe`` the two epochs interleave by
