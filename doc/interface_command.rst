@@ -343,10 +343,11 @@ other and with a command output, and each pulse counts once.
   REG_READ after the first DATA frame of a REG_WRITE, for example, gives one
   ``broken`` pulse and then the read.
 - A CRC-error frame that interrupts an open command gives ``crc`` and
-  ``broken`` in the same cycle. When it is also the fourth error in a row,
-  ``lock_loss`` pulses in that cycle too.
-- A lock loss discards any open command. Because lock is only lost on a
-  CRC-error frame, the command has already been counted as ``broken``.
+  ``broken`` in the same cycle. It is always the first error in a row,
+  because the frame before it had a good CRC.
+- A lock loss never finds a command open. Lock is lost only on the fourth
+  CRC-error frame in a row, and the first of them has already broken the
+  command.
 - A VALIDATE in flight when a timestamp reset takes effect keeps its
   ``V_x``, as described above.
 
