@@ -80,10 +80,13 @@ payload is zero in bits 63:6.
 
 For example, the first block that the framer forms after reset is the
 alignment block of lane 0 with lane count 1 and sequence number 0 (payload
-``0x0000_0000_0000_004B``). Scrambled from the zero state, its payload on
-the wire is ``0x2C00_2580_0000_004B`` and ``lane_block[0]`` is
-``0x0_B000_9600_0000_012E`` (66 bits). The scrambled idle blocks that
-lane 1 sends meanwhile start with payload ``0x7800_0F00_0000_001E``.
+``0x0000_0000_0000_004B``). It is formed in the second cycle after the
+release and shown from the fourth, after two scrambled idle blocks. When no
+strobe takes either of those idle blocks, the alignment block is scrambled
+from the zero state, its payload on the wire is ``0x2C00_2580_0000_004B``
+and ``lane_block[0]`` is ``0x0_B000_9600_0000_012E`` (66 bits). The
+scrambled idle blocks that lane 1 sends meanwhile start with payload
+``0x7800_0F00_0000_001E``.
 
 Packing words into blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~
