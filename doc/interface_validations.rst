@@ -96,21 +96,24 @@ Slices
 
 A live epoch in triggerless mode is cut into slices of ``SLICE_LEN`` ticks
 (256 to 1,024) of its own bank, with no gap and no overlap. The first slice
-starts at the epoch's first tick: internal tick 0 after reset, and the tick
-``X`` at which the epoch became current after a switch or a timestamp reset.
-When the epoch stops being current at ``X'``, its last slice ends at
-``X' - 1`` and is shorter when the tiling does not fit. A slice is complete
-at the first tick at which ``now >= start + length - 1 + D_fe + M_IN`` (with
-the slice's own ``D_fe``), and it is placed on the tick after that.
+starts at the tick ``X`` at which the epoch became current after a switch or
+a timestamp reset. The epoch after reset is never triggerless, because MODE
+resets to validated and writes reach only the shadow bank. When the epoch
+stops being current at ``X'``, its last slice ends at ``X' - 1`` and is
+shorter when the tiling does not fit. A slice is complete at the first tick
+at which ``now >= start + length - 1 + D_fe + M_IN`` (with the slice's own
+``D_fe``), and it is placed on the tick after that.
 
 The header gives the slice's own epoch number and lane count, and ``V`` is
 the first tick of the slice in that epoch's timeline. A slice never claims
 hits of the other epoch, even when both are triggerless.
 
-For example, with ``SLICE_LEN`` = 512, ``D_fe`` = 320 and a switch at
-internal tick 1,300, the old epoch gives slices [0, 511], [512, 1,023] and
-[1,024, 1,299], and the new epoch starts with [1,300, 1,811]. The first slice
-is placed at tick 848.
+For example, take a triggerless epoch with ``SLICE_LEN`` = 512 and
+``D_fe`` = 320 that became current at internal tick 10,000, and a switch at
+internal tick 11,300. The epoch gives slices [10,000, 10,511], [10,512,
+11,023] and [11,024, 11,299], and a triggerless new epoch with the same
+length starts with [11,300, 11,811]. The first slice is placed at tick
+10,848.
 
 Slots
 ~~~~~
@@ -306,9 +309,9 @@ the write uses the old value and every later one the new value. A VALIDATE
 in flight when the write lands keeps its window, and the horizon is not
 moved by the write at all, because it always leaves room for the largest
 compensation. For example, when COMP_GAMMA goes from 0 to 800, a gamma
-VALIDATE sent right after the write gets a ``V`` 800 ticks earlier than one
-sent right before it, and every hit of its window is still held. When
-COMP_FOCAL goes from 1,023 to 0, a focal-plane VALIDATE sent right before
+VALIDATE sent right after the write gets a ``V`` 800 ticks earlier than the
+old value would have given it, and every hit of its window is still held.
+When COMP_FOCAL goes from 1,023 to 0, a focal-plane VALIDATE sent right before
 the write keeps ``V = stamp + phase - 1,023`` and claims its hits as usual.
 
 Expiry horizon
