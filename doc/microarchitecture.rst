@@ -155,13 +155,15 @@ of the module named.
      - ``mel_framer_lane``
    * - Input checks
      - 3 cycles
-     - ``mel_source_check``, from the handshake to the core write
+     - ``mel_source_check``, from the handshake to the core write, or to the
+       cluster table for strips
    * - Broadcast to ``ne``
      - 4 cycles
      - ``NE_LATENCY``, from ``bcast`` at the source port
    * - Decoder
      - 5 cycles
-     - From the tick of the last bit of a frame to the decoder outputs
+     - ``DECODE_DELAY`` of ``mel_cmd_decoder``, from the tick of the last bit
+       of a frame to the decoder outputs
    * - Validation time
      - 3 cycles
      - ``mel_timebase``, phase added, compensation taken off, registered
@@ -250,12 +252,13 @@ a match queue can never overflow, and each source asserts that.
 
 Slots are broadcast strictly in slot order. The oldest slot not yet
 broadcast passes a four-stage pipeline that decides completeness, which for
-every claimed epoch ``e`` is ``now >= start_e + W_e + D_fe,e + M_IN``. It
-fires when it is complete, the spacing has run out and every source has a
-credit. Run-only slots are skipped. This pipeline, the broadcast pointer,
-the spacing counter, the credit counts and ``slot_ready`` sit in
-``mel_vt_broadcast``. The table hands it the window fields of every slot,
-and it selects the slot at its own pointer.
+every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN``
+with the slot's own width (``W`` for a validation, the last tick of a slice
+less its first). It fires when it is complete, the spacing has run out and
+every source has a credit. Run-only slots are skipped. This pipeline, the
+broadcast pointer, the spacing counter, the credit counts and
+``slot_ready`` sit in ``mel_vt_broadcast``. The table hands it the window
+fields of every slot, and it selects the slot at its own pointer.
 
 Expiry horizon
 --------------
@@ -293,17 +296,17 @@ Release
 
 ``release_t`` from the reconfiguration unit names the old epoch index.
 Every source registers it in ``mel_release_squash``, in step with the match
-core's own copy, and in the next cycle the core marks every entry of that
-index dead and frees its drop records. A dead entry still held by a queued
-match vector is copied as usual before it is freed, and an unclaimed entry
-killed by the release is reported as expired, one report per cycle from a
-backlog. A pixel hit that reaches the core write, or a strip that reaches
-the cluster table, in the release cycle is squashed by
-``mel_release_squash`` and counted as having no epoch. The mask banks and
-the configuration copy the active bank into the released one.
+core's own copy, and in the next cycle (``r + 2`` under Epoch control) the
+core marks every entry of that index dead and frees its drop records. A
+dead entry still held by a queued match vector is copied as usual before it
+is freed, and an unclaimed entry killed by the release is reported as
+expired, one report per cycle from a backlog. A pixel hit that reaches the
+core write, or a strip that reaches the cluster table, in that cycle is
+squashed by ``mel_release_squash`` and counted as having no epoch. The mask
+banks and the configuration copy the active bank into the released one.
 
 A strip group loses old-epoch strips and clusters in three more places in
-the release cycle, and each one is counted once:
+the same cycle, and each one is counted once:
 
 .. list-table::
    :header-rows: 1
@@ -445,10 +448,10 @@ only between groups, so a periodic round can fall inside an event. A round
 is sent after reset, on a lane-count change, and periodically. The periodic
 round falls due eight rounds of data blocks before ``ALIGN_PERIOD_BLOCKS``,
 which leaves room for the group in progress and one more, as the interface
-specification requires (Output lanes, Alignment rounds). A change is taken at the ``sop`` of the first event whose
-``lanes_m1`` differs. The framer holds that event, closes the block stream,
-sends the round over the larger of the two lane sets and then uses the new
-count.
+specification requires (Output lanes, Alignment rounds). A change is taken
+at the ``sop`` of the first event whose ``lanes_m1`` differs. The framer
+holds that event, closes the block stream, sends the round over the larger
+of the two lane sets and then uses the new count.
 
 Each ``mel_framer_lane`` holds two blocks and scrambles the one it shows
 with its own x^58 + x^39 + 1 state. With nothing held it shows a scrambled
