@@ -59,7 +59,8 @@ eleven places before it in the striped stream, which holds for every lane
 count. The testbench numbers the blocks as it receives them, and the
 checker records the tick at which the model placed each slot, which gives
 the tick from which each slot's event waits (Output lanes, Word sources and
-priority). These checks run in exact mode only:
+priority). These checks run in exact mode only, except the second, which
+also runs in loss-covered mode (``monitor_fullload_1``):
 
 - Every due time from the cycle before a frame's head arrived on makes a
   next frame, built by one cycle after that due time or by the arrival of
@@ -238,7 +239,7 @@ only the other.
    * - ``runs_two_kinds``
      - Sixteen VALIDATEs at latency 0 and ``D_fe`` 1,023 fill the table
        across a switch to triggerless mode at tick 7,000. The mode writes
-       go in after epoch 0 is released at tick 6,283, because the shadow is
+       go in after epoch 0 is released at tick 6,291, because the shadow is
        locked until then. The youngest slot collects a refused slice, then
        refused, lost and refused tags, then two more refused slices with
        one more refused tag between them, so it opens its slice run first
@@ -275,10 +276,11 @@ only the other.
        when the frame went out once ``SVC_MAX_DEFER`` had passed
    * - ``service_overlap``
      - Service frames every 100, 150 and 230 cycles on one lane while hits
-       on every source and late hits move every counter. A group frame takes
-       longer than the interval to leave, so the next frame falls due while
-       it is still out and must be built as soon as its last word has been
-       accepted, carrying only the counts up to then
+       on every source and late hits move the accepted, expired and late-hit
+       counters (no VALIDATE is sent, so no hit is claimed). A group frame
+       takes longer than the interval to leave, so the next frame falls due
+       while it is still out and must be built as soon as its last word has
+       been accepted, carrying only the counts up to then
    * - ``service_defer_never``
      - ``SVC_MAX_DEFER`` at 0xFFFF under randomly stalled strobes, which
        stretch the run of sixteen 240-hit events past 2^16 cycles, with a
@@ -334,9 +336,10 @@ only the other.
        current by a switch at the shortest lead (first tick 225) or by a
        timestamp reset (first tick 132). Hits stream through six slices,
        including the epoch's first tick and both sides of the first slice
-       boundary, with one VALIDATE on the old epoch's last tick. The
-       slicer's assertion on the first slice after reset is not reached,
-       because MODE resets to validated and the switch restarts the slicer
+       boundary, with one VALIDATE whose window ends on the old epoch's last
+       tick. The slicer's assertion on the first slice after reset is not
+       reached, because MODE resets to validated and the switch restarts the
+       slicer
    * - ``reset_mid_traffic``
      - ``rst_n`` low for three cycles while events leave on two lanes,
        service frames run, a read is in flight and an accepted switch is not
@@ -374,9 +377,11 @@ only the other.
    * - ``corner_drop_order``
      - A double column and a strip group on a full cluster table each drop
        three hits in ``T`` order, then a large-ToT hit 100 and 45 ticks
-       older. A 21-tick window claims only that hit, and the test runs
-       exact, so each loss word must lie between the model's drops in the
-       window and its overlapping records
+       older. A 21-tick window claims that hit and stored hits of its source
+       but none of the three younger drops, a second one claims the three
+       pixels dropped in order, and the test runs exact, so each loss word
+       must lie between the model's drops in the window and its overlapping
+       records
    * - ``corner_self_release``
      - A switch out of a self-validation epoch (L 100, W 50, so that
        ``L + W + 8`` is below ``D_fe + M_IN``) with a pixel and a strip
@@ -398,12 +403,12 @@ only the other.
        wait has passed are refused, and STATUS shows the old epoch live and
        then released
    * - ``status_before_switch``
-     - STATUS read in the ticks before a switch, one of them in tick
-       ``X - 1``, which must already show the new epoch. Then sixteen
-       switches at short latency, each changing one bank field, with that
-       field read through 0x10 to 0x1F in ticks ``X - 17``, ``X - 1`` and
-       ``X + 15``, so the read in tick ``X - 1`` must already see the bank
-       choice of tick ``X``
+     - STATUS read in ticks ``X - 17``, ``X - 1`` and ``X + 15`` around a
+       switch, and the read in tick ``X - 1`` must already show the new
+       epoch. Then sixteen switches at short latency, each changing one
+       bank field, with that field read through 0x10 to 0x1F in ticks
+       ``X - 17``, ``X - 1`` and ``X + 15``, so the read in tick ``X - 1``
+       must already see the bank choice of tick ``X``
    * - ``release_gap``, ``release_gap_ts_reset``
      - A switch, or a timestamp reset, that reaches the reconfiguration
        unit inside the release gap, about 80 ticks after the old epoch's own
@@ -487,9 +492,7 @@ only the other.
        ``D_fe + M_IN`` wait releases at ``X + 16``. After each switch
        STATUS is read once in the locked frame before ``X`` and once in one
        of the cycles ``X + 10`` to ``X + 25``, a different one each time.
-       Bit 3 must read 0 from ``X + 15`` on and bit 2 from ``X + 17`` on.
-       The block sets bit 3 again in ``X + 16`` and ``X + 17`` and still
-       shows the lock in ``X + 17``, so the test is a known failure
+       Bit 3 must read 0 from ``X + 15`` on and bit 2 from ``X + 17`` on
    * - ``status_epoch_wrap``
      - 262 epochs, so the epoch number wraps from 255 to 0 in STATUS and in
        the event headers. Switches go between off epochs with ``D_fe`` 0,
@@ -504,19 +507,20 @@ only the other.
        ``SVC_MAX_DEFER`` is set to 0, 0xFFFF, 40, 0, 1,000 and 150 in turn.
        From the second switch on, eight VALIDATEs around ``X`` claim the
        same 40 old-epoch hits, so frames fall due behind a backlog of events
-       in which the lane count changes. The third epoch starts with a
-       timestamp reset, which must not move the due times. The schedule,
+       in which the lane count changes. The third switch is a timestamp
+       reset, which must not move the due times. The schedule,
        yield and overdue checks of the service frames apply at every lane
        count, and STATUS and ID are read while the shadow is locked and
        after each release
    * - ``switch_lead_edges``
      - Epoch switches with leads of 63, 32,768, 65,535 and 0 ticks, which
-       are refused, and of 64 and 32,767 ticks, which are taken. STATUS is
-       read after each refusal, after a switch cut short by a register read
-       (which is still carried out), after four CRC errors and the lock that
-       SYNC frames bring back, and around the long switch, during which a
-       timestamp reset is refused. Global counters 8, 9 and 10 are read in
-       between
+       are refused, and of 72 and 32,767 ticks, which are taken (the
+       shortest lead of 64 is taken in ``triggerless_first_switch``).
+       STATUS is read after each refusal, after a switch cut short by a
+       register read (which is still carried out), after four CRC errors and
+       the lock that SYNC frames bring back, and around the long switch,
+       during which a timestamp reset is refused. Global counters 8, 9 and
+       10 are read in between
    * - ``register_ignored_accesses``
      - Writes to read-only and unmapped addresses, among them MON_DATA_LO
        and MON_DATA_HI between a LO and a HI read, which must leave the
