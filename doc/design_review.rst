@@ -157,18 +157,17 @@ First review
      - Budget
      - ``make pnr`` runs unit by unit at the 8 + 2 size from one
        configuration and SDC.
-     - ``make synth`` reports cells per unit against the budget. The 8 + 2
-       build comes to about 3.6 times the planned 75,000 to 100,000 cells,
-       which is listed as a known issue in the README. Under ``make pnr``
-       nine units meet every check at 8 + 2: the timebase, command decoder,
-       reconfiguration unit, configuration unit, event builder, output
-       framer, the monitor, the strip group's cluster table and the DC
-       buffer (the last two on RTL from before their last change and with
-       the earlier SDC). The
-       strip group's match core and the validation table have no routed
-       layout after two attempts each, so the 8 + 2 build has not been
-       shown to close timing. The README's Layout section has the
-       figures.
+     - ``make synth`` reports cells per unit against the budget, for the
+       8 + 2 build and at full size for the four units that grow with the
+       source count. The 8 + 2 build comes to about 3.6 times the planned
+       75,000 to 100,000 cells, which is listed as a known issue in the
+       README. Under ``make pnr-unit`` every unit is laid out whole at
+       8 + 2, the strip group and the validation table included, and meets
+       every check after routing. The DC buffer's layout was made on RTL
+       from before its last change and with the earlier SDC, and ``make
+       pnr`` has not passed as one run on the current RTL, so the 8 + 2
+       build has not been shown to close timing on its present RTL. The
+       README's Layout section has the figures.
    * - R10
      - The event size rested on an unstated reading of the load. Taken as
        20 MHz of clusters, it put the 99th-percentile latency at 2.9 us, and
@@ -252,8 +251,10 @@ Second review
        ``make gls-test``, which flips one bit in each of the three copy flops
        of the 2 + 1 netlist in turn and checks the vote, the scrub and the
        correction counter. The figures of both in the README come from runs
-       on the RTL as it is now. ``tmr_scrub`` checks the vote and the scrub
-       at RTL.
+       on the RTL before the last change to the old bank's release and
+       before the table's broadcast moved into a module of its own, and
+       neither has been run again since. ``tmr_scrub`` checks the vote
+       and the scrub at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
