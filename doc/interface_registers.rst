@@ -491,39 +491,134 @@ release cycle ``r`` and clears in the cycle after it. The release copies
 the active configuration bank into the shadow bank, so software starts
 every new set of epoch writes from the configuration in force.
 
-The release cycle is fixed at the ports only when one of these two
-conditions is the last to hold. When a slot that claims an old-epoch window starting before ``X``
-holds the horizon instead, the release comes after that slot is complete
-and before its trailer has left the lanes, at a cycle that depends on
-broadcast credits and queues inside the block. We call that interval the
-release gap. It opens at the later of the tick at which the last such slot
-is complete and the first tick at which the old epoch's own bounds allow
-the release, and it closes with the lane strobe that takes the block
-holding that slot's trailer. An EPOCH_SWITCH or TS_RESET that reaches the
-reconfiguration unit inside the gap has exactly two allowed outcomes:
+**Requests and the release tick.** Every request whose outcome depends on
+the release is decided against ``r`` with a fixed cut. The tick of a request
+is ``n`` for a command, the cycle in which it reaches the reconfiguration or
+configuration unit (``k + 5``), ``p`` for a VALIDATE, the tick at which it is
+placed in the validation table, ``t`` for a strip pulse, its pin tick, and
+``a`` for a hit, its acceptance tick.
 
-- It is accepted, because the old bank was released before it. The epoch
-  index on ``time_bus`` toggles at ``X`` (for a timestamp reset, three
-  ticks after the request, with timestamp 0), the epoch number goes up by
-  one, and global counter 10 does not count it. Old-epoch hits accepted
-  from the request on are no-epoch discards.
-- It is refused and counted in global counter 10, and ``time_bus`` runs on
-  without a toggle.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
 
-Software tells the two apart from ``time_bus`` at ``X``, from the epoch
-number in a STATUS read after ``X``, or from counter 10. STATUS bits 2 and
-3 read before ``X`` do not tell, because after a refusal the old bank can
-still be released before the trailer leaves. A request before the gap is
-refused, and one after it is decided by the lock as usual. A write to an
-epoch field or a mask inside the gap can likewise be carried out or
-refused, and a VALIDATE inside it gets an event or a no-epoch run when the
-old epoch is the only live one in validated mode. For example, after a
-switch at ``X`` = 1,200 out of an epoch with ``L`` = 4,095 and ``W`` = 332,
-the epoch's own bounds allow the release from tick 6,691. A focal-plane
-VALIDATE with compensation 1,023, framed at tick 6,624, still claims hits
-stamped up to 1,199, and its 40-hit event leaves one lane several hundred
-ticks later, so a switch that reaches the unit at tick 6,772 may be taken
-or refused.
+   * - Request
+     - Old epoch still held
+     - Old epoch released
+   * - EPOCH_SWITCH, TS_RESET
+     - ``n <= r``: refused and counted in global counter 10, ``time_bus``
+       runs on
+     - ``n >= r + 1``: accepted as usual, the lead of a switch is still
+       checked
+   * - Write to 0x10 to 0x17
+     - ``n <= r``: refused and counted in global counter 11, no bank changes
+     - ``n >= r + 1``: stored in the shadow bank (the released index) in
+       cycle ``n + 1``, and at ``n = r + 1`` on top of the release copy
+   * - MASK_DATA write
+     - ``n <= r``: refused and counted in global counter 11, no mask bus
+       cycle
+     - ``n >= r + 1``: stored in the shadow mask bank of the addressed
+       source and applied to hits from ``n + 2``
+   * - Read of 0x10 to 0x17
+     - ``n <= r - 1``: the old epoch's value
+     - ``n >= r``: the active bank's value, or the value written since
+   * - MASK_DATA read, MASK_ADDR bit 7 naming the old index
+     - ``n <= r - 1``: the old epoch's mask word
+     - ``n >= r``: the active mask word, or the word written since
+   * - STATUS bit 3
+     - ``n <= r - 2``: 1
+     - ``n >= r - 1``: 0
+   * - STATUS bit 2
+     - ``n <= r``: 1
+     - ``n >= r + 1``: 0, until a request accepted since sets the lock again
+   * - VALIDATE
+     - ``p <= r + 1``: claims the old epoch when it is in validated mode
+     - ``p >= r + 2``: claims the new epoch only
+   * - Strip pulse
+     - ``t <= r - 4``: claims the old epoch when it is in self-validation
+       mode
+     - ``t >= r - 3``: claims the new epoch only
+   * - Old-epoch hit
+     - ``a <= r - 1``: masked (global counter 4) or late (global counter 3)
+     - ``a >= r``: no-epoch discard (global counter 5)
+
+Nothing else depends on the release. Reads of 0x18 to 0x1F, STATUS bits 0,
+1 and 15:8, writes to the global registers and whether a strip pulse is taken
+follow the current epoch only. The last slice of an old triggerless epoch
+holds the old horizon until it is placed and its nonempty bits are back, so
+every slice is placed before the release.
+
+**The release gap.** The release tick is fixed at the ports only when the
+``D_fe`` wait or the bound is the last condition to hold, and every cut
+above is then fixed too. When a slot that claims an old-epoch window
+starting before ``X`` holds the horizon instead, the release comes after
+that slot is complete and before its trailer has left the lanes, at a cycle
+that depends on broadcast credits and queues inside the block. We call that
+interval the release gap. It opens at the later of the tick at which the
+last such slot is complete and the first tick at which the old epoch's own
+bounds allow the release, and it closes with the lane strobe that takes the
+block holding that slot's trailer. The block may release in any tick of the
+gap, so a request whose cut can fall on either side of ``r`` has both
+outcomes of its row. A request whose cut lies before the gap opens finds the
+old epoch held, and one whose cut lies after the gap closes finds it
+released. The ports show the two outcomes as follows.
+
+- EPOCH_SWITCH or TS_RESET accepted: the epoch index on ``time_bus`` toggles
+  at ``X`` (for a timestamp reset at ``n + 3``, with timestamp 0), the epoch
+  number goes up by one, and global counter 10 does not count it. Refused:
+  it is counted in global counter 10 from cycle ``n + 3`` (see Refusals),
+  and ``time_bus`` runs on without a toggle. Software tells the two apart
+  from ``time_bus`` at ``X``, from STATUS bits 1 and 15:8 after ``X``, or
+  from counter 10. A STATUS read between the request and ``X - 2`` tells as
+  well, except in two ticks. After an acceptance it shows bit 2 set and bit
+  3 clear. After a refusal it shows both bits set up to ``r - 2``, bit 2
+  set and bit 3 clear in ``r - 1`` and ``r``, and both bits clear from
+  ``r + 1``.
+- Write to 0x10 to 0x17 or MASK_DATA: a refused write is counted in global
+  counter 11 from cycle ``n + 6`` and changes nothing, so a readback after
+  the gap returns the active bank's value that the release copied there. A
+  write that is carried out reads back as written (SLICE_LEN clamped).
+  Counter 11 tells the two apart, and so does the readback whenever the
+  written value differs from the active one.
+- Read of 0x10 to 0x17, or MASK_DATA readback of the old index: the reply
+  carries the old epoch's value or the active one, which tells the two
+  apart whenever they differ.
+- STATUS: bits 2 and 3 show the column of the table that applied in tick
+  ``n``, with the two ticks ``r - 1`` and ``r`` where bit 3 is already clear
+  and bit 2 still set.
+- VALIDATE while the old epoch is the only live epoch in validated mode: a
+  VALIDATE placed in ``p <= r + 1`` takes a slot and gets an event, whose
+  header gives the current epoch's number and lane count. Its old window
+  starts after ``X``, because the validated bound (1,055 ticks) covers every
+  VALIDATE on its way to the table and the gap opens no earlier than ``X +
+  L + W + 1,064``. The event therefore has no hit word and no loss word,
+  and its trailer counts zero hits with both flags clear. It is counted in global counter 0.
+  When all 16 slots are in use it is refused as full instead, into a run
+  with the full reason, and counted in global counter 1. A VALIDATE placed
+  in ``p >= r + 2`` is refused with the no-epoch reason and counted by no
+  counter. The stream tells the two apart: the tag appears either as an
+  event (or inside a full run) or inside a run with the no-epoch reason.
+- VALIDATE while both live epochs are in validated mode, and a strip pulse
+  while both are in self-validation mode: the old claim holds no hit and
+  overlaps no drop record, so the event has the same words with or without
+  it. The claim can only move the tick from which the event waits (see
+  Validations and events, Broadcast and completeness), and a checker that
+  does not know ``r`` accepts either tick. A strip pulse cannot claim the
+  old epoch alone, because it is taken only while the current epoch is in
+  self-validation mode.
+- Old-epoch hit: such a hit is always more than ``D_fe`` late inside the
+  gap, so it counts in counter 3 (or 4 when masked) before ``r`` and in
+  counter 5 from ``r``. The sum of the three counters is fixed, and a
+  checker compares the sum for the hits accepted in the gap.
+
+For example, after a switch at ``X`` = 1,200 out of an epoch with ``L`` =
+4,095 and ``W`` = 332, the epoch's own bounds allow the release from tick
+6,691. A focal-plane VALIDATE with compensation 1,023, framed at tick 6,624,
+still claims hits stamped up to 1,199, and its 40-hit event leaves one lane
+several hundred ticks later, so a switch that reaches the unit at tick 6,772
+may be taken or refused. A read of LATENCY (0x10) in that tick returns 4,095
+or the latency of the active bank, and a VALIDATE placed then gets an event
+or a no-epoch run when the new epoch is not in validated mode.
 
 Refusals
 ~~~~~~~~
@@ -555,10 +650,28 @@ A refused request has no effect and is counted:
      - global 11
 
 A refused read gives no response word, so software sees a gap in its replies
-and the counter tells it why. The refused-access count reaches the monitor
-in cycle ``n + 4`` of the refused request, and a refused switch or timestamp
-reset reaches it in the cycle after the one in which the command reaches the
-reconfiguration unit.
+and the counter tells it why.
+
+Every refusal is counted once, when the request is decided, and a request
+refused for two reasons counts one. A refused EPOCH_SWITCH or TS_RESET that
+reaches the reconfiguration unit in cycle ``n`` is reported to the monitor in
+cycle ``n + 1`` and stands in global counter 10 from cycle ``n + 3``. A
+refused register access of cycle ``n`` is reported in cycle ``n + 4`` and
+stands in global counter 11 from cycle ``n + 6``. A MON_DATA_LO read or a
+service frame built in the cycle from which the count stands includes it,
+and one in an earlier cycle does not. For example, a switch refused in cycle
+2,000 is missing from a global frame built in cycle 2,002, which clears the
+counter and leaves the refusal for the next global frame, and is included in
+a frame built in cycle 2,003.
+
+An accepted switch or timestamp reset is never counted, neither when it is
+accepted, nor while it waits for its tick, nor at the toggle. While it
+waits the lock is set, so every further switch or reset is refused and
+counted from its own ``n + 3``. Note that a refusal inside the release gap
+stands in counter 10 from ``n + 3``, although ``time_bus`` shows the outcome
+only at ``X``. A checker that learns the outcome at ``X`` therefore counts
+the refusal from ``n + 3`` and must hold back its check of counter 10 in any
+service frame built or MON_DATA_LO read taken from ``n + 3`` to ``X - 1``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

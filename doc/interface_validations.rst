@@ -138,11 +138,13 @@ slot and a decision at tick 1,002 cannot.
 Broadcast and completeness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A slot is complete when, for every epoch index ``e`` that it claims,
-``now >= S_e + w_e + D_fe(e) + M_IN``. Slots are broadcast strictly in slot
-order. The oldest slot that has not been broadcast waits until it is
-complete, and no younger slot passes it, even one that is already complete.
-Run-only slots (below) are never broadcast.
+A slot is complete from the first tick ``c`` at which, for every epoch index
+``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN``. ``D_fe(e)`` is the
+value in the bank of index ``e``, which for a live epoch is its own
+``D_fe``, because the bank of a live epoch never changes. Slots are
+broadcast strictly in slot order. The oldest slot that has not been
+broadcast waits until it is complete, and no younger slot passes it, even
+one that is already complete. Run-only slots (below) are never broadcast.
 
 There are at least four ticks between two broadcasts, and a broadcast is
 sent only when every source has room in its match queue. Every source
@@ -150,6 +152,46 @@ reports, for each broadcast, whether it matched a hit or has a loss count for
 the claimed windows. The builder visits exactly those sources. Because the
 order of events is the order of slots, a slow slot holds back every younger
 one, but it never changes what they contain.
+
+**Claims of a released epoch.** The old epoch that a slot claims can be
+released in tick ``r`` while the slot still waits (see Registers, masks and
+monitor, Epoch switches and the shadow lock). This needs an old window that
+starts after the old epoch's last tick ``X - 1``, since a window that starts
+earlier holds the old horizon until the slot's nonempty bits are back, and
+an old latency below ``D_fe + M_IN``. The claim stays in the slot, and its
+window keeps the start and width of the old bank. From tick ``r + 4`` on,
+``D_fe(e)`` is taken from the bank that then sits at that index, which is
+the release copy of the active bank, so the current epoch's ``D_fe``. A
+carried-out write to DFE (0x14) in cycle ``n`` changes it from tick ``n +
+3``, and after a later switch it is the ``D_fe`` of the epoch that uses the
+index. Up to tick ``r + 3`` the old epoch's own ``D_fe`` applies. The slot
+can therefore become complete earlier or later than the old epoch's
+``D_fe`` would make it, and a write that raises DFE while it waits can make
+it incomplete again.
+
+Only the timing of the event changes, because the claim can match nothing.
+Every old-epoch hit is stamped before ``X``, so none lies in the window, and
+no drop record overlaps it. The release also marks every entry of the index
+dead and frees its drop records, and a hit that arrives with the index from
+``r`` on is a no-epoch discard. A later epoch that takes the same index
+starts at ``r + 4`` at the earliest, and a slot that claims the released
+index never claims hits of that later epoch, whatever its window says.
+
+For example, take an old epoch in validated mode with ``L`` = 0, ``W`` = 20
+and ``D_fe`` = 1,023, a switch at ``X`` = 7,500 to a validated epoch with
+``L`` = 600, ``W`` = 200 and ``D_fe`` = 320, and no slot that holds the
+release. The ``D_fe`` wait allows the release from 8,539 and the validated
+bound from 7,500 + 20 + 1,064 = 8,584, which is the later, so ``r`` =
+8,584. A VALIDATE with ``V`` = 7,600, placed about 25 ticks later, claims
+the old window 7,580 to 7,600 and the new window 6,800 to 7,000 (complete at
+7,336). By the old ``D_fe`` its old window would be complete at 7,600 +
+1,023 + 16 = 8,639. From tick 8,588 the old claim takes ``D_fe`` = 320,
+which gives 7,936, already passed, so the slot is complete at ``c`` = 8,588
+and its event waits from 8,590. A second VALIDATE with ``V`` = 7,892 claims
+7,872 to 7,892 and 7,092 to 7,292, which by the old ``D_fe`` would complete
+at 8,931. It is complete at 8,588 too, and it is broadcast behind the first
+slot. Both events are empty, because no old-epoch hit lies after 7,499 and
+no new-epoch hit before 7,500.
 
 Refusals and runs
 ~~~~~~~~~~~~~~~~~
