@@ -557,11 +557,16 @@ that depends on broadcast credits and queues inside the block. We call that
 interval the release gap. It opens at the later of the tick at which the
 last such slot is complete and the first tick at which the old epoch's own
 bounds allow the release, and it closes with the lane strobe that takes the
-block holding that slot's trailer. The block may release in any tick of the
-gap, so a request whose cut can fall on either side of ``r`` has both
-outcomes of its row. A request whose cut lies before the gap opens finds the
-old epoch held, and one whose cut lies after the gap closes finds it
-released. The ports show the two outcomes as follows.
+block holding that slot's trailer. Each row of the table gives the held
+outcome exactly when ``r`` reaches the request's own threshold: ``r >= n``
+for a switch, a reset, a write and STATUS bit 2, ``r >= n + 1`` for a read
+of 0x10 to 0x17 or of a mask word, ``r >= n + 2`` for STATUS bit 3, ``r >=
+p - 1`` for a VALIDATE, ``r >= t + 4`` for a strip pulse and ``r >= a + 1``
+for a hit. The block may release in any tick of the gap, so a request whose
+threshold lies inside the gap has both outcomes of its row. One whose
+threshold lies at or before the gap's first tick finds the old epoch held,
+and one whose threshold lies after the gap has closed finds it released.
+The ports show the two outcomes as follows.
 
 - EPOCH_SWITCH or TS_RESET accepted: the epoch index on ``time_bus`` toggles
   at ``X`` (for a timestamp reset at ``n + 3``, with timestamp 0), the epoch
