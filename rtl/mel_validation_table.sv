@@ -442,8 +442,34 @@ module mel_validation_table
   tsx_t [NUM_SLOTS-1:0][1:0]            slot_start;
   logic [NUM_SLOTS-1:0][1:0][WIN_W-1:0] slot_width;
 
+  // Claims of a released epoch
+  // A self-validation can claim a window of the old epoch that lies wholly
+  // after that epoch's end, and such a window stays in the slot after the
+  // release. We drop every claim of an index when it is released, because a
+  // later epoch on the same index would otherwise be judged by it.
+  logic [          1:0]                 released;
+  logic [NUM_SLOTS-1:0][1:0]            claim_dropped_q;
+  logic [   SLOT_W-1:0]                 tail_idx;
+
+  assign released = tinfo_q.live & ~time_info_i.live;
+  assign tail_idx = tail_q[SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_dropped_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (do_alloc && (tail_idx == SLOT_W'(i))) begin
+          claim_dropped_q[i] <= released;
+        end else begin
+          claim_dropped_q[i] <= claim_dropped_q[i] | released;
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_window
-    assign slot_claim[i] = info_q[i].claim;
+    assign slot_claim[i] = info_q[i].claim & ~claim_dropped_q[i];
     assign slot_start[i] = info_q[i].start;
     assign slot_width[i] = info_q[i].width;
   end
@@ -523,7 +549,7 @@ module mel_validation_table
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       for (int e = 0; e < 2; e++) begin
-        hz_valid[i][e] = used_q[i] && !run_only_q[i] && !ne_back_q[i] && info_q[i].claim[e];
+        hz_valid[i][e] = used_q[i] && !run_only_q[i] && !ne_back_q[i] && slot_claim[i][e];
         hz_start[i][e] = info_q[i].start[e];
       end
     end
@@ -585,6 +611,15 @@ module mel_validation_table
   a_start_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_start_i |-> (slot_q.valid && !started_q[head_idx]));
+
+  // A released index is claimed by no slot from the cycle after its release
+  for (genvar e = 0; e < 2; e++) begin : g_released_claims
+    for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
+      a_released_not_claimed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (used_q[i] && !time_info_i.live[e] && !tinfo_q.live[e]) |-> !slot_claim[i][e]);
+    end
+  end
 
   a_val_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) val_in_q.valid |-> !val_pend_q);
