@@ -157,25 +157,17 @@ one, but it never changes what they contain.
 released in tick ``r`` while the slot still waits (see Registers, masks and
 monitor, Epoch switches and the shadow lock). This needs an old window that
 starts after the old epoch's last tick ``X - 1``, since a window that starts
-earlier holds the old horizon until the slot's nonempty bits are back, and
-an old latency below ``D_fe + M_IN``. The claim stays in the slot, and its
-window keeps the start and width of the old bank. From tick ``r + 4`` on,
-``D_fe(e)`` is taken from the bank that then sits at that index, which is
-the release copy of the active bank, so the current epoch's ``D_fe``. A
-carried-out write to DFE (0x14) in cycle ``n`` changes it from tick ``n +
-3``, and after a later switch it is the ``D_fe`` of the epoch that uses the
-index. Up to tick ``r + 3`` the old epoch's own ``D_fe`` applies. The slot
-can therefore become complete earlier or later than the old epoch's
-``D_fe`` would make it, and a write that raises DFE while it waits can make
-it incomplete again.
-
-Only the timing of the event changes, because the claim can match nothing.
-Every old-epoch hit is stamped before ``X``, so none lies in the window, and
-no drop record overlaps it. The release also marks every entry of the index
-dead and frees its drop records, and a hit that arrives with the index from
-``r`` on is a no-epoch discard. A later epoch that takes the same index
-starts at ``r + 4`` at the earliest, and a slot that claims the released
-index never claims hits of that later epoch, whatever its window says.
+earlier holds the old horizon until the slot's nonempty bits are back. A
+VALIDATE gets such a window with an old latency below ``D_fe + M_IN``, and a
+self-validation whenever ``SELF_DELAY`` places the old window after
+``X - 1``. The claim can match nothing, because every old-epoch hit is
+stamped before ``X`` and no drop record overlaps the window. The release
+therefore drops it. Up to tick ``r + 3`` the claim counts with the old
+epoch's own ``D_fe``, and from tick ``r + 4`` on the slot no longer claims
+that index. Its completeness then no longer waits for the old window, and it
+never claims a hit of a later epoch that takes the same index, whatever its
+window says. The event carries the other claims as usual, so only its timing
+changes.
 
 For example, take an old epoch in validated mode with ``L`` = 0, ``W`` = 20
 and ``D_fe`` = 1,023, a switch at ``X`` = 7,500 to a validated epoch with
@@ -185,13 +177,23 @@ bound from 7,500 + 20 + 1,064 = 8,584, which is the later, so ``r`` =
 8,584. A VALIDATE with ``V`` = 7,600, placed about 25 ticks later, claims
 the old window 7,580 to 7,600 and the new window 6,800 to 7,000 (complete at
 7,336). By the old ``D_fe`` its old window would be complete at 7,600 +
-1,023 + 16 = 8,639. From tick 8,588 the old claim takes ``D_fe`` = 320,
-which gives 7,936, already passed, so the slot is complete at ``c`` = 8,588
-and its event waits from 8,590. A second VALIDATE with ``V`` = 7,892 claims
-7,872 to 7,892 and 7,092 to 7,292, which by the old ``D_fe`` would complete
-at 8,931. It is complete at 8,588 too, and it is broadcast behind the first
-slot. Both events are empty, because no old-epoch hit lies after 7,499 and
-no new-epoch hit before 7,500.
+1,023 + 16 = 8,639. The claim is dropped from tick 8,588, so the slot is
+complete at ``c`` = 8,588 and its event waits from 8,590. A second VALIDATE
+with ``V`` = 7,892 claims 7,872 to 7,892 and 7,092 to 7,292, which by the old
+``D_fe`` would complete at 8,931. It is complete at 8,588 too, and it is
+broadcast behind the first slot. Both events are empty, because no old-epoch
+hit lies after 7,499 and no new-epoch hit before 7,500.
+
+A self-validation example: epoch 0 in self-validation mode with ``L`` =
+1,000, ``W`` = 100 and ``D_fe`` = 320 switches at ``X`` = 2,000 to epoch 1,
+also in self-validation mode, with ``L`` = 4,000, ``W`` = 100, ``D_fe`` = 320
+and ``SELF_DELAY`` = 4,100. A strip OR at 2,100 gives ``V_x`` = 6,200 and
+claims epoch 0 over 5,100 to 5,200 and epoch 1 over 2,100 to 2,200. Epoch 0
+is released at ``r`` = 2,000 + 1,108 + 9 = 3,117, the claim of index 0 is
+dropped from 3,121, and the slot is complete then. A switch at 3,600 to a
+validated epoch 2 puts index 0 back in use, and an epoch-2 hit stamped at
+5,150 goes only to the VALIDATE events that claim it, never to this
+self-validation event.
 
 Refusals and runs
 ~~~~~~~~~~~~~~~~~
