@@ -62,6 +62,7 @@ static struct {
   long long counter_low[NUM_COUNTERS];
   int snapshot_taken;
   long long refused_events;
+  long long no_epoch_events;
   long long truncation_slack[MEL_NUM_SRC];
   int last_event_item;
   long long size_bins[16];
@@ -111,6 +112,7 @@ void mel_check_on_reset(void) {
   memset(c.counter_low, 0, sizeof(c.counter_low));
   c.snapshot_taken = 0;
   c.refused_events = 0;
+  c.no_epoch_events = 0;
   memset(c.truncation_slack, 0, sizeof(c.truncation_slack));
   c.last_event_item = -1;
   c.num_spans = 0;
@@ -320,6 +322,7 @@ static int check_event(void) {
     return fail("event kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
   if (u.run_flags) return fail("event %d received, expected in a run with reasons %x", number, u.run_flags);
   mel_item *it = &mel_exp.items[u.item];
+  if (it->gap_placed > 0) mel_model_gap_narrow(it->gap_placed - 1, INT64_MAX);
   consume_unit();
   c.last_event_item = u.item;
   latency_sample(it);
@@ -418,10 +421,16 @@ static int check_run(uint64_t w) {
     if (!next_unit(&u)) return fail("run kind %d number %d not expected", kind, number);
     if (u.kind != kind || u.number != number)
       return fail("run kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
+    mel_item *expected = &mel_exp.items[u.item];
     if (u.run_flags) {
       if ((u.run_flags & flags) != u.run_flags)
         return fail("run number %d reasons %x, expected %x", number, flags, u.run_flags);
       reasons |= u.run_flags;
+    } else if ((flags & RUN_NO_EPOCH) && expected->gap_placed > 0) {
+      /* Placed in the gap after the release, so the block had no validated epoch left */
+      mel_model_gap_narrow(0, expected->gap_placed - 2);
+      c.no_epoch_events++;
+      reasons |= RUN_NO_EPOCH;
     } else if (!(flags & RUN_FULL) || (c.exact && !mel_exp.items[u.item].may_refuse)) {
       return fail("number %d arrived in a run with reasons %x, an event was expected", number, flags);
     } else {
@@ -492,6 +501,19 @@ static int check_reg(uint64_t w) {
     if (c.reg_cursor >= mel_exp.num_items) return fail("register-read word %012llx not expected", (unsigned long long)w);
     mel_item *it = &mel_exp.items[c.reg_cursor];
     int verdict = reply_verdict(c.reg_cursor);
+    if (verdict != REPLY_DROPPED && it->num_replies > 1) {
+      int first = -1;
+      int last = -1;
+      for (int i = 0; i < it->num_replies; i++)
+        if (it->reply_word[i] == w) {
+          if (first < 0) first = i;
+          last = i;
+        }
+      if (first >= 0) {
+        mel_model_gap_narrow(it->reply_from[first], last + 1 < it->num_replies ? it->reply_from[last + 1] - 1 : INT64_MAX);
+        it->reg_word = w;
+      }
+    }
     if (verdict != REPLY_DROPPED && w == it->reg_word) {
       it->received = 1;
       it->received_tick = mel_exp.now;
@@ -638,6 +660,13 @@ int mel_check_end(void) {
   }
   if (mel_exp.undecided_unseen)
     fail("%d switch or timestamp reset outcomes decided without time_bus from the testbench", mel_exp.undecided_unseen);
+  if (c.errors && mel_exp.gap_bound_unseen) {
+    char last[sizeof(c.message)];
+    snprintf(last, sizeof(last), "%s", c.message);
+    fail("%.400s (%d shadow writes of a release gap were taken as carried out when a switch used the shadow, before "
+         "the ports showed their outcome)",
+         last, mel_exp.gap_bound_unseen);
+  }
   unanswered_drops(1);
   while (c.reg_cursor < mel_exp.num_items) {
     mel_item *it = &mel_exp.items[c.reg_cursor];
@@ -670,12 +699,13 @@ static long long model_counter(int index) {
   long long value = mel_model_counter(index);
   if (index == GLOBAL_BASE) value -= c.refused_events;
   if (index == GLOBAL_BASE + 1) value += c.refused_events;
+  if (index == GLOBAL_BASE) value -= c.no_epoch_events;
   if (index == REFUSED_ACCESS_COUNTER) value += c.dropped_replies;
   return value;
 }
 
 void mel_check_counter_snapshot(void) {
-  for (int i = 0; i < NUM_COUNTERS; i++) c.counter_low[i] = model_counter(i);
+  for (int i = 0; i < NUM_COUNTERS; i++) c.counter_low[i] = model_counter(i) - mel_model_counter_behind(i);
   c.snapshot_taken = 1;
 }
 

@@ -130,6 +130,10 @@ static struct {
   int cur_idx;
   int epoch_of_idx[2];
 
+  /* D_fe of each bank index for completeness, which a write changes two ticks after it is stored */
+  int dfe_before[2];
+  int64_t dfe_from[2];
+
   /* sources */
   mel_entries entries[MEL_NUM_SRC];
   mel_entries drops[MEL_NUM_SRC];
@@ -184,9 +188,42 @@ static struct {
     int64_t decide;
     int old;
     int outcome;
-    long long late;
   } undecided;
 } m;
+
+#define GAP_WRITES 64
+#define GAP_HITS 4096
+enum { WRITE_PENDING, WRITE_CARRIED, WRITE_REFUSED };
+
+/*
+ * The release gap of one old epoch. The block releases in some tick r of
+ * [lo, hi], and every request whose threshold lies inside that interval
+ * waits for the ports to show its outcome. Shadow writes from the gap on are
+ * kept in order, so the shadow can be rebuilt from the release copy
+ * whenever one of them is decided.
+ */
+static struct {
+  int open;
+  int old;
+  int64_t lo;
+  int64_t hi;
+  int copied;
+  mel_bank base;
+  uint16_t base_mask[MEL_NUM_SRC][16];
+  struct {
+    int64_t n;
+    int addr;
+    int data;
+    int mask_addr;
+    int state;
+  } writes[GAP_WRITES];
+  int num_writes;
+  struct {
+    int64_t tick;
+    int counter;
+  } hits[GAP_HITS];
+  int num_hits;
+} gap;
 
 enum { OUTCOME_UNSEEN, OUTCOME_ACCEPTED, OUTCOME_REFUSED };
 
@@ -360,6 +397,10 @@ typedef struct {
 } mel_epoch_view;
 
 static int release_due(int id, int64_t tick);
+static int gap_held(int64_t threshold);
+static int gap_applies(int id);
+static void gap_write(int64_t n, int addr, int data, int state);
+static void bank_write(mel_bank *b, int field, int data);
 
 static mel_epoch_view epoch_next_tick(int64_t n) {
   mel_epoch_view view;
@@ -378,6 +419,92 @@ static mel_epoch_view epoch_next_tick(int64_t n) {
       view.old_live = 1;
     }
   return view;
+}
+
+static int gap_pending_writes(void) {
+  int pending = 0;
+  for (int i = 0; i < gap.num_writes; i++) pending += gap.writes[i].state == WRITE_PENDING;
+  return pending;
+}
+
+/* Data of a read in tick n if the block released the old epoch in tick r */
+static int gap_reply(int64_t n, int addr, int64_t r, int data, const mel_epoch_view *next) {
+  int holding = !gap.copied;
+  int shadow = epoch_at(gap.old)->idx;
+  if (addr == 0x01) {
+    if (!holding) return data;
+    int relocked = m.undecided.active && m.undecided.request < n && r <= m.undecided.request - 1;
+    int lock = r >= n || relocked;
+    return (data & ~0xC) | (lock << 2) | ((r >= n + 2) << 3);
+  }
+  if (addr == 0x0B) {
+    if (!(m.mon_sel & 0x200)) return data;
+    int index = m.mon_sel & 0xF;
+    long long value = counter_value(m.mon_sel);
+    if (index == 10 && m.undecided.active && m.undecided.outcome == OUTCOME_UNSEEN &&
+        m.undecided.request + 3 <= n && r >= m.undecided.request)
+      value++;
+    for (int i = 0; index == 11 && i < gap.num_writes; i++)
+      if (gap.writes[i].state == WRITE_PENDING && gap.writes[i].n + 6 <= n && r >= gap.writes[i].n) value++;
+    return (int)(value & 0xFFFF);
+  }
+  int mask_read = addr == 0x09;
+  if (mask_read && ((m.mask_addr >> 7) & 1) != shadow) return data;
+  if (!mask_read && (addr < 0x10 || addr > 0x17 || (!next->idx) != shadow)) return data;
+  if (holding && r >= n + 1) return data;
+
+  /* The release copy and the writes carried out under r that are stored by n */
+  mel_bank bank = holding ? m.bank[m.cur_idx] : gap.base;
+  int src = (m.mask_addr >> 8) & 0x7F;
+  int word = m.mask_addr & 0xF;
+  int mask_word = holding ? m.mask[m.cur_idx][src][word] : gap.base_mask[src][word];
+  for (int i = 0; i < gap.num_writes; i++) {
+    int state = gap.writes[i].state;
+    if (gap.writes[i].n + 1 > n) continue;
+    if (state != WRITE_CARRIED && !(state == WRITE_PENDING && r <= gap.writes[i].n - 1)) continue;
+    if (gap.writes[i].addr == 0x09) {
+      if ((gap.writes[i].mask_addr & 0x7F0F) == (m.mask_addr & 0x7F0F)) mask_word = gap.writes[i].data & 0xFFFF;
+    } else {
+      bank_write(&bank, gap.writes[i].addr - 0x10, gap.writes[i].data);
+    }
+  }
+  if (mask_read) return src < 64 || word < 2 ? mask_word : 0;
+  return bank_field(&bank, addr - 0x10);
+}
+
+/*
+ * Replies that a read in the gap may give, one for each run of release ticks
+ * from lo that gives the same word. The checker takes the one that arrives
+ * and narrows the gap to its run.
+ */
+static void gap_replies(mel_item *it, int64_t n, int addr, int data, const mel_epoch_view *next, uint64_t head) {
+  if (!gap.open || (gap.copied ? !gap_pending_writes() : !epoch_at(gap.old)->live)) return;
+  int64_t cuts[8 + GAP_WRITES];
+  int num_cuts = 0;
+  cuts[num_cuts++] = gap.lo;
+  int64_t points[5] = {n, n + 1, n + 2, m.undecided.active ? m.undecided.request : -1, -1};
+  for (int i = 0; i < 4; i++) cuts[num_cuts++] = points[i];
+  for (int i = 0; i < gap.num_writes; i++)
+    if (gap.writes[i].state == WRITE_PENDING) cuts[num_cuts++] = gap.writes[i].n;
+  for (int i = 1; i < num_cuts; i++)
+    for (int j = i; j > 0 && cuts[j] < cuts[j - 1]; j--) {
+      int64_t t = cuts[j];
+      cuts[j] = cuts[j - 1];
+      cuts[j - 1] = t;
+    }
+  it->num_replies = 0;
+  for (int i = 0; i < num_cuts; i++) {
+    int64_t r = cuts[i];
+    if (r < gap.lo || r > gap.hi || (i > 0 && r == cuts[i - 1])) continue;
+    uint64_t word = head | (uint64_t)gap_reply(n, addr, r, data, next);
+    if (it->num_replies > 0 && it->reply_word[it->num_replies - 1] == word) continue;
+    if (it->num_replies >= MEL_GAP_REPLIES) break;
+    it->reply_from[it->num_replies] = r;
+    it->reply_word[it->num_replies] = word;
+    it->num_replies++;
+  }
+  if (it->num_replies == 1) it->num_replies = 0;
+  if (it->num_replies > 1) it->reg_word = it->reply_word[0];
 }
 
 static void reg_read(int64_t n, int addr, int64_t line_tick) {
@@ -420,21 +547,27 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     data = bank_field(&m.bank[next.idx], addr - 0x18);
   }
   mel_item *it = new_item(ITEM_REG);
-  it->reg_word = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) |
-                 (uint64_t)(invalid ? 0 : data);
+  uint64_t head = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16);
+  it->reg_word = head | (uint64_t)(invalid ? 0 : data);
   it->line_tick = line_tick;
   it->read_tick = n;
   it->final = 1;
+  if (!invalid) gap_replies(it, n, addr, data, &next, head);
 }
 
 static void reg_write(int64_t n, int addr, int data) {
   int epoch_field = (addr >= 0x10 && addr <= 0x17) || addr == 0x09;
   int writable = addr == 0x02 || addr == 0x03 || addr == 0x04 || addr == 0x05 || addr == 0x08 ||
                  addr == 0x09 || addr == 0x0A || (addr >= 0x10 && addr <= 0x17);
+  if (writable && epoch_field && m.lock && gap_applies(m.epoch_of_idx[!m.cur_idx]) && gap_held(n) < 0) {
+    gap_write(n, addr, data, WRITE_PENDING);
+    return;
+  }
   if (!writable || (epoch_field && m.lock)) {
     mel_exp.global_count[11]++;
     return;
   }
+  if (epoch_field && gap.open && gap.copied) gap_write(n, addr, data, WRITE_CARRIED);
   schedule(n + 1, ACT_WRITE_APPLY, addr, data, 0, 0);
 }
 
@@ -452,7 +585,16 @@ static void reg_write_apply(int addr, int data) {
       if (src_present(src) && (src < 64 || word < 2)) m.mask[!m.cur_idx][src][word] = (uint16_t)data;
       break;
     }
-    default: bank_write(&m.bank[!m.cur_idx], addr - 0x10, data); break;
+    default: {
+      mel_bank *b = &m.bank[!m.cur_idx];
+      int dfe = b->dfe;
+      bank_write(b, addr - 0x10, data);
+      if (b->dfe != dfe) {
+        m.dfe_before[!m.cur_idx] = dfe;
+        m.dfe_from[!m.cur_idx] = mel_exp.now + 2;
+      }
+      break;
+    }
   }
 }
 
@@ -503,29 +645,151 @@ static int release_due(int id, int64_t tick) {
 }
 
 /*
- * A request in tick n may find the old bank released or not when its own
- * bounds allow a release before n and every slot that claims it was
- * complete before n, while the trailer of one of them is still on its way.
+ * Gap of the old epoch. While a slot that claims an old window before X is
+ * still on its way out, the record is open and its lower bound follows the
+ * own bounds and the completeness of every such slot. A request whose
+ * threshold lies at or below lo finds the old epoch held, one above hi
+ * finds it released, and one in between has both outcomes.
  */
-static int release_unknown(int64_t n) {
+static void gap_track(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *e = epoch_at(old);
-  if (!e || !e->live || e->release_earliest > n - 1) return 0;
+  if (!e || !e->live || e->release_earliest > tick + 4) return;
+  if (gap.open && gap.old == old) {
+    if (gap.copied) return;
+  } else if (!claims_pending(old)) {
+    return;
+  }
+  int64_t lo = e->release_earliest;
   int first = mel_check_last_event_item();
-  int on_its_way = 0;
   for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT) continue;
-    for (int c = 0; c < it->num_claims; c++) {
-      if (it->claim[c].epoch != old || it->claim[c].start >= e->end_tick) continue;
-      if (!it->final || it->ready_tick >= n) return 0;
-      if (!it->received) on_its_way = 1;
+    for (int c = 0; c < it->num_claims; c++)
+      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick && it->ready_tick > lo) lo = it->ready_tick;
+  }
+  if (!gap.open || gap.old != old) {
+    memset(&gap, 0, sizeof(gap));
+    gap.open = 1;
+    gap.old = old;
+    gap.hi = NEVER;
+  }
+  if (lo > gap.lo) gap.lo = lo;
+}
+
+/* 1 when the old epoch is surely held in tick threshold (r >= threshold), 0 when surely released, -1 when either */
+static int gap_held(int64_t threshold) {
+  if (!gap.open) return 1;
+  if (threshold <= gap.lo) return 1;
+  if (threshold > gap.hi) return 0;
+  return -1;
+}
+
+/* The gap applies to requests of the old epoch that the model still holds */
+static int gap_applies(int id) { return gap.open && !gap.copied && id == gap.old && epoch_at(id)->live; }
+
+static void mask_write(uint16_t masks[MEL_NUM_SRC][16], int mask_addr, int data) {
+  int src = (mask_addr >> 8) & 0x7F;
+  int word = mask_addr & 0xF;
+  if (src_present(src) && (src < 64 || word < 2)) masks[src][word] = (uint16_t)data;
+}
+
+/* The shadow from the release copy and every write carried out since, in order */
+static void gap_rebuild(void) {
+  if (!gap.copied) return;
+  int idx = epoch_at(gap.old)->idx;
+  m.bank[idx] = gap.base;
+  memcpy(m.mask[idx], gap.base_mask, sizeof(gap.base_mask));
+  for (int i = 0; i < gap.num_writes; i++) {
+    if (gap.writes[i].state != WRITE_CARRIED) continue;
+    if (gap.writes[i].addr == 0x09)
+      mask_write(m.mask[idx], gap.writes[i].mask_addr, gap.writes[i].data);
+    else
+      bank_write(&m.bank[idx], gap.writes[i].addr - 0x10, gap.writes[i].data);
+  }
+}
+
+static void release_epoch(int id, int64_t tick);
+
+/* Outcomes that the bounds now fix, and the model's own release once the block has surely released */
+static void gap_resolve(int64_t tick) {
+  if (!gap.open) return;
+  int changed = 0;
+  for (int i = 0; i < gap.num_writes; i++) {
+    if (gap.writes[i].state != WRITE_PENDING) continue;
+    int held = gap_held(gap.writes[i].n);
+    if (held < 0) continue;
+    gap.writes[i].state = held ? WRITE_REFUSED : WRITE_CARRIED;
+    if (held) mel_exp.global_count[11]++;
+    changed = 1;
+  }
+  if (m.undecided.active && m.undecided.old == gap.old && m.undecided.outcome == OUTCOME_UNSEEN) {
+    int held = gap_held(m.undecided.request);
+    if (held >= 0) m.undecided.outcome = held ? OUTCOME_REFUSED : OUTCOME_ACCEPTED;
+  }
+  int kept = 0;
+  for (int i = 0; i < gap.num_hits; i++) {
+    int held = gap_held(gap.hits[i].tick + 1);
+    if (held < 0) {
+      gap.hits[kept++] = gap.hits[i];
+    } else if (!held) {
+      mel_exp.global_count[gap.hits[i].counter]--;
+      mel_exp.global_count[5]++;
     }
   }
-  return on_its_way;
+  gap.num_hits = kept;
+  mel_epoch *e = epoch_at(gap.old);
+  if (!gap.copied && e->live && gap.hi < tick) {
+    release_epoch(gap.old, tick);
+    if (!m.undecided.active) m.lock = 0;
+  }
+  if (changed) gap_rebuild();
+}
+
+void mel_model_gap_narrow(int64_t lo, int64_t hi) {
+  if (!gap.open) return;
+  if (lo > gap.lo) gap.lo = lo;
+  if (hi < gap.hi) gap.hi = hi;
+  if (gap.hi < gap.lo) gap.hi = gap.lo;
+  gap_resolve(mel_exp.now);
+}
+
+/* Writes that wait for the ports when a new epoch takes the shadow are taken as carried out */
+static void gap_bind(void) {
+  if (!gap.open || !gap.copied) return;
+  for (int i = 0; i < gap.num_writes; i++)
+    if (gap.writes[i].state == WRITE_PENDING) {
+      if (gap.writes[i].n - 1 < gap.hi) gap.hi = gap.writes[i].n - 1;
+      mel_exp.gap_bound_unseen++;
+    }
+  gap_resolve(mel_exp.now);
+  gap.copied = 0;
+  gap.num_writes = 0;
+}
+
+static void gap_write(int64_t n, int addr, int data, int state) {
+  if (gap.num_writes >= GAP_WRITES) abort();
+  gap.writes[gap.num_writes].n = n;
+  gap.writes[gap.num_writes].addr = addr;
+  gap.writes[gap.num_writes].data = data;
+  gap.writes[gap.num_writes].mask_addr = m.mask_addr;
+  gap.writes[gap.num_writes].state = state;
+  gap.num_writes++;
+}
+
+long long mel_model_counter_behind(int index) {
+  int global = index - 4 * MEL_NUM_SRC;
+  long long count = 0;
+  if (global == 3 || global == 4)
+    for (int i = 0; i < gap.num_hits; i++) count += gap.hits[i].counter == global;
+  if (global == 0)
+    for (int i = 0; i < mel_exp.num_items; i++)
+      count += mel_exp.items[i].type == ITEM_EVENT && mel_exp.items[i].gap_placed > 0 && !mel_exp.items[i].received;
+  return count;
 }
 
 static void start_epoch(int64_t tick, int ts_reset) {
+  gap_bind();
   int old = cur_epoch();
   int idx = !m.cur_idx;
   mel_epoch *o = epoch_at(old);
@@ -538,12 +802,43 @@ static void start_epoch(int64_t tick, int ts_reset) {
   (void)id;
 }
 
+/*
+ * D_fe that completeness takes for a claim. A claim of a released epoch
+ * stays in its slot, and from four ticks after the release it takes the
+ * D_fe of the bank at that index. Inside a gap we take the earliest release
+ * the ports allow, because the event is the same whenever it goes.
+ */
+static int claim_dfe(const mel_claim *claim, int64_t tick) {
+  mel_epoch *e = epoch_at(claim->epoch);
+  int64_t released = gap.open && gap.old == claim->epoch ? gap.lo : e->release_tick;
+  if (e->live || tick <= released + 3) return e->cfg.dfe;
+  return tick >= m.dfe_from[e->idx] ? m.bank[e->idx].dfe : m.dfe_before[e->idx];
+}
+
+static int slot_complete(const mel_item *it, int64_t tick) {
+  for (int c = 0; c < it->num_claims; c++) {
+    const mel_claim *claim = &it->claim[c];
+    if (tick < claim->start + claim->width + claim_dfe(claim, tick) + MEL_M_IN) return 0;
+  }
+  return 1;
+}
+
 static void release_epoch(int id, int64_t tick) {
   mel_epoch *e = epoch_at(id);
   e->live = 0;
   e->release_tick = tick;
+  m.dfe_before[e->idx] = m.bank[e->idx].dfe;
+  m.dfe_from[e->idx] = tick + 4;
   m.bank[e->idx] = m.bank[m.cur_idx];
   memcpy(m.mask[e->idx], m.mask[m.cur_idx], sizeof(m.mask[0]));
+  if (gap.open && gap.old == id) {
+    gap.copied = 1;
+    gap.base = m.bank[m.cur_idx];
+    memcpy(gap.base_mask, m.mask[m.cur_idx], sizeof(gap.base_mask));
+    if (tick - 1 < gap.hi) gap.hi = tick - 1;
+    if (gap.hi < gap.lo) gap.hi = gap.lo;
+    gap_rebuild();
+  }
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     mel_entries *list = &m.entries[s];
     for (int i = 0; i < list->num; i++) {
@@ -720,20 +1015,22 @@ static void strip_arrive(int group, int strip, int id, int64_t tx, int tot, int6
 static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, int tot) {
   if (src < 0 || src >= MEL_NUM_SRC || !src_present(src)) return;
   int id = m.epoch_of_idx[epoch_idx & 1];
-  if (!live_at(id, tick)) {
+  int in_gap = live_at(id, tick) && gap_applies(id) ? gap_held(tick + 1) : 1;
+  if (!live_at(id, tick) || !in_gap) {
     mel_exp.global_count[5]++;
     return;
   }
   mel_epoch *e = epoch_at(id);
   int bit = src < 64 ? addr & 0xFF : addr & 0x1F;
-  if ((e->mask[src][bit >> 4] >> (bit & 15)) & 1) {
-    mel_exp.global_count[4]++;
-    return;
-  }
   int age = (ts_of(id, tick) - t) & TS_MASK;
-  if (age > e->cfg.dfe) {
-    mel_exp.global_count[3]++;
-    if (m.undecided.active && id == m.undecided.old) m.undecided.late++;
+  int refused = (e->mask[src][bit >> 4] >> (bit & 15)) & 1 ? 4 : age > e->cfg.dfe ? 3 : 0;
+  if (refused) {
+    mel_exp.global_count[refused]++;
+    if (in_gap < 0 && gap.num_hits < GAP_HITS) {
+      gap.hits[gap.num_hits].tick = tick;
+      gap.hits[gap.num_hits].counter = refused;
+      gap.num_hits++;
+    }
     return;
   }
   int64_t tx = tick - age;
@@ -1058,9 +1355,16 @@ static void place(mel_request *r, int64_t tick) {
   int mode = r->kind == KIND_VALIDATE ? MODE_VALIDATED : MODE_SELF;
   int ids[2];
   int num = 0;
+  int maybe_released = 0;
   for (int i = 0; i < 2; i++) {
     int id = m.epoch_of_idx[i];
-    if (live_at(id, tick) && epoch_at(id)->cfg.mode == mode) ids[num++] = id;
+    if (!live_at(id, tick) || epoch_at(id)->cfg.mode != mode) continue;
+    if (r->kind == KIND_VALIDATE && gap_applies(id)) {
+      int held = gap_held(tick - 1);
+      if (!held) continue;
+      maybe_released = held < 0;
+    }
+    ids[num++] = id;
   }
   int evt = r->kind == KIND_VALIDATE ? r->tag : (m.self_counter++ & 0xFFFF);
   if (num == 0) {
@@ -1071,6 +1375,7 @@ static void place(mel_request *r, int64_t tick) {
   mel_item *it = new_item(ITEM_EVENT);
   it->own_slot = 1;
   it->may_refuse = may_refuse;
+  if (maybe_released && num == 1) it->gap_placed = tick;
   it->kind = r->kind;
   it->vsrc = r->kind == KIND_VALIDATE ? r->vsrc : 0;
   it->evt_num = evt;
@@ -1272,7 +1577,7 @@ static void undecided(int64_t n, int64_t decide, int ts_reset) {
   m.undecided.decide = decide;
   m.undecided.old = m.epoch_of_idx[!m.cur_idx];
   m.undecided.outcome = OUTCOME_UNSEEN;
-  m.undecided.late = 0;
+  gap_resolve(n);
 }
 
 /* An accepted request found the old bank released, so the release is moved to the request's tick */
@@ -1286,14 +1591,14 @@ static void decide_request(int64_t tick) {
     outcome = OUTCOME_REFUSED;
   }
   if (outcome == OUTCOME_REFUSED) {
+    mel_model_gap_narrow(m.undecided.request, NEVER);
     mel_exp.global_count[10]++;
     if (!e->live) m.lock = 0;
     return;
   }
+  mel_model_gap_narrow(0, m.undecided.request - 1);
   if (e->live) release_epoch(old, m.undecided.request);
   e->release_tick = m.undecided.request;
-  mel_exp.global_count[3] -= m.undecided.late;
-  mel_exp.global_count[5] += m.undecided.late;
   m.lock = 1;
   start_epoch(tick, m.undecided.ts_reset);
 }
@@ -1303,7 +1608,7 @@ static void command(int64_t n, const mel_action *act) {
   switch (act->a) {
     case CMD_VALIDATE: schedule(n + TIMEBASE_DELAY, ACT_VALREQ, act->b, 0, 0, k); break;
     case CMD_TS_RESET:
-      if (m.lock && !m.undecided.active && release_unknown(n)) {
+      if (m.lock && !m.undecided.active && gap_applies(m.epoch_of_idx[!m.cur_idx]) && gap_held(n) < 0) {
         undecided(n, n + 3, 1);
         break;
       }
@@ -1317,7 +1622,8 @@ static void command(int64_t n, const mel_action *act) {
     case CMD_SWITCH: {
       int lead = (act->b - ts_of(cur_epoch(), n)) & TS_MASK;
       int lead_ok = lead >= 64 && lead <= 32767;
-      if (lead_ok && m.lock && !m.undecided.active && release_unknown(n)) {
+      if (lead_ok && m.lock && !m.undecided.active && gap_applies(m.epoch_of_idx[!m.cur_idx]) &&
+          gap_held(n) < 0) {
         undecided(n, n + lead, 0);
         break;
       }
@@ -1389,6 +1695,8 @@ static void run_actions(int64_t tick) {
 }
 
 static void step(int64_t tick) {
+  gap_track(tick);
+  gap_resolve(tick);
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *o = epoch_at(old);
   if (release_due(old, tick)) {
@@ -1425,7 +1733,9 @@ static void step(int64_t tick) {
 
   for (int i = 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type == ITEM_EVENT && !it->final && it->ready_tick <= tick) finalize_event(it);
+    if (it->type != ITEM_EVENT || it->final || !slot_complete(it, tick)) continue;
+    if (it->ready_tick > tick) it->ready_tick = tick;
+    finalize_event(it);
   }
   expire_entries(tick);
 
@@ -1512,8 +1822,13 @@ long long mel_model_counter(int index) {
  */
 long long mel_model_counter_ahead(int index) {
   int src = index / 4;
-  if (m.undecided.active && index == 4 * MEL_NUM_SRC + 10) return 1;
-  if (m.undecided.active && index == 4 * MEL_NUM_SRC + 5) return m.undecided.late;
+  if (m.undecided.active && m.undecided.outcome == OUTCOME_UNSEEN && index == 4 * MEL_NUM_SRC + 10) return 1;
+  if (index == 4 * MEL_NUM_SRC + 5) return gap.num_hits;
+  if (index == 4 * MEL_NUM_SRC + 11) {
+    int pending = 0;
+    for (int i = 0; i < gap.num_writes; i++) pending += gap.writes[i].state == WRITE_PENDING;
+    return pending;
+  }
   if (index < 0 || index >= 4 * MEL_NUM_SRC || index % 4 != 0 || src < 64 || !src_present(src)) return 0;
   return m.num_clusters[src - 64];
 }
@@ -1550,7 +1865,7 @@ int mel_model_time_bus_if_accepted(long long tick) {
 int mel_model_time_bus_seen(long long tick, int bus) {
   int64_t k = local_tick(tick);
   advance_to(k - 1);
-  if (m.undecided.active && m.undecided.decide == k) {
+  if (m.undecided.active && m.undecided.decide == k && m.undecided.outcome == OUTCOME_UNSEEN) {
     int accepted = expected_bus(k, OUTCOME_ACCEPTED);
     m.undecided.outcome = ((bus ^ accepted) >> 16) & 1 ? OUTCOME_REFUSED : OUTCOME_ACCEPTED;
   }

@@ -16,6 +16,7 @@
 #define MEL_CLUSTER_CLOSE 4
 #define MEL_HIT_CAP 255
 #define MEL_NUM_SLOTS 16
+#define MEL_GAP_REPLIES 16
 
 enum { MODE_VALIDATED = 0, MODE_TRIGGERLESS = 1, MODE_SELF = 2, MODE_OFF = 3 };
 enum { KIND_VALIDATE = 0, KIND_SELF = 1, KIND_SLICE = 2 };
@@ -94,6 +95,10 @@ typedef struct {
   int run_count;
 
   uint64_t reg_word;
+  int num_replies;
+  int64_t reply_from[MEL_GAP_REPLIES];
+  uint64_t reply_word[MEL_GAP_REPLIES];
+  int64_t gap_placed;
   int64_t read_tick;
   int64_t received_tick;
   int dropped;
@@ -109,6 +114,7 @@ typedef struct {
   int64_t now;
   long long global_count[13];
   int undecided_unseen;
+  int gap_bound_unseen;
 } mel_expect;
 
 extern mel_expect mel_exp;
@@ -117,5 +123,12 @@ int mel_model_item_words(const mel_item *item, uint64_t *words, int max_words);
 void mel_check_on_reset(void);
 const mel_epoch *mel_model_epoch_by_num(int num);
 int mel_check_last_event_item(void);
+
+/*
+ * The release inside the gap as the ports show it: the release tick lies in
+ * [lo, hi], and the checker narrows it from a reply, an event or a run
+ */
+void mel_model_gap_narrow(int64_t lo, int64_t hi);
+long long mel_model_counter_behind(int index);
 
 #endif
