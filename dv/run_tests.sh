@@ -33,7 +33,9 @@ service_overlap service_defer_never service_defer_zero compensation_writes cmd_s
 cmd_slips_2 truncation_counters
 release_lock_edge slices_lane_flip runs_tag_wrap order_self_validate self_pulses_ts_reset
 status_epoch_wrap status_release_edge service_lane_changes switch_lead_edges
-register_ignored_accesses
+register_ignored_accesses old_claim_released
+gap_switch gap_switch_backlog gap_ts_reset gap_ts_reset_backlog gap_window_write gap_window_write_backlog gap_mask_write
+gap_mask_write_backlog gap_validate_old_only gap_validate_old_only_backlog gap_status_read gap_status_read_backlog gap_request_before gap_request_after
 "
 
 size_of() {
@@ -207,6 +209,21 @@ scripted status_release_edge release_status 1
 scripted service_lane_changes svc_lanes 1
 scripted switch_lead_edges switch_lead 1
 scripted register_ignored_accesses ignored_accesses 1
+scripted old_claim_released old_claim_released 1
+scripted gap_switch gap_switch 1
+scripted gap_switch_backlog gap_switch_backlog 1
+scripted gap_ts_reset gap_ts_reset 1
+scripted gap_ts_reset_backlog gap_ts_reset_backlog 1
+scripted gap_window_write gap_window_write 1
+scripted gap_window_write_backlog gap_window_write_backlog 1
+scripted gap_mask_write gap_mask_write 1
+scripted gap_mask_write_backlog gap_mask_write_backlog 1
+scripted gap_validate_old_only gap_validate_old_only 1
+scripted gap_validate_old_only_backlog gap_validate_old_only_backlog 1
+scripted gap_status_read gap_status_read 1
+scripted gap_status_read_backlog gap_status_read_backlog 1
+scripted gap_request_before gap_request_before 1
+scripted gap_request_after gap_request_after 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -2217,6 +2217,206 @@ SCENARIOS['epoch_wrap'] = scenario_epoch_wrap
 SCENARIOS['release_status'] = scenario_release_status
 SCENARIOS['svc_lanes'] = scenario_svc_lanes
 
+# VALIDATEs whose old-epoch window lies wholly after the end of an epoch
+# with L 0, W 20 and D_fe 1,023. The new epoch is validated with L 50 and
+# W 60, so both claim new-epoch hits. Epoch 1 is released by its own bounds
+# at X + L + W + 1,064 = 8,584, before either old window would be complete
+# (V + D_fe + M_IN), and the release drops those claims, so each event goes
+# once its new-epoch window is complete: at the release for V = 7,600 and
+# at 8,178 for V = 7,892.
+def scenario_old_claim_released(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
+    stim.switch(tick, 1000)
+
+    # Epoch 0 is released at about 6,500
+    tick = stim.writes(6700, [(LATENCY, 50), (WINDOW, 60), (DFE, 320)])
+    stim.switch(tick, 7500)
+
+    # Old-epoch hits before X, one VALIDATE that claims them, new-epoch
+    # hits after X
+    for index in range(8):
+        stim.pixel(7470 + 3 * index, index % stim.num_dc, 20 + index, 10)
+        stim.pixel(7505 + 5 * index, (index + 3) % stim.num_dc, 60 + index, 10)
+    stim.strip(7512, 0, 4, 12)
+    stim.strip(7530, stim.num_sg - 1, 9, 12)
+    stim.validate(7488, phase=7)
+
+    # Old windows [7,580, 7,600] and [7,872, 7,892]
+    stim.validate(7600)
+    stim.validate(7888, phase=4)
+    stim.read(9200, STATUS)
+    return 4000
+
+
+SCENARIOS['old_claim_released'] = scenario_old_claim_released
+
+
+# Requests inside the release gap on the 8 + 2 build. Epoch 0 (L 4,095,
+# W 332) ends at the switch to X = 1,201, so its own bounds allow the
+# release from tick 6,692. Without a backlog, forty old-epoch pixels
+# stamped in the last ten ticks before X are claimed by a focal-plane
+# VALIDATE with compensation 1,023 framed at 6,624, whose event leaves the
+# one lane around 7,200. With a backlog, six VALIDATEs claim 240 old-epoch
+# pixels while the strobes stall, and the last trailer leaves near 28,000.
+# Each request below reaches its unit about 100 ticks into the gap, and
+# the ports show its outcome: time_bus, a reply, the stream or a counter.
+GAP_X = 1201
+GAP_REQUEST = 6800
+GAP_AFTER = (7800, 32000)
+
+
+def gap_setup(stim, backlog, bank=()):
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_FOCAL, 1023)
+    tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)] + list(bank))
+    stim.switch(tick, GAP_X)
+    if backlog:
+        stim.settings.append('lanes_stall 40')
+        for dc in range(stim.num_dc):
+            for index in range(30):
+                stim.pixel(1000 + 3 * index + dc % 3, dc, 8 * index + dc % 8, stim.rng.randint(5, 40))
+        tick = 5200
+        for _ in range(6):
+            tick = stim.validate(tick)
+    else:
+        for index in range(40):
+            stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
+        stim.validate(6624, source=1)
+    return GAP_AFTER[backlog]
+
+
+# Service frames while a switch waits for its tick, then new-epoch hits and
+# a VALIDATE that the epoch on time_bus judges
+def gap_check_after(stim, after, epoch_hits=True):
+    stim.read(after, STATUS)
+    if epoch_hits:
+        for index in range(8):
+            stim.pixel(after + 100 + 7 * index, index % stim.num_dc, 100 + index, 20)
+        stim.validate(after + 1300)
+    stim.read(after + 1600, STATUS)
+
+
+def scenario_gap_switch(stim, backlog=0):
+    after = gap_setup(stim, backlog)
+    stim.write(GAP_REQUEST - 600, SVC_INTERVAL, 100)
+    stim.switch(GAP_REQUEST - 52, GAP_REQUEST + 1500)
+    stim.write(GAP_REQUEST + 1700, SVC_INTERVAL, 0)
+    gap_check_after(stim, after)
+    return 6000
+
+
+def scenario_gap_ts_reset(stim, backlog=0):
+    after = gap_setup(stim, backlog)
+    stim.command(GAP_REQUEST - 20, [opcode_frame(OP_TS_RESET)])
+    gap_check_after(stim, after)
+    return 6000
+
+
+# A WINDOW write in the gap, read back once the gap has closed, with
+# counter 11, and then judged by the next epoch: hits 50 and 250 ticks
+# before the late edge of a VALIDATE's window fall inside it only when
+# the window is 300 wide
+def gap_write_judged(stim, after):
+    stim.read(after, WINDOW)
+    stim.read_counter(after + 100, GLOBAL | 11)
+    x = after + 600
+    stim.switch(after + 300, x)
+    t = x + 200
+    stim.pixel(t, 1, 7, 10)
+    stim.pixel(t - 50, 2, 8, 10)
+    stim.pixel(t - 250, 3, 9, 10)
+    stim.strip(t - 250, 0, 3, 10)
+    stim.validate(t + 1000)
+    stim.read(t + 1400, STATUS)
+
+
+def scenario_gap_window_write(stim, backlog=0):
+    after = gap_setup(stim, backlog)
+    stim.write(GAP_REQUEST - 52, WINDOW, 100)
+    gap_write_judged(stim, after)
+    return 6000
+
+
+# MASK_ADDR before the gap, a MASK_DATA write of pixel 5 of double column 2
+# inside it, the readback of the shadow bank after the gap, and a hit on
+# that pixel in the next epoch, which is masked only when the write was
+# carried out
+def scenario_gap_mask_write(stim, backlog=0):
+    after = gap_setup(stim, backlog)
+    stim.write(GAP_REQUEST - 300, MASK_ADDR, 2 << 8)
+    stim.write(GAP_REQUEST - 52, MASK_DATA, 1 << 5)
+    stim.write(after, MASK_ADDR, 2 << 8)
+    stim.read(after + 60, MASK_DATA)
+    stim.read_counter(after + 100, GLOBAL | 11)
+    x = after + 600
+    stim.switch(after + 300, x)
+    stim.pixel(x + 100, 2, 5, 10)
+    stim.pixel(x + 110, 2, 6, 10)
+    stim.validate(x + 1300)
+    stim.read_counter(x + 1600, GLOBAL | 4)
+    return 6000
+
+
+# The next epoch is off, so a VALIDATE placed in the gap claims the old
+# epoch alone. It gets an empty event while the old epoch is held and a
+# no-epoch run once it is released. One VALIDATE before the gap surely gets
+# an event and one after it surely a run.
+def scenario_gap_validate_old_only(stim, backlog=0):
+    after = gap_setup(stim, backlog, [(MODE, 3)])
+    stim.validate(6400)
+    stim.validate(GAP_REQUEST - 26, phase=3)
+    stim.validate(after + 200)
+    stim.read(after + 400, STATUS)
+    return 6000
+
+
+# STATUS, LATENCY (0x10) and MASK_DATA of the old index read in the gap.
+# The old epoch's LATENCY is 4,095 and the active one 1,000, and the old
+# mask word of double column 3 is clear while the active one masks pixel 9.
+def scenario_gap_status_read(stim, backlog=0):
+    after = gap_setup(stim, backlog, [(MASK_ADDR, 3 << 8), (MASK_DATA, 1 << 9)])
+    stim.read(GAP_REQUEST - 20, STATUS)
+    stim.read(GAP_REQUEST + 12, LATENCY)
+    stim.read(GAP_REQUEST + 44, MASK_DATA)
+    stim.read(GAP_REQUEST + 76, STATUS)
+    stim.read(after, STATUS)
+    stim.read(after + 40, LATENCY)
+    stim.read(after + 80, MASK_DATA)
+    return 6000
+
+
+# A switch that reaches the reconfiguration unit in tick 6,692, the last
+# tick before the gap opens, so it is refused, and a STATUS read before it
+def scenario_gap_request_before(stim):
+    gap_setup(stim, 0)
+    stim.read(6592, STATUS)
+    stim.switch(6640, 7000)
+    gap_check_after(stim, 7800)
+    return 6000
+
+
+# A switch, a WINDOW write and a STATUS read after the last trailer has
+# left, which the lock alone decides: the write is carried out and the
+# switch is taken at 9,000
+def scenario_gap_request_after(stim):
+    after = gap_setup(stim, 0)
+    stim.read(after, STATUS)
+    stim.write(after + 100, WINDOW, 100)
+    stim.read(after + 200, WINDOW)
+    stim.switch(after + 300, 9000)
+    gap_check_after(stim, 9100)
+    return 6000
+
+
+SCENARIOS['gap_request_before'] = scenario_gap_request_before
+SCENARIOS['gap_request_after'] = scenario_gap_request_after
+
+for kind in ('switch', 'ts_reset', 'window_write', 'mask_write', 'validate_old_only', 'status_read'):
+    function = globals()['scenario_gap_' + kind]
+    SCENARIOS['gap_' + kind] = function
+    SCENARIOS['gap_' + kind + '_backlog'] = (lambda f: lambda stim: f(stim, 1))(function)
+
 
 if __name__ == '__main__':
     main()
