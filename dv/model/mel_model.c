@@ -767,7 +767,11 @@ static void gap_bind(void) {
   gap.num_writes = 0;
 }
 
+static int gap_pending_writes(void);
+
+/* A write carried out once nothing waits any more is simply stored, since no rebuild can follow */
 static void gap_write(int64_t n, int addr, int data, int state) {
+  if (state == WRITE_CARRIED && !gap_pending_writes()) return;
   if (gap.num_writes >= GAP_WRITES) abort();
   gap.writes[gap.num_writes].n = n;
   gap.writes[gap.num_writes].addr = addr;
