@@ -641,16 +641,18 @@ typedef struct {
   int self_holdoff;
 } epoch_t;
 
-/* Tick after which the old epoch of a switch at x is released, by the bounds of its mode */
+/*
+ * First tick at which the old epoch of a switch at x may be released by its
+ * own bounds. A slot still on its way out can hold it longer, and the
+ * requests after it then meet the release gap.
+ */
 static long release_after(const epoch_t *e, long x) {
-  int comp_max = comp[0] > comp[1] ? comp[0] : comp[1];
-  long arrive = x + e->dfe + 17;
-  long open_window = x + e->window + e->dfe + 20;
-  long horizon = x;
-  if (e->mode == 0) horizon = x + 33 + comp_max + e->latency + e->window;
-  if (e->mode == 2) horizon = x + 9 + e->latency + e->window;
-  long end = arrive > open_window ? arrive : open_window;
-  return end > horizon ? end : horizon;
+  long arrive = x + e->dfe + 16;
+  long bound = x;
+  if (e->mode == 0) bound = x + e->latency + e->window + 1055 + 9;
+  if (e->mode == 2) bound = x + e->latency + e->window + 8 + 9;
+  if (e->mode == 1) bound = arrive + 2;
+  return arrive > bound ? arrive : bound;
 }
 
 /*
@@ -726,11 +728,11 @@ static epoch_t pick_epoch(int index) {
  * Epoch switches under the full load. Every switch changes latency and
  * window, some also masks, D_fe, mode and lane count, and a few transitions
  * are timestamp resets. Each switch is commanded while VALIDATEs still claim
- * old-epoch hits, and the shadow is written only well after the old epoch
- * must have been released.
+ * old-epoch hits, and the shadow is written from the first tick at which the
+ * old epoch's own bounds allow its release, so writes, switches and
+ * VALIDATEs can meet the release gap.
  */
 static void profile_reconfig(const knobs_t *k) {
-  int margin = 1200;
   reg_write(REG_COMP_GAMMA, 12);
   reg_write(REG_COMP_FOCAL, 40);
   long start = line_tick - origin + 64;
@@ -781,18 +783,12 @@ static void profile_reconfig(const knobs_t *k) {
       done++;
     }
 
-    /*
-     * When the new epoch takes no VALIDATE, keep them off the line around the
-     * old epoch's release. The chip may release later than the model, and a
-     * VALIDATE in between would be an event in one and a run in the other.
-     */
     if (current.mode == 0) {
       claim_from = x;
       claim_until = x + current.latency + current.window - 20;
     }
     long release = release_after(&current, x);
-    long quiet_from = next.mode == 0 ? release + margin : release - 150;
-    reconfig_line(k, release + margin, quiet_from, release + margin);
+    reconfig_line(k, release, release, release);
     current = next;
   }
   long end = line_tick - origin + 2000;
