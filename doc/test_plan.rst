@@ -421,6 +421,53 @@ only the other.
      - The switch inside the release gap while six 250-hit events wait on
        one lane with stalled strobes, then new-epoch hits, an event and
        STATUS reads after the backlog
+   * - ``gap_switch``, ``gap_switch_backlog``
+     - On the 8 + 2 build, a switch that reaches the reconfiguration unit
+       at tick 6,800, about 100 ticks into the release gap of an epoch with
+       ``L`` 4,095 and ``W`` 332 switched out at 1,201. Without a backlog the
+       gap is held by one 40-hit event on one lane, and with it by six
+       240-hit events on a stalled lane. Service frames run every 100 cycles
+       while the switch waits for its tick. The outcome that ``time_bus``
+       shows must agree with STATUS reads, with counter 10 and with the
+       epoch that judges later hits. The block takes the switch without a
+       backlog and refuses it with one
+   * - ``gap_ts_reset``, ``gap_ts_reset_backlog``
+     - The same gaps with a timestamp reset in tick 6,800, taken without a
+       backlog and refused with one
+   * - ``gap_window_write``, ``gap_window_write_backlog``
+     - A WINDOW write in tick 6,800 of the gap, read back after the gap with
+       counter 11, and then judged by the next epoch's window, which holds
+       two of three edge hits at ``W`` 100 and all three at 300. Carried out
+       without a backlog and refused with one
+   * - ``gap_mask_write``, ``gap_mask_write_backlog``
+     - A MASK_DATA write of one pixel in tick 6,800 of the gap, read back
+       from the shadow bank after the gap, with counter 11, and a hit on the
+       pixel in the next epoch, which must be masked exactly when the write
+       was carried out
+   * - ``gap_validate_old_only``, ``gap_validate_old_only_backlog``
+     - The new epoch is off, so a VALIDATE placed in the gap claims the old
+       epoch alone. It must come as an empty event while the old epoch is
+       held and as a no-epoch run once it is released, with one VALIDATE
+       before the gap that must get an event and one after it that must get
+       a run
+   * - ``gap_status_read``, ``gap_status_read_backlog``
+     - STATUS, LATENCY (0x10) and MASK_DATA of the old index read in four
+       frames of the gap, where the old and the active bank differ. Every
+       reply must fit one release tick, together with the requests before it
+   * - ``gap_request_before``
+     - A switch that reaches the unit in tick 6,692, the gap's first tick,
+       which must be refused, and a STATUS read before it
+   * - ``gap_request_after``
+     - A switch, a WINDOW write and a STATUS read after the trailer that
+       held the gap has left, which the lock alone decides: the write is
+       carried out and the switch is taken
+   * - ``old_claim_released``
+     - An old epoch with ``L`` 0, ``W`` 20 and ``D_fe`` 1,023 switched out
+       at 7,500 to one with ``L`` 50 and ``W`` 60, and VALIDATEs with ``V``
+       7,600 and 7,892 whose old windows lie after 7,499. The release at
+       8,584 comes before those windows would be complete with the old
+       ``D_fe``, so each slot takes the ``D_fe`` of the release copy from
+       8,588 on. Events are compared word for word
    * - ``release_edge_hits``
      - Eleven old-epoch pixels stamped on ``X - 1`` and accepted one per
        tick from six ticks before to four ticks after the release of an off
