@@ -612,12 +612,15 @@ module mel_validation_table
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_start_i |-> (slot_q.valid && !started_q[head_idx]));
 
-  // A released index is claimed by no slot from the cycle after its release
+  // A released index is claimed by no slot that can be broadcast, from the
+  // cycle after its release. Run-only slots keep the payload of an earlier
+  // slot, which is never read.
   for (genvar e = 0; e < 2; e++) begin : g_released_claims
     for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
       a_released_not_claimed :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (used_q[i] && !time_info_i.live[e] && !tinfo_q.live[e]) |-> !slot_claim[i][e]);
+        (used_q[i] && !run_only_q[i] && !time_info_i.live[e] && !tinfo_q.live[e]) |->
+        !slot_claim[i][e]);
     end
   end
 
