@@ -67,6 +67,10 @@ module mel_vt_broadcast
   logic                                  credit_ok_q;
   bcast_t                                bcast_q;
 
+  // Stage D's claim is left for the live one at the fire
+  logic                                  unused_stage_claim;
+  assign unused_stage_claim = ^stage_d_q.claim;
+
   assign bptr_idx = bptr_q[SLOT_W-1:0];
   assign bcast_pending = (bptr_q != tail_i);
   assign bptr_skip = bcast_pending && run_only_i[bptr_idx];
@@ -125,8 +129,10 @@ module mel_vt_broadcast
       if (bcast_fire) begin
         bcast_q.valid <= 1'b1;
         bcast_q.slot  <= bptr_idx;
+        // The claim is read from the slot at the fire, since a release can
+        // drop it while the slot is in the pipeline
         for (int e = 0; e < 2; e++) begin
-          bcast_q.win[e].claim <= stage_d_q.claim[e];
+          bcast_q.win[e].claim <= claim_i[bptr_idx][e];
           bcast_q.win[e].start <= stage_d_q.start[e];
           bcast_q.win[e].width <= stage_d_q.width[e];
           bcast_q.win[e].base  <= base_i[e];

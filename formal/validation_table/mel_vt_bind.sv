@@ -20,6 +20,8 @@ bind mel_validation_table mel_vt_props #(
     .alloc_kind_i      (alloc.kind),
     .alloc_num_i       (alloc.evt_num),
     .alloc_claim_i     (alloc.claim),
+    .claim_i           (slot_claim),
+    .released_i        (released),
     .alloc_start_i     (alloc.start),
     .alloc_width_i     (alloc.width),
     .run_valid_i       (do_run),

@@ -35,6 +35,9 @@ module mel_vt_props
     input kind_e                                     alloc_kind_i,
     input logic       [ EVT_NUM_W-1:0]               alloc_num_i,
     input logic       [           1:0]               alloc_claim_i,
+    // Claims that a slot still holds, and the release of an index
+    input logic       [ NUM_SLOTS-1:0][         1:0] claim_i,
+    input logic       [           1:0]               released_i,
     input tsx_t       [           1:0]               alloc_start_i,
     input logic       [           1:0][   WIN_W-1:0] alloc_width_i,
     // Refused numbers joining a run
@@ -86,6 +89,7 @@ module mel_vt_props
   logic [NUM_SLOTS-1:0]                         to_send_q;
   logic [NUM_SLOTS-1:0]                         ne_wait_q;
   logic [NUM_SLOTS-1:0][        1:0]            claim_q;
+  logic [NUM_SLOTS-1:0][        1:0]            claim_prev_q;
   tsx_t [NUM_SLOTS-1:0][        1:0]            start_q;
   logic [NUM_SLOTS-1:0][        1:0][WIN_W-1:0] width_q;
   logic [NUM_SLOTS-1:0][NUM_SRC-1:0]            ne_q;
@@ -120,6 +124,7 @@ module mel_vt_props
       to_send_q      <= '0;
       ne_wait_q      <= '0;
       claim_q        <= '0;
+      claim_prev_q   <= '0;
       start_q        <= '0;
       width_q        <= '0;
       ne_q           <= '0;
@@ -156,13 +161,19 @@ module mel_vt_props
         held_q[built_q] <= 1'b0;
       end
 
+      // A release drops the claims of its index
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        claim_q[i] <= claim_q[i] & ~released_i;
+      end
+      claim_prev_q <= claim_q;
+
       if (alloc_valid_i) begin
         next_stamp_q            <= next_stamp_q + 1'b1;
         stamp_q[alloc_slot_i]   <= next_stamp_q;
         held_q[alloc_slot_i]    <= 1'b1;
         to_send_q[alloc_slot_i] <= !alloc_run_only_i;
         ne_wait_q[alloc_slot_i] <= !alloc_run_only_i;
-        claim_q[alloc_slot_i]   <= alloc_run_only_i ? 2'b00 : alloc_claim_i;
+        claim_q[alloc_slot_i]   <= alloc_run_only_i ? 2'b00 : (alloc_claim_i & ~released_i);
         start_q[alloc_slot_i]   <= alloc_start_i;
         width_q[alloc_slot_i]   <= alloc_width_i;
       end
@@ -387,7 +398,7 @@ module mel_vt_props
   for (genvar e = 0; e < 2; e++) begin : g_window
     a_bcast_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!bcast_i.valid || ((bcast_i.win[e].claim == claim_q[bcast_slot][e]) &&
+      (!bcast_i.valid || ((bcast_i.win[e].claim == claim_prev_q[bcast_slot][e]) &&
        (!bcast_i.win[e].claim || ((bcast_i.win[e].start == start_q[bcast_slot][e]) &&
                                   (bcast_i.win[e].width == width_q[bcast_slot][e]))))));
   end
@@ -472,14 +483,12 @@ module mel_vt_props
   localparam int unsigned WIDTHS_W = 2 * WIN_W;
   localparam int unsigned STARTS_W = 2 * TSX_W;
 
-  logic [NUM_SLOTS-1:0][1:0]            info_claim;
   tsx_t [NUM_SLOTS-1:0][1:0]            info_start;
   logic [NUM_SLOTS-1:0][1:0][WIN_W-1:0] info_width;
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_info
     assign info_width[i] = info_i[i][WIDTHS_W-1:0];
     assign info_start[i] = info_i[i][WIDTHS_W+:STARTS_W];
-    assign info_claim[i] = info_i[i][WIDTHS_W+STARTS_W+:2];
   end
 
   always_comb begin
@@ -514,7 +523,7 @@ module mel_vt_props
     a_inv_info :
     assert property (@(posedge clk) disable iff (!rst_n)
       (!held_q[i] || run_only_i[i] ||
-       ((info_claim[i] == claim_q[i]) && (info_start[i] == start_q[i]) &&
+       ((claim_i[i] == claim_q[i]) && (info_start[i] == start_q[i]) &&
         (info_width[i] == width_q[i]))));
 
     a_inv_record :
