@@ -16,6 +16,18 @@ here=$(cd "$(dirname "$0")" && pwd)
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 
+# Fail with the first matching lines of a tool's output
+fail_on_match() {
+  local pattern=$1
+  local file=$2
+  local message=$3
+  if grep -q "$pattern" "$file"; then
+    grep "$pattern" "$file" | head -n 20 >&2
+    echo "$message" >&2
+    return 1
+  fi
+}
+
 run_yosys() {
   local name=$1
   local top=$2
@@ -28,11 +40,8 @@ run_yosys() {
     echo "synth $name: yosys failed, see $dir/yosys.log" >&2
     return 1
   fi
-  if grep -q "Warning" "$dir/check.txt"; then
-    grep "Warning" "$dir/check.txt" | head -n 20 >&2
-    echo "synth $name: check found problems in the mapped netlist" >&2
+  fail_on_match "Warning" "$dir/check.txt" "synth $name: check found problems in the mapped netlist" ||
     return 1
-  fi
   echo "synth $name: done"
 }
 
@@ -46,11 +55,7 @@ run_sta() {
     echo "sta $1: failed, see $dir/sta.log" >&2
     return 1
   fi
-  if grep -q "^Error" "$dir/sta.log"; then
-    grep "^Error" "$dir/sta.log" | head -n 20 >&2
-    echo "sta $1: errors, see $dir/sta.log" >&2
-    return 1
-  fi
+  fail_on_match "^Error" "$dir/sta.log" "sta $1: errors, see $dir/sta.log" || return 1
   echo "sta $1: done"
 }
 
