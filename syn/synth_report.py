@@ -28,35 +28,38 @@ class Design:
         self.modules = {name.lstrip("\\"): data for name, data in stat["modules"].items()}
         self.memo = {}
 
+    def split(self, module):
+        """Cells and flops of the module's own cells, and its submodules with counts."""
+        cells = 0
+        flops = 0
+        children = []
+        for cell_type, count in self.modules[module]["num_cells_by_type"].items():
+            name = cell_type.lstrip("\\")
+            if name in self.modules:
+                children.append((name, count))
+                continue
+            cells += count
+            if name.startswith("DFF"):
+                flops += count
+        return cells, flops, children
+
     def totals(self, module):
         """Cells, flops and area of a module with everything below it."""
         if module in self.memo:
             return self.memo[module]
-        data = self.modules[module]
-        cells = 0
-        flops = 0
+        cells, flops, children = self.split(module)
+        for child, count in children:
+            sub_cells, sub_flops, _ = self.totals(child)
+            cells += count * sub_cells
+            flops += count * sub_flops
         # Yosys already counts the area of submodules in a module's area
-        area = data["area"]
-        for cell_type, count in data["num_cells_by_type"].items():
-            child = cell_type.lstrip("\\")
-            if child in self.modules:
-                sub_cells, sub_flops, _ = self.totals(child)
-                cells += count * sub_cells
-                flops += count * sub_flops
-            else:
-                cells += count
-                if cell_type.startswith("DFF"):
-                    flops += count
-        self.memo[module] = (cells, flops, area)
+        self.memo[module] = (cells, flops, self.modules[module]["area"])
         return self.memo[module]
 
     def units(self, top):
         """Per unit name: instances, cells, flops, area, for the children of top."""
         rows = defaultdict(lambda: [0, 0, 0, 0.0])
-        for cell_type, count in self.modules[top]["num_cells_by_type"].items():
-            child = cell_type.lstrip("\\")
-            if child not in self.modules:
-                continue
+        for child, count in self.split(top)[2]:
             cells, flops, area = self.totals(child)
             row = rows[unit_name(child)]
             row[0] += count

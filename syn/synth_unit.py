@@ -81,26 +81,18 @@ class Unit(Design):
     def own(self, module):
         """Cells, flops and area of the module alone."""
         data = self.modules[module]
-        cells = 0
-        flops = 0
+        cells, flops, children = self.split(module)
         area = data["area"]
-        for cell_type, count in data["num_cells_by_type"].items():
-            name = cell_type.lstrip("\\")
-            if name in self.modules:
-                # Yosys counts the area of submodules in the parent's area
-                area -= count * self.modules[name]["area"]
-                continue
-            cells += count
-            if name.startswith("DFF"):
-                flops += count
+        for child, count in children:
+            # Yosys counts the area of submodules in the parent's area
+            area -= count * self.modules[child]["area"]
         if cells != data["num_cells"]:
             raise StatError(f"{module}: {cells} cells by type, stat gives {data['num_cells']}")
         return cells, flops, area
 
     def check_instances(self, module):
         """The netlist holds as many submodule instances as stat counts."""
-        submodules = sum(count for cell_type, count in self.modules[module]["num_cells_by_type"].items()
-                         if cell_type.lstrip("\\") in self.modules)
+        submodules = sum(count for _, count in self.split(module)[2])
         listed = len(self.children.get(module, []))
         if listed != submodules:
             raise StatError(f"{module}: stat lists {submodules} submodules, the netlist {listed}")
