@@ -17,10 +17,15 @@ export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 
 # Fail with the first matching lines of a tool's output
+# A report that was never written fails too, because grep alone would pass it.
 fail_on_match() {
   local pattern=$1
   local file=$2
   local message=$3
+  if [[ ! -f $file ]]; then
+    echo "$file was not written" >&2
+    return 1
+  fi
   if grep -q "$pattern" "$file"; then
     grep "$pattern" "$file" | head -n 20 >&2
     echo "$message" >&2
