@@ -1212,6 +1212,14 @@ package mel_match_buffer_tb_pkg;
       hit_cover("epoch_switch");
     endfunction
 
+    function void drive_write(ref drive_t d, input write_req_t w);
+      d.wr_valid = 1;
+      d.wr_t = w.t;
+      d.wr_epoch = w.epoch;
+      d.wr_payload = w.payload;
+      d.wr_drop = w.drop;
+    endfunction
+
     function void force_release(ref drive_t d, input logic idx);
       d.rel.valid = 1;
       d.rel.idx = idx;
@@ -1326,20 +1334,12 @@ package mel_match_buffer_tb_pkg;
       if (writes.size() != 0 && (!writes[0].timed || writes[0].at == now)) begin
         write_req_t w;
         w = writes.pop_front();
-        d.wr_valid = 1;
-        d.wr_t = w.t;
-        d.wr_epoch = w.epoch;
-        d.wr_payload = w.payload;
-        d.wr_drop = w.drop;
+        drive_write(d, w);
         if (!ep[w.epoch].live) fail("directed write to an index that is not live");
       end else if (writes.size() == 0 && !draining && rng.chance(hit_permille)) begin
         write_req_t w;
         void'(random_hit(w));
-        d.wr_valid = 1;
-        d.wr_t = w.t;
-        d.wr_epoch = w.epoch;
-        d.wr_payload = w.payload;
-        d.wr_drop = w.drop;
+        drive_write(d, w);
       end
       if (d.wr_valid && !d.wr_drop) begin
         if (age_of(now, d.wr_t) < 0 || age_of(now, d.wr_t) > ep[d.wr_epoch].dfe)
