@@ -69,7 +69,8 @@ $(FORMAL_BUILD)/sim_vt/Vmel_vt_sim: $(FORMAL_VT_RTL) $(wildcard formal/validatio
 $(FORMAL_BUILD)/sim_ho/Vmel_ho_sim: $(FORMAL_HO_RTL) $(wildcard formal/handover/*.sv)
 	@mkdir -p $(@D)
 	verilator $(FORMAL_SIM_VFLAGS) --top-module mel_ho_sim -Mdir $(@D) \
-	  $(FORMAL_HO_RTL) formal/handover/mel_ho_props.sv formal/handover/mel_ho_sim.sv
+	  $(FORMAL_HO_RTL) formal/handover/mel_ho_props.sv formal/handover/mel_ho_dut.sv \
+	  formal/handover/mel_ho_sim.sv
 
 # The harness draws its free constants from the random initial state
 $(FORMAL_BUILD)/sim_mb/Vmel_mb_sim: $(FORMAL_MB_RTL) $(wildcard formal/match_buffer/*.sv)
