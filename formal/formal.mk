@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys, and the same checks in Verilator simulation
 
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_MB_SBY := $(wildcard formal/match_buffer/match_buffer.sby)
+FORMAL_MB_SBY := formal/match_buffer/match_buffer.sby
 FORMAL_SIM_VFLAGS := --binary --timing --assert -j 2 -Wall $(VLT)
 
 FORMAL_VT_RTL := rtl/mel_pkg.sv rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_vt_horizon.sv \
@@ -25,12 +25,12 @@ FORMAL_HZ_TASKS := hz_base hz_slicer hz_bound hz_steps hz_slot0 hz_slot1 hz_slot
 FORMAL_VT_TASKS := numbers order credit $(FORMAL_HZ_TASKS)
 FORMAL_VT_RUNS  := $(addprefix formal-vt-,$(FORMAL_VT_TASKS))
 FORMAL_HO_RUNS  := formal-ho-prove formal-ho-cover
-FORMAL_MB_RUNS  := $(if $(FORMAL_MB_SBY),formal-mb-prove formal-mb-reach)
+FORMAL_MB_RUNS  := formal-mb-prove formal-mb-reach
 
 .PHONY: formal formal-cover formal-vt formal-handover formal-match formal-sva \
         $(FORMAL_VT_RUNS) $(FORMAL_HO_RUNS) $(FORMAL_MB_RUNS)
 
-formal: formal-vt-numbers formal-ho-prove formal-vt formal-handover $(if $(FORMAL_MB_SBY),formal-match) \
+formal: formal-vt-numbers formal-ho-prove formal-vt formal-handover formal-match \
         formal-sva
 
 formal-vt: $(FORMAL_VT_RUNS)
