@@ -27,7 +27,7 @@ done
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# The CI subset is a fixed list of rows (README.rst), and every one of them
+# The subset is a fixed list of rows (Mutants, Copies of their own), and every one of them
 # must still be in the table
 subset_list=dv/mutants/ci_subset.txt
 
