@@ -1,3 +1,0 @@
-# Open failures
-
-No failure is open.
