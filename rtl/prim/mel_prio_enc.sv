@@ -19,4 +19,26 @@ module mel_prio_enc #(
     end
   end
 
+`ifndef SYNTHESIS
+  logic [WIDTH-1:0] below_idx;
+
+  assign below_idx = (WIDTH'(1) << idx_o) - WIDTH'(1);
+
+  always_comb begin
+    a_any_is_or :
+    assert (any_o == (|req_i))
+    else $error("any_o disagrees with the request vector");
+
+    if (any_o) begin
+      a_idx_requested :
+      assert (req_i[idx_o])
+      else $error("index %0d points at a clear request bit", idx_o);
+
+      a_idx_lowest :
+      assert ((req_i & below_idx) == '0)
+      else $error("a request below index %0d is set", idx_o);
+    end
+  end
+`endif
+
 endmodule
