@@ -32,4 +32,30 @@ module mel_tmr_reg #(
     end
   end
 
+`ifndef SYNTHESIS
+  logic [WIDTH-1:0] agree;
+  logic [WIDTH-1:0] loaded;
+
+  assign agree  = (copy_q[0] ~^ copy_q[1]) & (copy_q[1] ~^ copy_q[2]);
+  assign loaded = we_i ? d_i : q_o;
+
+  // Vote and correction flags
+  a_vote_majority :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q_o == (((copy_q[0] ~^ copy_q[1]) & copy_q[0]) | ((copy_q[0] ^ copy_q[1]) & copy_q[2])));
+
+  a_corr_disagree :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_o == ~agree);
+
+  // Load and scrub
+  a_agreeing_bits_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (agree & (copy_q[0] ^ $past(
+      loaded
+  ))) == '0);
+
+  // A bit upset in two cycles in a row would fire this as well.
+  a_disagreement_scrubbed :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (~agree & ~$past(agree)) == '0);
+`endif
+
 endmodule
