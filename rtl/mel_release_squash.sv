@@ -31,4 +31,19 @@ module mel_release_squash
   assign valid_o   = pass_i && !squash_o;
   assign release_o = release_q;
 
+`ifndef SYNTHESIS
+  a_release_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> release_o == $past(release_i));
+
+  a_squash_released_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    squash_o == (pass_i && release_o.valid && release_o.idx == epoch_i));
+
+  a_pass_split :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_i |-> valid_o != squash_o);
+
+  a_no_pass_no_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !pass_i |-> !valid_o && !squash_o);
+`endif
+
 endmodule
