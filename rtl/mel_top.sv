@@ -308,4 +308,58 @@ module mel_top
     .lane_block_o  (lane_block)
   );
 
+`ifndef SYNTHESIS
+  // Reset state at the ports
+  // We count edges since rst_n rose, straight from the port, so a wrong
+  // synchronizer shows up as ports leaving reset a cycle early or late. The
+  // ports leave reset at the third edge, two for the synchronizer and one for
+  // the output registers. The checks sample on the falling edge, because in
+  // simulation a power-up reset only reaches the flops at the first rising edge.
+  localparam int unsigned RESET_PORT_EDGES = 3;
+
+  logic [1:0] edges_since_reset;
+  logic       ports_in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_reset <= '0;
+    end else if (edges_since_reset != 2'(RESET_PORT_EDGES)) begin
+      edges_since_reset <= edges_since_reset + 2'd1;
+    end
+  end
+
+  assign ports_in_reset = edges_since_reset != 2'(RESET_PORT_EDGES);
+
+  a_no_col_ready_in_reset :
+  assert property (@(negedge clk) ports_in_reset |-> col_ready == '0)
+  else $error("col_ready asserted in reset or in the cycle after release");
+
+  a_no_strip_ready_in_reset :
+  assert property (@(negedge clk) ports_in_reset |-> strip_ready == '0)
+  else $error("strip_ready asserted in reset or in the cycle after release");
+
+  a_time_bus_zero_in_reset :
+  assert property (@(negedge clk) ports_in_reset |-> time_bus == '0)
+  else $error("time_bus not zero in reset or in the cycle after release");
+
+  a_lanes_idle_in_reset :
+  assert property (@(negedge clk) ports_in_reset |-> lane_block == {NUM_LANES{IDLE_BLOCK}})
+  else $error("a lane does not carry the idle block in reset");
+
+  // Column rate
+  logic [NUM_DC-1:0] col_accepted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_accepted_q <= '0;
+    end else begin
+      col_accepted_q <= col_valid & col_ready;
+    end
+  end
+
+  a_col_ready_otherwise_high :
+  assert property (@(negedge clk) !ports_in_reset |-> (col_ready | col_accepted_q) == '1)
+  else $error("col_ready low without an accepted hit in the cycle before");
+`endif
+
 endmodule
