@@ -202,6 +202,32 @@ static int claimed_mode(int kind, const mel_epoch *e) {
 }
 
 /*
+ * The window also places the hit on the tick count, and it must have been
+ * stamped while its epoch was current. An index names two epochs over time,
+ * so this tells a hit of a released epoch from one of a later epoch that
+ * took its index. V is taken as the tick nearest to the receipt tick, at
+ * most 8,192 ahead of it, since a slot can be complete that long before a
+ * self-validation's V.
+ */
+static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t) {
+  int ahead = (v - (int)((mel_exp.now - he->base) & 0xFFFF)) & 0xFFFF;
+  if (ahead > 8192) ahead -= 65536;
+  int64_t v_abs = mel_exp.now + ahead;
+  int64_t stamped;
+  if (kind == KIND_SLICE) {
+    stamped = v_abs + ((t - v) & 0xFFFF);
+  } else {
+    int ve = (int)((v + he->base - e->base) & 0xFFFF);
+    stamped = v_abs - e->cfg.latency - ((ve - e->cfg.latency - t) & 0xFFFF);
+  }
+  return stamped >= e->first_tick && stamped < e->end_tick;
+}
+
+static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t) {
+  return claimed_mode(kind, e) && in_epoch_window(kind, he, e, v, t) && in_lifetime(kind, he, e, v, t);
+}
+
+/*
  * A hit of the other index belongs to the epoch before the header's, or to
  * the one after it when a self-validation is placed across a switch. The
  * header's own epoch need not be claimed, for example when a VALIDATE
@@ -215,13 +241,11 @@ static int in_window(uint64_t head, uint64_t hit) {
   int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
   int t = field(hit, 15, 0);
   int v = field(head, 15, 0);
-  if (he->idx == idx) return claimed_mode(kind, he) && in_epoch_window(kind, he, he, v, t);
+  if (he->idx == idx) return in_epoch_claim(kind, he, he, v, t);
   const mel_epoch *before = epoch_prev(he);
-  if (before && before->idx == idx && claimed_mode(kind, before) && in_epoch_window(kind, he, before, v, t))
-    return 1;
+  if (before && before->idx == idx && in_epoch_claim(kind, he, before, v, t)) return 1;
   const mel_epoch *after = he + 1 < mel_exp.epochs + mel_exp.num_epochs ? he + 1 : NULL;
-  return kind == KIND_SELF && after && after->idx == idx && claimed_mode(kind, after) &&
-         in_epoch_window(kind, he, after, v, t);
+  return kind == KIND_SELF && after && after->idx == idx && in_epoch_claim(kind, he, after, v, t);
 }
 
 static uint64_t hit_key(uint64_t w) { return w & ~(0xFFULL << 16); }
@@ -567,7 +591,7 @@ long long mel_check_next_wait(void) {
     const mel_item *it = &mel_exp.items[i];
     if (it->type == ITEM_REG || !it->own_slot) continue;
     int64_t ready = it->type == ITEM_EVENT ? c.placed[i] + 4 : c.placed[i] + 1;
-    if (it->type == ITEM_EVENT && it->ready_tick > ready) ready = it->ready_tick;
+    if (it->type == ITEM_EVENT && mel_model_ready_latest(it) > ready) ready = mel_model_ready_latest(it);
     if (ready > latest) latest = ready;
     if (!it->received) return latest + 2;
   }

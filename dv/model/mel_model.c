@@ -130,10 +130,6 @@ static struct {
   int cur_idx;
   int epoch_of_idx[2];
 
-  /* D_fe of each bank index for completeness, which a write changes two ticks after it is stored */
-  int dfe_before[2];
-  int64_t dfe_from[2];
-
   /* sources */
   mel_entries entries[MEL_NUM_SRC];
   mel_entries drops[MEL_NUM_SRC];
@@ -586,13 +582,7 @@ static void reg_write_apply(int addr, int data) {
       break;
     }
     default: {
-      mel_bank *b = &m.bank[!m.cur_idx];
-      int dfe = b->dfe;
-      bank_write(b, addr - 0x10, data);
-      if (b->dfe != dfe) {
-        m.dfe_before[!m.cur_idx] = dfe;
-        m.dfe_from[!m.cur_idx] = mel_exp.now + 2;
-      }
+      bank_write(&m.bank[!m.cur_idx], addr - 0x10, data);
       break;
     }
   }
@@ -807,32 +797,55 @@ static void start_epoch(int64_t tick, int ts_reset) {
 }
 
 /*
- * D_fe that completeness takes for a claim. A claim of a released epoch
- * stays in its slot, and from four ticks after the release it takes the
- * D_fe of the bank at that index. Inside a gap we take the earliest release
- * the ports allow, because the event is the same whenever it goes.
+ * The release drops every claim of the released epoch from tick r + 4, so
+ * the slot no longer waits for that window and never matches a hit of a
+ * later epoch on the same index. Inside a gap r is only known to lie in
+ * [lo, hi]. We drop the claim from lo + 4, because the event is the same
+ * whenever it goes, and the checker takes hi + 4 as the latest completion.
  */
-static int claim_dfe(const mel_claim *claim, int64_t tick) {
-  mel_epoch *e = epoch_at(claim->epoch);
-  int64_t released = gap.open && gap.old == claim->epoch ? gap.lo : e->release_tick;
-  if (e->live || tick <= released + 3) return e->cfg.dfe;
-  return tick >= m.dfe_from[e->idx] ? m.bank[e->idx].dfe : m.dfe_before[e->idx];
+static int64_t claim_release_earliest(const mel_claim *claim) {
+  const mel_epoch *e = epoch_at(claim->epoch);
+  if (gap.open && gap.old == claim->epoch) return gap.lo;
+  return e->live ? NEVER : e->release_tick;
+}
+
+static int64_t claim_release_latest(const mel_claim *claim) {
+  const mel_epoch *e = epoch_at(claim->epoch);
+  if (gap.open && gap.old == claim->epoch) return gap.hi;
+  return e->live ? NEVER : e->release_tick;
+}
+
+static int64_t claim_ready(const mel_claim *claim) {
+  return claim->start + claim->width + epoch_at(claim->epoch)->cfg.dfe + MEL_M_IN;
+}
+
+static int claim_dropped(const mel_claim *claim, int64_t tick) {
+  int64_t released = claim_release_earliest(claim);
+  return released != NEVER && tick >= released + 4;
 }
 
 static int slot_complete(const mel_item *it, int64_t tick) {
-  for (int c = 0; c < it->num_claims; c++) {
-    const mel_claim *claim = &it->claim[c];
-    if (tick < claim->start + claim->width + claim_dfe(claim, tick) + MEL_M_IN) return 0;
-  }
+  for (int c = 0; c < it->num_claims; c++)
+    if (!claim_dropped(&it->claim[c], tick) && tick < claim_ready(&it->claim[c])) return 0;
   return 1;
+}
+
+int64_t mel_model_ready_latest(const mel_item *it) {
+  if (it->type != ITEM_EVENT || !it->final) return it->ready_tick;
+  int64_t latest = it->ready_tick;
+  for (int c = 0; c < it->num_claims; c++) {
+    int64_t ready = claim_ready(&it->claim[c]);
+    int64_t released = claim_release_latest(&it->claim[c]);
+    if (released != NEVER && released + 4 < ready) ready = released + 4;
+    if (ready > latest) latest = ready;
+  }
+  return latest;
 }
 
 static void release_epoch(int id, int64_t tick) {
   mel_epoch *e = epoch_at(id);
   e->live = 0;
   e->release_tick = tick;
-  m.dfe_before[e->idx] = m.bank[e->idx].dfe;
-  m.dfe_from[e->idx] = tick + 4;
   m.bank[e->idx] = m.bank[m.cur_idx];
   memcpy(m.mask[e->idx], m.mask[m.cur_idx], sizeof(m.mask[0]));
   if (gap.open && gap.old == id) {
@@ -1118,20 +1131,23 @@ static uint64_t hit_word(int src, const mel_entry *en) {
          ((uint64_t)idx << 26) | ((uint64_t)en->tot << 16) | (uint64_t)t;
 }
 
-static int in_claim(const mel_item *it, int id, int64_t tx) {
-  for (int c = 0; c < it->num_claims; c++)
-    if (it->claim[c].epoch == id && tx >= it->claim[c].start && tx <= it->claim[c].start + it->claim[c].width)
+/* Claims are kept by epoch, never by index, and a dropped claim matches nothing */
+static int in_claim(const mel_item *it, int id, int64_t tx, int64_t tick) {
+  for (int c = 0; c < it->num_claims; c++) {
+    const mel_claim *claim = &it->claim[c];
+    if (claim->epoch == id && !claim_dropped(claim, tick) && tx >= claim->start && tx <= claim->start + claim->width)
       return 1;
+  }
   return 0;
 }
 
-static void finalize_event(mel_item *it) {
+static void finalize_event(mel_item *it, int64_t tick) {
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     if (!src_present(s)) continue;
     mel_entries *list = &m.entries[s];
     for (int i = 0; i < list->num; i++) {
       mel_entry *en = &list->list[i];
-      if (!in_claim(it, en->epoch, en->tx)) continue;
+      if (!in_claim(it, en->epoch, en->tx, tick)) continue;
       en->claimed = 1;
       it->hits = grow(it->hits, &it->hit_cap, it->num_hits + 1, sizeof(mel_hit_word));
       it->hits[it->num_hits].src = s;
@@ -1145,7 +1161,7 @@ static void finalize_event(mel_item *it) {
     mel_entries *drops = &m.drops[s];
     for (int i = 0; i < drops->num; i++) {
       mel_entry *d = &drops->list[i];
-      if (!in_claim(it, d->epoch, d->tx)) continue;
+      if (!in_claim(it, d->epoch, d->tx, tick)) continue;
       lo++;
       if (s < 64) {
         it->maybe = grow(it->maybe, &it->maybe_cap, it->num_maybe + 1, sizeof(uint64_t));
@@ -1157,7 +1173,7 @@ static void finalize_event(mel_item *it) {
       if (!rec->used) continue;
       for (int c = 0; c < it->num_claims; c++) {
         mel_claim *cl = &it->claim[c];
-        if (cl->epoch == rec->epoch && rec->first <= cl->start + cl->width && rec->last >= cl->start) {
+        if (cl->epoch == rec->epoch && !claim_dropped(cl, tick) && rec->first <= cl->start + cl->width && rec->last >= cl->start) {
           hi += rec->count;
           break;
         }
@@ -1398,8 +1414,8 @@ static void place(mel_request *r, int64_t tick) {
 
   /*
    * Every live epoch of the mode is claimed, also an old epoch whose window
-   * starts after its last tick. Such a window holds no hit, but the slot is
-   * complete only once it is, which can be well after the new epoch's.
+   * starts after its last tick. Such a window holds no hit, and the slot
+   * waits for it until it is complete or the release drops the claim.
    */
   for (int i = 0; i < num; i++) {
     mel_epoch *e = epoch_at(ids[i]);
@@ -1739,7 +1755,7 @@ static void step(int64_t tick) {
     mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT || it->final || !slot_complete(it, tick)) continue;
     if (it->ready_tick > tick) it->ready_tick = tick;
-    finalize_event(it);
+    finalize_event(it, tick);
   }
   expire_entries(tick);
 
@@ -1879,7 +1895,7 @@ int mel_model_time_bus_seen(long long tick, int bus) {
 void mel_model_finish(void) {
   for (int i = 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type == ITEM_EVENT && !it->final) finalize_event(it);
+    if (it->type == ITEM_EVENT && !it->final) finalize_event(it, mel_exp.now);
   }
 }
 

@@ -129,6 +129,9 @@ int mel_check_last_event_item(void);
  * [lo, hi], and the checker narrows it from a reply, an event or a run
  */
 void mel_model_gap_narrow(int64_t lo, int64_t hi);
+
+/* Latest tick at which the block can find the slot complete, as far as the release tick is known */
+int64_t mel_model_ready_latest(const mel_item *item);
 long long mel_model_counter_behind(int index);
 
 #endif
