@@ -2418,5 +2418,50 @@ for kind in ('switch', 'ts_reset', 'window_write', 'mask_write', 'validate_old_o
     SCENARIOS['gap_' + kind + '_backlog'] = (lambda f: lambda stim: f(stim, 1))(function)
 
 
+# A self-validation slot whose claim of the old epoch is dropped by the
+# release. Epoch 1 (self-validation, L 1,000, W 100, D_fe 320) ends at the
+# switch to X = 8,000, and epoch 2 (L 4,000, SELF_DELAY 4,100) takes the
+# strip OR at 8,100. It claims epoch 1 over 11,100 to 11,200 and epoch 2
+# over 8,100 to 8,200. Epoch 1 is released at r = 8,000 + 1,108 + 9 = 9,117,
+# so its claim is dropped from 9,121 and the slot is complete then with the
+# epoch-2 hits alone. Epoch 3 (validated, L 500, W 100) takes index 1 back at
+# 9,600, and its hits stamped from 11,100 to 11,200 go only to the two
+# VALIDATEs that claim them.
+def scenario_self_claim_released(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 1000), (WINDOW, 100), (SELF_HOLDOFF, 1023)])
+    stim.switch(tick, 1000)
+
+    # Epoch 0 (L 4,095, W 332) is released at 6,491
+    tick = stim.writes(6600, [(LATENCY, 4000), (SELF_DELAY, 4100)])
+    stim.switch(tick, 8000)
+
+    # Strip OR on pin tick 8,100, epoch-2 hits in and next to its window.
+    # The hold-off of 1,023 ignores the prompts of the later strips.
+    stim.strip(8099, 1, 20, 10)
+    for dc, t in ((0, 8099), (1, 8100), (2, 8150), (3, 8200), (4, 8201)):
+        stim.pixel(t, dc, 10 + dc, 12)
+    stim.strip(8160, 0, 5, 15)
+    stim.strip(8160, 0, 6, 9)
+    stim.read(9200, STATUS)
+
+    tick = stim.writes(9240, [(MODE, 0), (LATENCY, 500)])
+    stim.switch(tick, 9600)
+
+    # Epoch-3 hits where the dropped claim's window lies, and VALIDATEs with
+    # windows [11,050, 11,150] and [11,100, 11,200]
+    for dc, t in ((0, 11099), (1, 11100), (2, 11130), (3, 11150), (5, 11200), (6, 11201)):
+        stim.pixel(t, dc, 30 + dc, 14)
+    stim.strip(11150, 0, 3, 11)
+    stim.strip(11150, 0, 4, 17)
+    stim.strip(11190, 1, 28, 8)
+    validate_on(stim, 11650)
+    validate_on(stim, 11700, source=1)
+    stim.read(14000, STATUS)
+    return 4000
+
+
+SCENARIOS['self_claim_released'] = scenario_self_claim_released
+
 if __name__ == '__main__':
     main()
