@@ -24,7 +24,10 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 # Requests near a release. Behind a 5,000-tick lane both outcomes must pass.
 # A toggle at X = 3,500 of the surely refused switch of release_gap must
 # fail, and so must a missing toggle at X = 7,000 of its request, which
-# without the lag comes after the trailer and is surely accepted.
+# without the lag comes after the trailer and is surely accepted. The
+# checker must also fail a self-validation hit moved onto the window of the
+# released epoch's dropped claim, which only a later epoch on that index
+# could have stamped.
 GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
 
 .PHONY: release-gap
@@ -40,7 +43,11 @@ release-gap: $(BUILD)/mel_selftest
 	  else \
 	    echo "PASS selftest release_gap fails with the epoch index inverted at tick $$flip"; \
 	  fi; \
-	done; exit $$fail
+	done; \
+	python3 ../tb/mel_stim.py self_claim_released 1 > $(BUILD)/self_claim_released.stim && \
+	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim && \
+	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim --corrupt later_index || fail=1; \
+	exit $$fail
 
 $(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_model.h mel_model_int.h | $(BUILD)
 	$(CC) $(CFLAGS) -o $@ mel_selftest.c mel_model.c mel_check.c

@@ -59,6 +59,7 @@ static const corruption_t corruptions[] = {
     {"mode_header", "outside its window"},
     {"mode_before", "outside its window"},
     {"extra_reason", "but its numbers were refused for"},
+    {"later_index", "outside its window"},
 };
 
 static const corruption_t *corruption;
@@ -100,6 +101,22 @@ static uint64_t unclaimed_pixel(uint64_t w) {
   return set_field(set_field(w, 28, 28, (uint64_t)target->idx), 15, 0, (uint64_t)t);
 }
 
+/*
+ * A self-validation pixel moved to the released index, on the late edge of
+ * the old epoch's window when that window lies after the old epoch's last
+ * tick. Only a later epoch that took the index can have stamped it there.
+ */
+static uint64_t later_index_pixel(uint64_t w, const mel_item *it) {
+  const mel_epoch *he = mel_model_epoch_by_num(get_field(open_head, 39, 32));
+  if (!it || !he || he == mel_exp.epochs || get_field(open_head, 43, 42) != KIND_SELF) return w;
+  const mel_epoch *before = he - 1;
+  if (before->cfg.mode != MODE_SELF || get_field(w, 28, 28) != he->idx) return w;
+  if (it->v_abs - before->cfg.latency < before->end_tick) return w;
+  int v = get_field(open_head, 15, 0);
+  int t = (int)((v + he->base - before->base - before->cfg.latency) & 0xFFFF);
+  return set_field(set_field(w, 28, 28, (uint64_t)before->idx), 15, 0, (uint64_t)t);
+}
+
 static uint64_t corrupt(uint64_t w) {
   int type = get_field(w, 47, 44);
   if (type == 1) open_head = w;
@@ -113,8 +130,8 @@ static uint64_t corrupt(uint64_t w) {
     return set_field(w, 41, 39, (uint64_t)(flags | extra));
   }
   if (type != 2) return w;
-  uint64_t changed = unclaimed_pixel(w);
   mel_item *it = open_event();
+  uint64_t changed = !strcmp(corruption->name, "later_index") ? later_index_pixel(w, it) : unclaimed_pixel(w);
   if (changed == w || !it) return w;
   for (int i = 0; i < it->num_hits; i++)
     if (it->hits[i].word == w) {
