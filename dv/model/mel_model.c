@@ -1347,6 +1347,18 @@ static void make_claim(mel_item *it, int id, int64_t start, int width) {
   if (ready > it->ready_tick) it->ready_tick = ready;
 }
 
+/*
+ * A request placed in tick p claims an old epoch released in tick r while
+ * p <= r + 1, so 1 when the epoch takes the claim, 0 when it does not and
+ * -1 when the release gap allows both
+ */
+static int claim_held(int id, int64_t tick) {
+  const mel_epoch *e = epoch_at(id);
+  if (e->first_tick > tick) return 0;
+  if (gap.open && gap.old == id) return gap_held(tick - 1);
+  return e->live || tick <= e->release_tick + 1;
+}
+
 static void place(mel_request *r, int64_t tick) {
   if (r->kind == KIND_VALIDATE && r->lost_only) {
     mel_exp.global_count[2] += r->lost;
@@ -1378,12 +1390,10 @@ static void place(mel_request *r, int64_t tick) {
   int maybe_released = 0;
   for (int i = 0; i < 2; i++) {
     int id = m.epoch_of_idx[i];
-    if (!live_at(id, tick) || epoch_at(id)->cfg.mode != mode) continue;
-    if (r->kind == KIND_VALIDATE && gap_applies(id)) {
-      int held = gap_held(tick - 1);
-      if (!held) continue;
-      maybe_released = held < 0;
-    }
+    if (id < 0 || epoch_at(id)->cfg.mode != mode) continue;
+    int held = claim_held(id, tick);
+    if (!held) continue;
+    if (held < 0) maybe_released = 1;
     ids[num++] = id;
   }
   int evt = r->kind == KIND_VALIDATE ? r->tag : (m.self_counter++ & 0xFFFF);
