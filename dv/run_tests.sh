@@ -36,7 +36,7 @@ status_epoch_wrap status_release_edge service_lane_changes switch_lead_edges
 register_ignored_accesses old_claim_released
 gap_switch gap_switch_backlog gap_ts_reset gap_ts_reset_backlog gap_window_write gap_window_write_backlog gap_mask_write
 gap_mask_write_backlog gap_validate_old_only gap_validate_old_only_backlog gap_status_read gap_status_read_backlog gap_request_before gap_request_after
-self_claim_released
+self_claim_released validate_release_edge
 "
 
 size_of() {
@@ -226,6 +226,7 @@ scripted gap_status_read_backlog gap_status_read_backlog 1
 scripted gap_request_before gap_request_before 1
 scripted gap_request_after gap_request_after 1
 scripted self_claim_released self_claim_released 1
+scripted validate_release_edge validate_release_edge 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -2463,5 +2463,34 @@ def scenario_self_claim_released(stim):
 
 SCENARIOS['self_claim_released'] = scenario_self_claim_released
 
+# VALIDATEs placed from r - 1 to r + 2 around a release that the bound fixes
+# exactly, while the old epoch is the only one in validated mode. One placed
+# up to r + 1 still claims it and gets an empty event, and one placed from
+# r + 2 on finds no validated epoch and becomes a no-epoch run. Each round
+# switches from an off epoch to a validated one (L 0, W 5, D_fe 40) and back,
+# so r = X + 1,069, and a VALIDATE is placed 25 ticks after its first bit.
+def scenario_validate_release_edge(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 3), (LATENCY, 0), (WINDOW, 5), (DFE, 40)])
+    stim.switch(tick, 1000)
+
+    # Epoch 0 (L 4,095, W 332) is released at 6,491
+    start = 6600
+    for offset in (-1, 0, 1, 2):
+        tick = stim.write(start, MODE, 0)
+        validated = stim.slot(tick, 3) + 3 * FRAME + DECODE_DELAY + MIN_SWITCH_LEAD + 20
+        stim.switch(tick, validated)
+        tick = stim.write(validated + 80, MODE, 3)
+        earliest = stim.slot(tick, 3) + 3 * FRAME + DECODE_DELAY + MIN_SWITCH_LEAD + 20
+        sent = stim.slot(earliest + 1069 + offset - 25)
+        release = sent + 25 - offset
+        stim.switch(tick, release - 1069)
+        stim.validate(sent)
+        start = release + 100
+    return 3000
+
+
+SCENARIOS['validate_release_edge'] = scenario_validate_release_edge
+
 if __name__ == '__main__':
     main()
