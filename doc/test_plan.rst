@@ -108,7 +108,16 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``release_lock_edge``, ``slices_lane_flip``, ``runs_tag_wrap``,
   ``order_self_validate``, ``self_pulses_ts_reset``, ``status_epoch_wrap``,
   ``status_release_edge``, ``service_lane_changes``, ``switch_lead_edges``
-  and ``register_ignored_accesses``.
+  and ``register_ignored_accesses``;
+- scripted tests of the release gap and of claims of a released epoch
+  ``gap_switch``, ``gap_switch_backlog``, ``gap_ts_reset``,
+  ``gap_ts_reset_backlog``, ``gap_window_write``,
+  ``gap_window_write_backlog``, ``gap_mask_write``,
+  ``gap_mask_write_backlog``, ``gap_validate_old_only``,
+  ``gap_validate_old_only_backlog``, ``gap_status_read``,
+  ``gap_status_read_backlog``, ``gap_request_before``,
+  ``gap_request_after``, ``old_claim_released``, ``self_claim_released`` and
+  ``validate_release_edge``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -466,8 +475,26 @@ only the other.
        at 7,500 to one with ``L`` 50 and ``W`` 60, and VALIDATEs with ``V``
        7,600 and 7,892 whose old windows lie after 7,499. The release at
        8,584 comes before those windows would be complete with the old
-       ``D_fe``, so each slot takes the ``D_fe`` of the release copy from
-       8,588 on. Events are compared word for word
+       ``D_fe``, so both slots drop their old claims at 8,588 and are
+       complete then. Events are compared word for word
+   * - ``self_claim_released``
+     - A strip OR at 8,100 in a self-validation epoch (``L`` 4,000, ``W``
+       100, ``SELF_DELAY`` 4,100) that claims the old self-validation epoch
+       (``L`` 1,000, ``W`` 100, switched out at 8,000) over 11,100 to
+       11,200. The old epoch is released at 9,117, so the claim is dropped
+       from 9,121 and the slot is complete then, with the four new-epoch
+       hits of 8,100 to 8,200. A validated epoch takes the old index at
+       9,600, and its hits stamped from 11,100 to 11,200 must appear only in
+       the two VALIDATE events that claim them. Events are compared word for
+       word. Run against the RTL from before the block dropped such claims,
+       the self-validation event carried the six later hits and the test
+       failed
+   * - ``validate_release_edge``
+     - Four rounds that end a validated epoch (``L`` 0, ``W`` 5, ``D_fe``
+       40) with a switch to an off epoch, so the bound fixes ``r`` at ``X +
+       1,069``, and place one VALIDATE at ``r - 1``, ``r``, ``r + 1`` and
+       ``r + 2``. The first three must give empty events with the off
+       epoch's header and the last a no-epoch run
    * - ``release_edge_hits``
      - Eleven old-epoch pixels stamped on ``X - 1`` and accepted one per
        tick from six ticks before to four ticks after the release of an off
