@@ -205,14 +205,9 @@ static int claimed_mode(int kind, const mel_epoch *e) {
  * The window also places the hit on the tick count, and it must have been
  * stamped while its epoch was current. An index names two epochs over time,
  * so this tells a hit of a released epoch from one of a later epoch that
- * took its index. V is taken as the tick nearest to the receipt tick, at
- * most 8,192 ahead of it, since a slot can be complete that long before a
- * self-validation's V.
+ * took its index. The tick of V is v_abs.
  */
-static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t) {
-  int ahead = (v - (int)((mel_exp.now - he->base) & 0xFFFF)) & 0xFFFF;
-  if (ahead > 8192) ahead -= 65536;
-  int64_t v_abs = mel_exp.now + ahead;
+static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
   int64_t stamped;
   if (kind == KIND_SLICE) {
     stamped = v_abs + ((t - v) & 0xFFFF);
@@ -223,8 +218,8 @@ static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v,
   return stamped >= e->first_tick && stamped < e->end_tick;
 }
 
-static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t) {
-  return claimed_mode(kind, e) && in_epoch_window(kind, he, e, v, t) && in_lifetime(kind, he, e, v, t);
+static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
+  return claimed_mode(kind, e) && in_epoch_window(kind, he, e, v, t) && in_lifetime(kind, he, e, v, t, v_abs);
 }
 
 /*
@@ -233,7 +228,7 @@ static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int
  * header's own epoch need not be claimed, for example when a VALIDATE
  * arrives in an off epoch while the validated one before it is still live.
  */
-static int in_window(uint64_t head, uint64_t hit) {
+static int in_window(uint64_t head, uint64_t hit, int64_t v_abs) {
   int kind = field(head, 43, 42);
   const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
   if (!he || kind > KIND_SLICE) return 0;
@@ -241,11 +236,34 @@ static int in_window(uint64_t head, uint64_t hit) {
   int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
   int t = field(hit, 15, 0);
   int v = field(head, 15, 0);
-  if (he->idx == idx) return in_epoch_claim(kind, he, he, v, t);
+  if (he->idx == idx) return in_epoch_claim(kind, he, he, v, t, v_abs);
   const mel_epoch *before = epoch_prev(he);
-  if (before && before->idx == idx && in_epoch_claim(kind, he, before, v, t)) return 1;
+  if (before && before->idx == idx && in_epoch_claim(kind, he, before, v, t, v_abs)) return 1;
   const mel_epoch *after = he + 1 < mel_exp.epochs + mel_exp.num_epochs ? he + 1 : NULL;
-  return kind == KIND_SELF && after && after->idx == idx && in_epoch_claim(kind, he, after, v, t);
+  return kind == KIND_SELF && after && after->idx == idx && in_epoch_claim(kind, he, after, v, t, v_abs);
+}
+
+
+/*
+ * Tick of the header's V. The model's next slot gives it when its number
+ * and V agree with the header. Otherwise we take the tick nearest to the
+ * receipt tick that is at most 8,192 ahead of it, since a slot whose claims
+ * are all dropped can be complete that long before a self-validation's V.
+ */
+static int64_t header_tick(uint64_t head) {
+  const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
+  int v = field(head, 15, 0);
+  unit_t u;
+  if (next_unit(&u)) {
+    const mel_item *it = &mel_exp.items[u.item];
+    if (it->type == ITEM_EVENT && it->kind == field(head, 43, 42) && it->evt_num == field(head, 31, 16) &&
+        it->v_ts == v)
+      return it->v_abs;
+  }
+  if (!he) return mel_exp.now;
+  int ahead = (v - (int)((mel_exp.now - he->base) & 0xFFFF)) & 0xFFFF;
+  if (ahead > 8192) ahead -= 65536;
+  return mel_exp.now + ahead;
 }
 
 static uint64_t hit_key(uint64_t w) { return w & ~(0xFFULL << 16); }
@@ -292,6 +310,7 @@ static int check_event(void) {
   int bad = 0;
 
   c.stat[MEL_STAT_EVENTS]++;
+  int64_t v_abs = header_tick(head);
 
   /* Framing and invariant 2 */
   for (int i = 1; i < c.event_words - 1; i++) {
@@ -315,7 +334,7 @@ static int check_event(void) {
     }
     if ((type == 2 && src >= 64) || (type == 3 && src < 64))
       return fail("event %d: hit word type %d from source %d", number, type, src);
-    if (!in_window(head, w)) {
+    if (!in_window(head, w, v_abs)) {
       c.stat[MEL_STAT_WRONG_EPOCH]++;
       bad = fail("event %d: hit %012llx outside its window", number, (unsigned long long)w);
     }

@@ -1173,7 +1173,8 @@ static void finalize_event(mel_item *it, int64_t tick) {
       if (!rec->used) continue;
       for (int c = 0; c < it->num_claims; c++) {
         mel_claim *cl = &it->claim[c];
-        if (cl->epoch == rec->epoch && !claim_dropped(cl, tick) && rec->first <= cl->start + cl->width && rec->last >= cl->start) {
+        if (cl->epoch == rec->epoch && !claim_dropped(cl, tick) && rec->first <= cl->start + cl->width &&
+            rec->last >= cl->start) {
           hi += rec->count;
           break;
         }
