@@ -305,7 +305,8 @@ Code review
 A later read of the RTL against the specification found five faults that
 the plan reviews had not reached. The fixes changed the horizon bound of
 validated mode and the command-line codes, so they are listed here in the
-same form. C6 was found later by a directed test.
+same form. C6 was found later by a directed test, and C7 by a read of the
+validation table while the release gap was being specified.
 
 .. list-table::
    :header-rows: 1
@@ -399,3 +400,25 @@ same form. C6 was found later by a directed test.
        events), ``service_defer`` and ``service_defer_zero``, and the
        framer's assertion that a frame that is not overdue never goes while
        a slot is ready.
+   * - C7
+     - Epoch 0 in self-validation mode (``L`` 1,000, ``W`` 100) switches at
+       2,000 to a self-validation epoch 1 with ``SELF_DELAY`` 4,100. A strip
+       OR at 2,100 claims epoch 0 over 5,100 to 5,200, a window that lies
+       after epoch 0's end and so does not hold its release. Epoch 0 is
+       released at 3,117, and a switch at 3,600 puts a validated epoch 2 on
+       index 0. The slot still claimed index 0, so epoch-2 hits stamped
+       inside 5,100 to 5,200 went into the self-validation event.
+     - Wrong-epoch judgement
+     - The release drops every slot's claim of the released index, from
+       tick ``r + 4`` (Validations and events, Broadcast and completeness),
+       and the broadcast reads the slot's claim at the fire, not a copy from
+       its completeness pipeline. An assertion in the table states that no
+       slot that can be broadcast claims a released index, and the table
+       checks follow the dropped claims.
+     - ``self_claim_released`` (the case above, 6,000 ticks later, events
+       compared word for word; it fails on the RTL before the fix, where
+       the self-validation event carried the later epoch's hits),
+       ``old_claim_released`` (a VALIDATE's old window after the old
+       epoch's end), the checker self-test that moves a hit onto the window
+       of a dropped claim, and the validation-table proofs with the new
+       table checks.
