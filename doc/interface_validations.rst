@@ -61,7 +61,9 @@ A VALIDATE that leaves the timebase at tick ``n`` is placed at tick ``n +
 2``, or at ``n + 3`` when it carries lost tags, which are placed first. The
 claimed epochs are those live and in validated mode at that tick, and the
 header takes the epoch number and lane count of the epoch current at that
-tick. When no live epoch is in validated mode, the VALIDATE is refused with
+tick. Here an epoch released in tick ``r`` still counts as live up to tick
+``r + 1`` (Registers, masks and monitor, Epoch switches and the shadow
+lock). When no live epoch is in validated mode, the VALIDATE is refused with
 the no-epoch reason. Otherwise, when all 16 slots are in use, it is refused
 as full.
 
@@ -83,7 +85,8 @@ a switch into another self-validation epoch can still be ignored.
 A pulse taken at pin tick ``t`` is placed at tick ``t + 5``. The header
 gives the epoch number and lane count of the epoch current at ``t + 3``,
 and ``V`` in that epoch's timeline, ``(V_x - base) mod 2^16``. The claims
-are made for the epochs live and in self-validation mode at ``t + 5``.
+are made for the epochs live and in self-validation mode at ``t + 5``,
+where again an epoch released in tick ``r`` counts as live up to ``r + 1``.
 ``V_x`` normally lies in the future, and the slot simply waits for its
 windows to complete.
 
