@@ -2,8 +2,10 @@
 
 Melodica-ROC is the digital periphery of a hybrid pixel-strip readout chip.
 It serves 16,384 pixels in 64 double columns and 256 strips in 8 strip
-groups. Every hit waits in its source's buffer until an external validation
-claims it, and only claimed hits leave the chip. The validation table
+groups. Every hit waits in its source's buffer until a validation claims
+it, and only claimed hits leave the chip. A validation is an external
+VALIDATE command, a strip-OR pulse in self-validation mode, or a time slice
+in triggerless mode. The validation table
 broadcasts each validation to all 72 sources at once, the event builder
 collects the copies in validation order, and the framer sends them as
 scrambled 64b/66b blocks on one to four lanes. Configuration changes at epoch
@@ -18,22 +20,27 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
                      |                   |
                      v                   v
                [configuration] <-> [reconfiguration]
-                     |                   |
- strip_prompt -------+------> [validation table] == broadcast, horizon ==> 72 sources
-                                    ^                                     |
- col_hit   -> [DC buffer x64] ------+-- nonempty, credits ----------------+
- strip_hit -> [strip group x8] -----+                                     |
-                     |  readout queues                                    |
-                     v                                                    |
-               [event builder] -> [output framer] -> lane_block[0..3]
-                     ^                  ^
-               [monitor] ---- service frames
+                  |        |
+                  |        +---- register replies -----------------------+
+                  | mask bus                                             |
+                  v                                                      |
+ col_hit -----> [DC buffer x64] --- nonempty, credits --> [validation    |
+ strip_hit, --> [strip group x8] -- nonempty, credits,      table]       |
+ strip_prompt                       strip OR ---------->      |          |
+                  ^                                           |          |
+                  +========== broadcast, horizon =============+          |
+                  | readout queues                                       v
+                  v
+            [event builder] ----------------------------------> [output framer] -> lane_block[0..3]
+                  | truncations                                          ^
+                  v                                                      |
+              [monitor] ---------------- service frames -----------------+
 ```
 
 ## Features
 
-- Validated, triggerless and self-validation modes, chosen per epoch at run
-  time.
+- Validated, triggerless and self-validation modes, and off, chosen per
+  epoch at run time.
 - Double-column buffers of 32 entries and strip groups of 64 clusters with
   eight open clusters each, matched in parallel against every broadcast, with
   inclusive window edges and modular time.
@@ -84,7 +91,7 @@ It runs `lint` (Verilator -Wall and slang on the full build and on the
 builds, failing on any latch, combinational loop, undriven or multiply
 driven net), `unit-test` (the match-core testbench), `test` (`make
 test-full`, which runs the command-line slip check, the checker self-tests
-and the top-level tests that need the full size, among them the load and
+and the top-level tests that run at full size, among them the load and
 reconfiguration measurements),
 `coverage` (the other top-level tests, on the 8 + 2 coverage build),
 `formal` and `mutants` (`make mutants-ci`, every row of the mutant table).
@@ -106,7 +113,8 @@ process may use, so `taskset` limits it. The test plan is in
 `doc/test_plan.rst`.
 
 The mutant stage builds one copy of the tree that carries every row of the
-mutant table behind a run-time selector, as mcy does with Yosys `mutate
+mutant table but M32 (in the package's CRC function, planted in a copy of its
+own) behind a run-time selector, as mcy does with Yosys `mutate
 -ctrl`, and runs each row's test with the selector set to that row. The
 product RTL never holds the selector. Rows listed as proved equivalent run
 their proofs instead. The proofs marked `outside` in `dv/mutants/proofs.txt`
@@ -129,10 +137,12 @@ cells, flops and area per submodule instance, and `make pnr-unit UNIT=name` (or
 `make pnr` for every unit) takes one unit through the OpenROAD flow at the
 8 + 2 size.
 
-The EDA tools (Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-OpenSTA and the OpenROAD flow) are expected on the PATH, as on the rtl-flow
-machine. `.ci/run` installs the Debian packages that the checks use,
-ccache among them for the mutant builds.
+The EDA tools (Verilator 5.052, slang, Yosys with read_slang and yosys-abc,
+SymbiYosys with the yices and bitwuzla solvers, Icarus Verilog for `make
+gls`, OpenSTA and the OpenROAD flow) are expected on the PATH, as on the
+rtl-flow machine. `.ci/run` fails at once when one that CI uses is missing,
+and installs the Debian packages that the checks use, ccache among them for
+the mutant builds.
 
 ## Measured results
 
