@@ -270,22 +270,22 @@ module mel_validation_table
   // Slot storage
   // ---------------------------------------------------------------------
 
-  logic   [NUM_SLOTS-1:0]                  used_q;
-  logic   [NUM_SLOTS-1:0]                  run_only_q;
-  logic   [NUM_SLOTS-1:0]                  started_q;
-  logic   [NUM_SLOTS-1:0]                  ne_back_q;
-  alloc_t [NUM_SLOTS-1:0]                  info_q;
-  logic   [NUM_SLOTS-1:0][            1:0] lanes_q;
-  logic   [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_q;
-  logic   [NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_q;
-  run_t   [NUM_SLOTS-1:0][            2:0] runs_q;
+  logic   [NUM_SLOTS-1:0]                  slot_used;
+  logic   [NUM_SLOTS-1:0]                  slot_run_only;
+  logic   [NUM_SLOTS-1:0]                  slot_started;
+  logic   [NUM_SLOTS-1:0]                  slot_ne_back;
+  alloc_t [NUM_SLOTS-1:0]                  slot_info;
+  logic   [NUM_SLOTS-1:0][            1:0] slot_lanes;
+  logic   [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] slot_epoch_num;
+  logic   [NUM_SLOTS-1:0][    NUM_SRC-1:0] slot_nonempty;
+  run_t   [NUM_SLOTS-1:0][            2:0] slot_runs;
 
-  ptr_t                                    head_q;
-  ptr_t                                    tail_q;
+  ptr_t                                    head_ptr;
+  ptr_t                                    tail_ptr;
   logic                                    full;
   logic   [   SLOT_W-1:0]                  head_idx;
 
-  assign head_idx = head_q[SLOT_W-1:0];
+  assign head_idx = head_ptr[SLOT_W-1:0];
 
   // ---------------------------------------------------------------------
   // Decision: one request per tick
@@ -452,7 +452,7 @@ module mel_validation_table
   logic [   SLOT_W-1:0]                 tail_idx;
 
   assign released = tinfo_q.live & ~time_info_i.live;
-  assign tail_idx = tail_q[SLOT_W-1:0];
+  assign tail_idx = tail_ptr[SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,9 +469,9 @@ module mel_validation_table
   end
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_window
-    assign slot_claim[i] = info_q[i].claim & ~claim_dropped_q[i];
-    assign slot_start[i] = info_q[i].start;
-    assign slot_width[i] = info_q[i].width;
+    assign slot_claim[i] = slot_info[i].claim & ~claim_dropped_q[i];
+    assign slot_start[i] = slot_info[i].start;
+    assign slot_width[i] = slot_info[i].width;
   end
 
   mel_vt_broadcast #(
@@ -486,11 +486,11 @@ module mel_validation_table
       .now_i        (tinfo_q.now),
       .base_i       (tinfo_q.base),
       .dfe_m_i      (dfe_m_q),
-      .head_i       (head_q),
-      .tail_i       (tail_q),
+      .head_i       (head_ptr),
+      .tail_i       (tail_ptr),
       .alloc_valid_i(do_alloc),
-      .used_i       (used_q),
-      .run_only_i   (run_only_q),
+      .used_i       (slot_used),
+      .run_only_i   (slot_run_only),
       .claim_i      (slot_claim),
       .start_i      (slot_start),
       .width_i      (slot_width),
@@ -526,17 +526,17 @@ module mel_validation_table
       .slot_start_i     (slot_start_i),
       .slot_done_i      (slot_done_i),
       .full_o           (full),
-      .head_o           (head_q),
-      .tail_o           (tail_q),
-      .used_o           (used_q),
-      .run_only_o       (run_only_q),
-      .started_o        (started_q),
-      .ne_back_o        (ne_back_q),
-      .nonempty_o       (nonempty_q),
-      .runs_o           (runs_q),
-      .info_o           (info_q),
-      .lanes_o          (lanes_q),
-      .epoch_num_o      (epoch_num_q)
+      .head_o           (head_ptr),
+      .tail_o           (tail_ptr),
+      .used_o           (slot_used),
+      .run_only_o       (slot_run_only),
+      .started_o        (slot_started),
+      .ne_back_o        (slot_ne_back),
+      .nonempty_o       (slot_nonempty),
+      .runs_o           (slot_runs),
+      .info_o           (slot_info),
+      .lanes_o          (slot_lanes),
+      .epoch_num_o      (slot_epoch_num)
   );
 
   // ---------------------------------------------------------------------
@@ -549,8 +549,8 @@ module mel_validation_table
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       for (int e = 0; e < 2; e++) begin
-        hz_valid[i][e] = used_q[i] && !run_only_q[i] && !ne_back_q[i] && slot_claim[i][e];
-        hz_start[i][e] = info_q[i].start[e];
+        hz_valid[i][e] = slot_used[i] && !slot_run_only[i] && !slot_ne_back[i] && slot_claim[i][e];
+        hz_start[i][e] = slot_info[i].start[e];
       end
     end
   end
@@ -580,18 +580,18 @@ module mel_validation_table
     if (!rst_n) begin
       slot_q <= '0;
     end else begin
-      slot_q.valid     <= used_q[head_idx] && (run_only_q[head_idx] || ne_back_q[head_idx]) &&
-                          !slot_done_i;
+      slot_q.valid     <= slot_used[head_idx] &&
+                          (slot_run_only[head_idx] || slot_ne_back[head_idx]) && !slot_done_i;
       slot_q.slot <= head_idx;
-      slot_q.run_only <= run_only_q[head_idx];
-      slot_q.kind <= info_q[head_idx].kind;
-      slot_q.vsrc <= info_q[head_idx].vsrc;
-      slot_q.epoch_num <= epoch_num_q[head_idx];
-      slot_q.evt_num <= info_q[head_idx].evt_num;
-      slot_q.v_ts <= info_q[head_idx].v_ts;
-      slot_q.lanes_m1 <= lanes_q[head_idx];
-      slot_q.nonempty <= NUM_SRC_MAX'(nonempty_q[head_idx]);
-      slot_q.runs <= runs_q[head_idx];
+      slot_q.run_only <= slot_run_only[head_idx];
+      slot_q.kind <= slot_info[head_idx].kind;
+      slot_q.vsrc <= slot_info[head_idx].vsrc;
+      slot_q.epoch_num <= slot_epoch_num[head_idx];
+      slot_q.evt_num <= slot_info[head_idx].evt_num;
+      slot_q.v_ts <= slot_info[head_idx].v_ts;
+      slot_q.lanes_m1 <= slot_lanes[head_idx];
+      slot_q.nonempty <= NUM_SRC_MAX'(slot_nonempty[head_idx]);
+      slot_q.runs <= slot_runs[head_idx];
     end
   end
 
@@ -610,7 +610,7 @@ module mel_validation_table
 `ifndef SYNTHESIS
   a_start_on_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_start_i |-> (slot_q.valid && !started_q[head_idx]));
+    slot_start_i |-> (slot_q.valid && !slot_started[head_idx]));
 
   // A released index is claimed by no slot that can be broadcast, from the
   // cycle after its release. Run-only slots keep the payload of an earlier
@@ -619,7 +619,7 @@ module mel_validation_table
     for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
       a_released_not_claimed :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (used_q[i] && !run_only_q[i] && !time_info_i.live[e] && !tinfo_q.live[e]) |->
+        (slot_used[i] && !slot_run_only[i] && !time_info_i.live[e] && !tinfo_q.live[e]) |->
         !slot_claim[i][e]);
     end
   end

@@ -50,16 +50,6 @@ module mel_vt_slots
 
   typedef logic [PTR_W-1:0] ptr_t;
 
-  // The requests keep the names they had in the table, which lines of the
-  // mutant table refer to
-  logic  do_alloc;
-  logic  do_run;
-  kind_e run_kind;
-
-  assign do_alloc = alloc_valid_i;
-  assign do_run   = run_valid_i;
-  assign run_kind = run_kind_i;
-
   // Ring state
   logic  [NUM_SLOTS-1:0]                  used_q;
   logic  [NUM_SLOTS-1:0]                  run_only_q;
@@ -120,12 +110,12 @@ module mel_vt_slots
   assign tail_idx     = tail_q[SLOT_W-1:0];
   assign head_idx     = head_q[SLOT_W-1:0];
 
-  // The target slot is chosen without do_run, which settles late, and it
+  // The target slot is chosen without run_valid_i, which settles late, and it
   // only matters in a cycle with a refusal
   assign new_slot     = (count == '0) || youngest_started;
-  assign run_new_slot = do_run && new_slot;
+  assign run_new_slot = run_valid_i && new_slot;
   assign run_target   = new_slot ? tail_idx : youngest[SLOT_W-1:0];
-  assign run_old      = runs_q[run_target][run_kind];
+  assign run_old      = runs_q[run_target][run_kind_i];
   assign run_sum      = {1'b0, run_old.count} + {1'b0, run_count_i};
 
   always_comb begin
@@ -147,7 +137,7 @@ module mel_vt_slots
       head_q <= '0;
       tail_q <= '0;
     end else begin
-      if (do_alloc || run_new_slot) begin
+      if (alloc_valid_i || run_new_slot) begin
         tail_q <= tail_q + ptr_t'(1);
       end
       if (slot_done_i) begin
@@ -176,15 +166,15 @@ module mel_vt_slots
         ne_back_q[ne_slot]  <= 1'b1;
         nonempty_q[ne_slot] <= ne_i;
       end
-      if (do_alloc || run_new_slot) begin
+      if (alloc_valid_i || run_new_slot) begin
         used_q[tail_idx]     <= 1'b1;
         run_only_q[tail_idx] <= run_new_slot;
         started_q[tail_idx]  <= 1'b0;
         ne_back_q[tail_idx]  <= 1'b0;
         runs_q[tail_idx]     <= '0;
       end
-      if (do_run) begin
-        runs_q[run_target][run_kind] <= run_next;
+      if (run_valid_i) begin
+        runs_q[run_target][run_kind_i] <= run_next;
       end
 
       // A VALIDATE run numbers six-bit tags, and only a full table refuses a
@@ -202,7 +192,7 @@ module mel_vt_slots
 
   // Slot payload, qualified by used_q
   always_ff @(posedge clk) begin
-    if (do_alloc) begin
+    if (alloc_valid_i) begin
       info_q[tail_idx]      <= alloc_info_i;
       lanes_q[tail_idx]     <= alloc_lanes_i;
       epoch_num_q[tail_idx] <= alloc_epoch_num_i;
@@ -227,7 +217,7 @@ module mel_vt_slots
   assert property (@(posedge clk) disable iff (!rst_n) count <= ptr_t'(NUM_SLOTS));
 
   a_no_alloc_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(full && (do_alloc || run_new_slot)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(full && (alloc_valid_i || run_new_slot)));
 
   a_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) slot_done_i |-> started_q[head_idx]);
@@ -239,8 +229,8 @@ module mel_vt_slots
   // The tied run bits above hold only while requests keep to these widths
   a_run_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    do_run |-> ((run_kind == KIND_VALIDATE) ? (run_first_i[EVT_NUM_W-1:TAG_W] == '0) :
-                (!run_flags_i[RUN_LOST] && !run_flags_i[RUN_NO_EPOCH])));
+    run_valid_i |-> ((run_kind_i == KIND_VALIDATE) ? (run_first_i[EVT_NUM_W-1:TAG_W] == '0) :
+                     (!run_flags_i[RUN_LOST] && !run_flags_i[RUN_NO_EPOCH])));
 `endif
 
 endmodule

@@ -364,7 +364,7 @@ module mel_vt_formal
   a_inv_stages :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((stage_valid == '0) || ((stage_valid & ~stage_at_pointer) == '0) &&
-     dut.u_bcast.bcast_pending && !dut.run_only_q[dut.u_bcast.bptr_idx]));
+     dut.u_bcast.bcast_pending && !dut.slot_run_only[dut.u_bcast.bptr_idx]));
 
   a_inv_bcast_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1089,8 +1089,8 @@ module mel_vt_formal
       (dut.settle_q == '0);
   assign reset_state[3] = !dut.val_in_q.valid && !dut.val_pend_q && !dut.val_lost_pend_q &&
       !dut.u_self.strip_or_q && (dut.u_self.holdoff_q == '0) && !dut.u_self.v_valid_q &&
-      !dut.u_self.req_valid_o && (dut.used_q == '0) && (dut.head_q == '0) &&
-      (dut.tail_q == '0) && (dut.u_bcast.bptr_q == '0);
+      !dut.u_self.req_valid_o && (dut.slot_used == '0) && (dut.head_ptr == '0) &&
+      (dut.tail_ptr == '0) && (dut.u_bcast.bptr_q == '0);
   // Only the nodes that the tree drives, the others are undefined
   always_comb begin
     reset_state[4] = (dut.u_horizon.now_q == '0) && (dut.u_horizon.live_q == '0) &&
