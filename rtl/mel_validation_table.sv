@@ -481,22 +481,20 @@ module mel_validation_table
       .MATCH_Q_DEPTH(MATCH_Q_DEPTH),
       .bcast_t      (bcast_t)
   ) u_bcast (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now_i        (tinfo_q.now),
-      .base_i       (tinfo_q.base),
-      .dfe_m_i      (dfe_m_q),
-      .head_i       (head_ptr),
-      .tail_i       (tail_ptr),
-      .alloc_valid_i(do_alloc),
-      .used_i       (slot_used),
-      .run_only_i   (slot_run_only),
-      .claim_i      (slot_claim),
-      .start_i      (slot_start),
-      .width_i      (slot_width),
-      .credit_i     (credit_i),
-      .bcast_o      (bcast_o),
-      .slot_ready_o (slot_ready_o)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_i       (tinfo_q.now),
+      .base_i      (tinfo_q.base),
+      .dfe_m_i     (dfe_m_q),
+      .head_i      (head_ptr),
+      .tail_i      (tail_ptr),
+      .run_only_i  (slot_run_only),
+      .claim_i     (slot_claim),
+      .start_i     (slot_start),
+      .width_i     (slot_width),
+      .credit_i    (credit_i),
+      .bcast_o     (bcast_o),
+      .slot_ready_o(slot_ready_o)
   );
 
   // ---------------------------------------------------------------------

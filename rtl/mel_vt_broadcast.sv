@@ -23,9 +23,6 @@ module mel_vt_broadcast
     input  tsx_t   [          1:0]                      dfe_m_i,
     input  logic   [     SLOT_W:0]                      head_i,
     input  logic   [     SLOT_W:0]                      tail_i,
-    // Read by the assertions only
-    input  logic                                        alloc_valid_i,
-    input  logic   [NUM_SLOTS-1:0]                      used_i,
     input  logic   [NUM_SLOTS-1:0]                      run_only_i,
     input  logic   [NUM_SLOTS-1:0][     1:0]            claim_i,
     input  tsx_t   [NUM_SLOTS-1:0][     1:0]            start_i,
@@ -184,25 +181,7 @@ module mel_vt_broadcast
   assign slot_ready_o = slot_ready_q;
 
 `ifndef SYNTHESIS
-  logic                 any_bcast_q;
-  logic [NUM_SLOTS-1:0] sent_q;
-  logic [   SLOT_W-1:0] tail_idx;
-
-  assign tail_idx = tail_i[SLOT_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_q <= '0;
-    end else begin
-      if (alloc_valid_i) begin
-        sent_q[tail_idx] <= 1'b0;
-      end
-      if (bcast_fire) begin
-        sent_q[bptr_idx] <= 1'b1;
-      end
-    end
-  end
-
+  logic       any_bcast_q;
   logic [2:0] since_bcast_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,22 +198,12 @@ module mel_vt_broadcast
     end
   end
 
-  // A broadcast never passes an older slot that still needs one
-  a_bcast_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (bcast_fire && (bptr_q != head_i)) |->
-    (run_only_i[bptr_idx-1'b1] || sent_q[bptr_idx-1'b1]));
-
   a_bcast_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> (&credit_nonzero));
 
   a_bcast_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bcast_q.valid && any_bcast_q) |-> (since_bcast_q >= 3'(BCAST_GAP)));
-
-  a_bcast_slot_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bcast_fire |-> (used_i[bptr_idx] && !run_only_i[bptr_idx]));
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_credit_assert
     a_credit_range :

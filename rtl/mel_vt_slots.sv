@@ -226,6 +226,34 @@ module mel_vt_slots
   assert property (@(posedge clk) disable iff (!rst_n)
     ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
 
+  // Broadcasts since each slot was placed
+  logic [NUM_SLOTS-1:0] sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        sent_q[tail_idx] <= 1'b0;
+      end
+      if (bcast_valid_i) begin
+        sent_q[bcast_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  // A broadcast never passes an older slot that still needs one. It arrives
+  // here one cycle after it fired, and the head cannot pass the slot in that
+  // cycle, because the slot has not been started.
+  a_bcast_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bcast_valid_i && (bcast_slot_i != head_idx)) |->
+    (run_only_q[bcast_slot_i-1'b1] || sent_q[bcast_slot_i-1'b1]));
+
+  a_bcast_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bcast_valid_i |-> (used_q[bcast_slot_i] && !run_only_q[bcast_slot_i]));
+
   // The tied run bits above hold only while requests keep to these widths
   a_run_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
