@@ -102,14 +102,12 @@ module mel_match_buffer
   logic [CNT_W-1:0] count_q;
   logic full_q;
 
-  logic full;
   logic write_en;
   logic drop_en;
   logic free_en;
 
-  assign full     = full_q;
-  assign write_en = wr_valid_i && !wr_drop_i && !full;
-  assign drop_en  = wr_valid_i && (wr_drop_i || full);
+  assign write_en = wr_valid_i && !wr_drop_i && !full_q;
+  assign drop_en  = wr_valid_i && (wr_drop_i || full_q);
 
   // Release of an epoch index
   entry_vec_t release_kill;
