@@ -393,6 +393,13 @@ package mel_pkg;
     epoch_win_t [1:0]             win;
   } bcast_t;
 
+  // Windows of one slot, a claim, start and width per epoch index
+  typedef struct packed {
+    logic [1:0]                   claim;
+    tsx_t [1:0]                   start;
+    logic [1:0][WIN_W-1:0]        width;
+  } slot_win_t;
+
   // Hits of an epoch index older than the horizon can no longer be claimed
   typedef struct packed {
     logic [1:0]                   valid;

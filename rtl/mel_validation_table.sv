@@ -60,14 +60,12 @@ module mel_validation_table
   } tinfo_t;
 
   typedef struct packed {
-    kind_e                 kind;
-    logic                  vsrc;
-    logic [EVT_NUM_W-1:0]  evt_num;
-    ts_t                   v_ts;
-    logic                  idx;
-    logic [1:0]            claim;
-    tsx_t [1:0]            start;
-    logic [1:0][WIN_W-1:0] width;
+    kind_e                kind;
+    logic                 vsrc;
+    logic [EVT_NUM_W-1:0] evt_num;
+    ts_t                  v_ts;
+    logic                 idx;
+    slot_win_t            win;
   } alloc_t;
 
   // Time and bank constants
@@ -347,35 +345,35 @@ module mel_validation_table
     alloc = '0;
     case (decision)
       DEC_SELF: begin
-        alloc.kind    = KIND_SELF;
-        alloc.evt_num = self_cnt_q;
-        alloc.v_ts    = self_v_ts;
-        alloc.idx     = self_idx;
-        alloc.claim   = mode_self;
-        alloc.start   = self_start;
+        alloc.kind      = KIND_SELF;
+        alloc.evt_num   = self_cnt_q;
+        alloc.v_ts      = self_v_ts;
+        alloc.idx       = self_idx;
+        alloc.win.claim = mode_self;
+        alloc.win.start = self_start;
         for (int e = 0; e < 2; e++) begin
-          alloc.width[e] = cfg_i.bank[e].window;
+          alloc.win.width[e] = cfg_i.bank[e].window;
         end
       end
       DEC_SLICE_OLD, DEC_SLICE_CUR: begin
-        alloc.kind             = KIND_SLICE;
-        alloc.evt_num          = slice_cnt_q;
-        alloc.idx              = (decision == DEC_SLICE_OLD) ? old_idx : tinfo_q.cur_idx;
-        alloc.v_ts             = slice_v_ts[alloc.idx];
-        alloc.claim[alloc.idx] = 1'b1;
-        alloc.start[alloc.idx] = slice_start[alloc.idx];
-        alloc.width[alloc.idx] = slice_width[alloc.idx];
+        alloc.kind                 = KIND_SLICE;
+        alloc.evt_num              = slice_cnt_q;
+        alloc.idx                  = (decision == DEC_SLICE_OLD) ? old_idx : tinfo_q.cur_idx;
+        alloc.v_ts                 = slice_v_ts[alloc.idx];
+        alloc.win.claim[alloc.idx] = 1'b1;
+        alloc.win.start[alloc.idx] = slice_start[alloc.idx];
+        alloc.win.width[alloc.idx] = slice_width[alloc.idx];
       end
       default: begin
-        alloc.kind    = KIND_VALIDATE;
-        alloc.vsrc    = val_vsrc_q;
-        alloc.evt_num = EVT_NUM_W'(val_tag_q);
-        alloc.v_ts    = val_v_ts_q;
-        alloc.idx     = tinfo_q.cur_idx;
-        alloc.claim   = mode_validated;
-        alloc.start   = val_start_q;
+        alloc.kind      = KIND_VALIDATE;
+        alloc.vsrc      = val_vsrc_q;
+        alloc.evt_num   = EVT_NUM_W'(val_tag_q);
+        alloc.v_ts      = val_v_ts_q;
+        alloc.idx       = tinfo_q.cur_idx;
+        alloc.win.claim = mode_validated;
+        alloc.win.start = val_start_q;
         for (int e = 0; e < 2; e++) begin
-          alloc.width[e] = cfg_i.bank[e].window;
+          alloc.win.width[e] = cfg_i.bank[e].window;
         end
       end
     endcase
@@ -438,18 +436,17 @@ module mel_validation_table
   // Broadcast
   // ---------------------------------------------------------------------
 
-  logic [NUM_SLOTS-1:0][1:0]            slot_claim;
-  tsx_t [NUM_SLOTS-1:0][1:0]            slot_start;
-  logic [NUM_SLOTS-1:0][1:0][WIN_W-1:0] slot_width;
+  slot_win_t [NUM_SLOTS-1:0]      slot_win;
+  logic      [NUM_SLOTS-1:0][1:0] slot_claim;
 
   // Claims of a released epoch
   // A self-validation can claim a window of the old epoch that lies wholly
   // after that epoch's end, and such a window stays in the slot after the
   // release. We drop every claim of an index when it is released, because a
   // later epoch on the same index would otherwise be judged by it.
-  logic [          1:0]                 released;
-  logic [NUM_SLOTS-1:0][1:0]            claim_dropped_q;
-  logic [   SLOT_W-1:0]                 tail_idx;
+  logic      [          1:0]      released;
+  logic      [NUM_SLOTS-1:0][1:0] claim_dropped_q;
+  logic      [   SLOT_W-1:0]      tail_idx;
 
   assign released = tinfo_q.live & ~time_info_i.live;
   assign tail_idx = tail_ptr[SLOT_W-1:0];
@@ -469,9 +466,10 @@ module mel_validation_table
   end
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_window
-    assign slot_claim[i] = slot_info[i].claim & ~claim_dropped_q[i];
-    assign slot_start[i] = slot_info[i].start;
-    assign slot_width[i] = slot_info[i].width;
+    assign slot_claim[i]     = slot_info[i].win.claim & ~claim_dropped_q[i];
+    assign slot_win[i].claim = slot_claim[i];
+    assign slot_win[i].start = slot_info[i].win.start;
+    assign slot_win[i].width = slot_info[i].win.width;
   end
 
   mel_vt_broadcast #(
@@ -489,9 +487,7 @@ module mel_validation_table
       .head_i      (head_ptr),
       .tail_i      (tail_ptr),
       .run_only_i  (slot_run_only),
-      .claim_i     (slot_claim),
-      .start_i     (slot_start),
-      .width_i     (slot_width),
+      .win_i       (slot_win),
       .credit_i    (credit_i),
       .bcast_o     (bcast_o),
       .slot_ready_o(slot_ready_o)
@@ -548,7 +544,7 @@ module mel_validation_table
     for (int i = 0; i < NUM_SLOTS; i++) begin
       for (int e = 0; e < 2; e++) begin
         hz_valid[i][e] = slot_used[i] && !slot_run_only[i] && !slot_ne_back[i] && slot_claim[i][e];
-        hz_start[i][e] = slot_info[i].start[e];
+        hz_start[i][e] = slot_info[i].win.start[e];
       end
     end
   end

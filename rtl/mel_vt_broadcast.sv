@@ -16,20 +16,18 @@ module mel_vt_broadcast
     // verilator lint_on VARHIDDEN
     parameter type         bcast_t       = mel_pkg::bcast_t
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  tsx_t                                        now_i,
-    input  logic   [          1:0][TS_W-1:0]            base_i,
-    input  tsx_t   [          1:0]                      dfe_m_i,
-    input  logic   [     SLOT_W:0]                      head_i,
-    input  logic   [     SLOT_W:0]                      tail_i,
-    input  logic   [NUM_SLOTS-1:0]                      run_only_i,
-    input  logic   [NUM_SLOTS-1:0][     1:0]            claim_i,
-    input  tsx_t   [NUM_SLOTS-1:0][     1:0]            start_i,
-    input  logic   [NUM_SLOTS-1:0][     1:0][WIN_W-1:0] width_i,
-    input  logic   [  NUM_SRC-1:0]                      credit_i,
-    output bcast_t                                      bcast_o,
-    output logic                                        slot_ready_o
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  tsx_t                                now_i,
+    input  logic      [          1:0][TS_W-1:0] base_i,
+    input  tsx_t      [          1:0]           dfe_m_i,
+    input  logic      [     SLOT_W:0]           head_i,
+    input  logic      [     SLOT_W:0]           tail_i,
+    input  logic      [NUM_SLOTS-1:0]           run_only_i,
+    input  slot_win_t [NUM_SLOTS-1:0]           win_i,
+    input  logic      [  NUM_SRC-1:0]           credit_i,
+    output bcast_t                              bcast_o,
+    output logic                                slot_ready_o
 );
 
   localparam int unsigned PTR_W = SLOT_W + 1;
@@ -39,11 +37,9 @@ module mel_vt_broadcast
   typedef logic [PTR_W-1:0] ptr_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [SLOT_W-1:0]     slot;
-    logic [1:0]            claim;
-    tsx_t [1:0]            start;
-    logic [1:0][WIN_W-1:0] width;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    slot_win_t         win;
   } bc_stage_t;
 
   bc_stage_t                             stage_a_q;
@@ -66,7 +62,7 @@ module mel_vt_broadcast
 
   // Stage D's claim is left for the live one at the fire
   logic                                  unused_stage_claim;
-  assign unused_stage_claim = ^stage_d_q.claim;
+  assign unused_stage_claim = ^stage_d_q.win.claim;
 
   assign bptr_idx = bptr_q[SLOT_W-1:0];
   assign bcast_pending = (bptr_q != tail_i);
@@ -87,20 +83,18 @@ module mel_vt_broadcast
     end else begin
       stage_a_q.valid <= bcast_pending && !run_only_i[bptr_idx] && !bcast_fire;
       stage_a_q.slot <= bptr_idx;
-      stage_a_q.claim <= claim_i[bptr_idx];
-      stage_a_q.start <= start_i[bptr_idx];
-      stage_a_q.width <= width_i[bptr_idx];
+      stage_a_q.win <= win_i[bptr_idx];
 
       stage_b_q <= stage_a_q;
       stage_c_q <= stage_b_q;
       stage_d_q <= stage_c_q;
       for (int e = 0; e < 2; e++) begin
-        end_b_q[e] <= stage_a_q.start[e] + tsx_t'(stage_a_q.width[e]);
+        end_b_q[e] <= stage_a_q.win.start[e] + tsx_t'(stage_a_q.win.width[e]);
         due_c_q[e] <= end_b_q[e] + dfe_m_i[e];
       end
-      complete_d_q <= (!stage_c_q.claim[0] || !tsx_before(
+      complete_d_q <= (!stage_c_q.win.claim[0] || !tsx_before(
           now_i, due_c_q[0]
-      )) && (!stage_c_q.claim[1] || !tsx_before(
+      )) && (!stage_c_q.win.claim[1] || !tsx_before(
           now_i, due_c_q[1]
       ));
 
@@ -129,9 +123,9 @@ module mel_vt_broadcast
         // The claim is read from the slot at the fire, since a release can
         // drop it while the slot is in the pipeline
         for (int e = 0; e < 2; e++) begin
-          bcast_q.win[e].claim <= claim_i[bptr_idx][e];
-          bcast_q.win[e].start <= stage_d_q.start[e];
-          bcast_q.win[e].width <= stage_d_q.width[e];
+          bcast_q.win[e].claim <= win_i[bptr_idx].claim[e];
+          bcast_q.win[e].start <= stage_d_q.win.start[e];
+          bcast_q.win[e].width <= stage_d_q.win.width[e];
           bcast_q.win[e].base  <= base_i[e];
         end
         bptr_q <= bptr_q + ptr_t'(1);

@@ -745,9 +745,9 @@ module mel_vt_formal
 
     a_hz_inv_alloc :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(dut.do_alloc && dut.alloc.claim[e] && (dut.alloc.kind != KIND_SLICE)) ||
+      (!(dut.do_alloc && dut.alloc.win.claim[e] && (dut.alloc.kind != KIND_SLICE)) ||
        !tsx_before(
-        dut.alloc.start[e], dut.tinfo_q.now - dut.fixed_age_q[e]
+        dut.alloc.win.start[e], dut.tinfo_q.now - dut.fixed_age_q[e]
     )));
   end
 
