@@ -5,6 +5,7 @@ rtl/prim/mel_fifo.sv
 rtl/prim/mel_prio_enc.sv
 rtl/prim/mel_tmr_reg.sv
 rtl/prim/mel_sat_counter.sv
+rtl/prim/mel_delay_line.sv
 rtl/mel_cmd_decoder.sv
 rtl/mel_timebase.sv
 rtl/mel_reconfig.sv

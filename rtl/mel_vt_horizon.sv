@@ -39,23 +39,29 @@ module mel_vt_horizon
   endfunction
 
   age_t [      1:0][LEVELS:0][LEAVES-1:0] tree_q;
-  tsx_t [DEPTH-1:0]                       now_q;
-  logic [DEPTH-1:0][     1:0]             live_q;
+  tsx_t [DEPTH-1:0]                       now_stage;
+  logic [DEPTH-1:0][     1:0]             live_stage;
 
   // Now and live along the tree
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q  <= '0;
-      live_q <= '0;
-    end else begin
-      now_q[0]  <= now_i;
-      live_q[0] <= live_i;
-      for (int d = 1; d < DEPTH; d++) begin
-        now_q[d]  <= now_q[d-1];
-        live_q[d] <= live_q[d-1];
-      end
-    end
-  end
+  mel_delay_line #(
+      .T    (tsx_t),
+      .DEPTH(DEPTH)
+  ) u_now (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in_i   (now_i),
+      .stage_o(now_stage)
+  );
+
+  mel_delay_line #(
+      .T    (logic [1:0]),
+      .DEPTH(DEPTH)
+  ) u_live (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in_i   (live_i),
+      .stage_o(live_stage)
+  );
 
   // Leaves and tree
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,8 +95,8 @@ module mel_vt_horizon
       horizon_o <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        horizon_o.valid[e]  <= live_q[DEPTH-1][e];
-        horizon_o.time_x[e] <= now_q[DEPTH-1] - tsx_t'(tree_q[e][LEVELS][0]);
+        horizon_o.valid[e]  <= live_stage[DEPTH-1][e];
+        horizon_o.time_x[e] <= now_stage[DEPTH-1] - tsx_t'(tree_q[e][LEVELS][0]);
       end
     end
   end
@@ -102,7 +108,7 @@ module mel_vt_horizon
 
     a_horizon_not_ahead :
     assert property (@(posedge clk) disable iff (!rst_n) horizon_o.valid[e] |-> !tsx_before(
-        now_q[0], horizon_o.time_x[e]
+        now_stage[0], horizon_o.time_x[e]
     ));
   end
 `endif

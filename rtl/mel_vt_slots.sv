@@ -75,27 +75,33 @@ module mel_vt_slots
                             (slot_start_i && (youngest == head_q));
 
   // Nonempty return
-  logic [NE_LATENCY-1:0]             ne_wait_q;
-  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_slot_q;
+  logic [NE_LATENCY-1:0]             ne_wait;
+  logic [NE_LATENCY-1:0][SLOT_W-1:0] ne_wait_slot;
   logic                              ne_capture;
   logic [    SLOT_W-1:0]             ne_slot;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ne_wait_q <= '0;
-      ne_slot_q <= '0;
-    end else begin
-      ne_wait_q[0] <= bcast_valid_i;
-      ne_slot_q[0] <= bcast_slot_i;
-      for (int i = 1; i < NE_LATENCY; i++) begin
-        ne_wait_q[i] <= ne_wait_q[i-1];
-        ne_slot_q[i] <= ne_slot_q[i-1];
-      end
-    end
-  end
+  mel_delay_line #(
+      .T    (logic),
+      .DEPTH(NE_LATENCY)
+  ) u_ne_wait (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in_i   (bcast_valid_i),
+      .stage_o(ne_wait)
+  );
 
-  assign ne_capture = ne_wait_q[NE_LATENCY-1];
-  assign ne_slot    = ne_slot_q[NE_LATENCY-1];
+  mel_delay_line #(
+      .T    (logic [SLOT_W-1:0]),
+      .DEPTH(NE_LATENCY)
+  ) u_ne_wait_slot (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .in_i   (bcast_slot_i),
+      .stage_o(ne_wait_slot)
+  );
+
+  assign ne_capture = ne_wait[NE_LATENCY-1];
+  assign ne_slot    = ne_wait_slot[NE_LATENCY-1];
 
   // Run placement
   logic               new_slot;

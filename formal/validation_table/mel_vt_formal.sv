@@ -373,16 +373,16 @@ module mel_vt_formal
   // Broadcasts are four cycles apart, so the ne pipeline holds at most one
   a_inv_ne_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (((dut.u_slots.ne_wait_q & (dut.u_slots.ne_wait_q - 1'b1)) == '0) &&
-     (!dut.u_slots.ne_wait_q[0] || (dut.u_bcast.gap_q == 2'd2)) &&
-     (!dut.u_slots.ne_wait_q[1] || (dut.u_bcast.gap_q == 2'd1)) &&
-     (!(|dut.u_slots.ne_wait_q[2:0]) || !bcast.valid)));
+    (((dut.u_slots.ne_wait & (dut.u_slots.ne_wait - 1'b1)) == '0) &&
+     (!dut.u_slots.ne_wait[0] || (dut.u_bcast.gap_q == 2'd2)) &&
+     (!dut.u_slots.ne_wait[1] || (dut.u_bcast.gap_q == 2'd1)) &&
+     (!(|dut.u_slots.ne_wait[2:0]) || !bcast.valid)));
 
   // The property module mirrors the table's ne pipeline
   a_inv_ne_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((dut.u_vt_props.ne_pipe_q == dut.u_slots.ne_wait_q) &&
-     (dut.u_vt_props.ne_slot_pipe_q == dut.u_slots.ne_slot_q)));
+    ((dut.u_vt_props.ne_pipe_q == dut.u_slots.ne_wait) &&
+     (dut.u_vt_props.ne_slot_pipe_q == dut.u_slots.ne_wait_slot)));
 
   // VALIDATE tags in the timebase pipeline continue the table's numbers and
   // end where the decoder stands, which the numbers proof needs as an invariant
@@ -428,7 +428,7 @@ module mel_vt_formal
   always_comb begin
     tree_time_ok = 1'b1;
     for (int d = 0; d < TREE_DEPTH; d++) begin
-      tree_time_ok = tree_time_ok && (dut.u_horizon.now_q[d] == time_info.now - tsx_t'(d + 2));
+      tree_time_ok = tree_time_ok && (dut.u_horizon.now_stage[d] == time_info.now - tsx_t'(d + 2));
     end
   end
 
@@ -442,7 +442,7 @@ module mel_vt_formal
     a_hz_inv_stage_time :
     assert property (@(posedge clk) disable iff (!rst_n)
       ((dut.u_vt_props.since_reset_q < 5'(d + 1)) ||
-       (dut.u_horizon.now_q[d] == time_info.now - tsx_t'(d + 2))));
+       (dut.u_horizon.now_stage[d] == time_info.now - tsx_t'(d + 2))));
   end
 
   a_hz_inv_live_lag :
@@ -594,7 +594,7 @@ module mel_vt_formal
   a_hz_inv_live_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((since_reset < 5'd4) ||
-     (dut.u_horizon.live_q[0] == (dut.tinfo_q.live & tinfo_live_prev_q))));
+     (dut.u_horizon.live_stage[0] == (dut.tinfo_q.live & tinfo_live_prev_q))));
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_table_rise
     a_hz_inv_table_rise :
@@ -608,7 +608,7 @@ module mel_vt_formal
 
     always_comb begin
       for (int d = 0; d < TREE_DEPTH; d++) begin
-        run_live[d] = (live_run_q[e] < 3'(d + 1)) || dut.u_horizon.live_q[d][e];
+        run_live[d] = (live_run_q[e] < 3'(d + 1)) || dut.u_horizon.live_stage[d][e];
       end
       run_live[TREE_DEPTH] = (live_run_q[e] < 3'(TREE_DEPTH + 1)) || horizon.valid[e];
     end
@@ -908,7 +908,8 @@ module mel_vt_formal
   logic [1:0][2:0] rise_age;
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_rise
-    assign rise_age[e] = (dut.horizon_live[e] && !dut.u_horizon.live_q[0][e]) ? 3'd0 : rise_age_q[e];
+    assign rise_age[e] = (dut.horizon_live[e] && !dut.u_horizon.live_stage[0][e]) ? 3'd0 :
+                                                                                  rise_age_q[e];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -941,7 +942,7 @@ module mel_vt_formal
     endfunction
 
     assign age_rule  = in_age_rule;
-    assign now_out   = dut.u_horizon.now_q[TREE_LEVELS] - 1'b1;
+    assign now_out   = dut.u_horizon.now_stage[TREE_LEVELS] - 1'b1;
     assign fixed_age = tsx_t'(dut.fixed_age_q[e][AGE_W-1:0]);
 
     // Node ages of each level, with the output as the one node of a level
@@ -954,8 +955,8 @@ module mel_vt_formal
             node_age[k][n] = tsx_t'(dut.u_horizon.tree_q[e][k][n]);
           end
         end
-        level_now[k]  = dut.u_horizon.now_q[k];
-        level_live[k] = dut.u_horizon.live_q[k][e];
+        level_now[k]  = dut.u_horizon.now_stage[k];
+        level_live[k] = dut.u_horizon.live_stage[k][e];
       end
       node_age[OUT_LEVEL][0] = now_out - horizon.time_x[e];
       level_now[OUT_LEVEL]   = now_out;
@@ -1093,7 +1094,7 @@ module mel_vt_formal
       (dut.tail_ptr == '0) && (dut.u_bcast.bptr_q == '0);
   // Only the nodes that the tree drives, the others are undefined
   always_comb begin
-    reset_state[4] = (dut.u_horizon.now_q == '0) && (dut.u_horizon.live_q == '0) &&
+    reset_state[4] = (dut.u_horizon.now_stage == '0) && (dut.u_horizon.live_stage == '0) &&
         (horizon == '0);
     for (int e = 0; e < 2; e++) begin
       for (int k = 0; k < TREE_DEPTH; k++) begin
