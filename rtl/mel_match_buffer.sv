@@ -26,6 +26,7 @@ module mel_match_buffer
     input  payload_t                  wr_payload_i,
     input  tsx_t                      wr_t_i,
     input  logic                      wr_epoch_i,
+    output logic                      wr_stored_o,
     // validation side, straight from the top-level wires
     input  bcast_t                    bcast_i,
     input  horizon_t                  horizon_i,
@@ -680,10 +681,11 @@ module mel_match_buffer
     end
   end
 
-  assign overflow_o = overflow_q;
-  assign expired_o  = expired_q;
-  assign full_o     = full_q;
-  assign used_o     = count_q;
+  assign wr_stored_o = write_en;
+  assign overflow_o  = overflow_q;
+  assign expired_o   = expired_q;
+  assign full_o      = full_q;
+  assign used_o      = count_q;
 
 `ifndef SYNTHESIS
   initial begin

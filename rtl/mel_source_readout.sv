@@ -45,9 +45,13 @@ module mel_source_readout
   logic                  cp_marker;
   logic [    SLOT_W-1:0] cp_slot;
   logic [LOSS_CNT_W-1:0] cp_loss;
+  logic                  core_stored;
   logic                  core_overflow;
   logic                  core_expired;
+  // verilator lint_off UNUSEDSIGNAL
+  // The stored pulse already holds the full flag
   logic                  core_full;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CORE_CNT_W-1:0] core_used;
 
   mel_match_buffer #(
@@ -61,6 +65,7 @@ module mel_source_readout
       .wr_payload_i(wr_payload_i),
       .wr_t_i      (wr_t_i),
       .wr_epoch_i  (wr_epoch_i),
+      .wr_stored_o (core_stored),
       .bcast_i     (bcast_i),
       .horizon_i   (horizon_i),
       .release_i   (release_i),
@@ -115,13 +120,9 @@ module mel_source_readout
   // Monitor events
   // A write counts as accepted only when the core stores it, so a hit or
   // cluster that finds the buffer full counts as overflow alone.
-  logic stored;
-
-  assign stored = wr_valid_i && !wr_drop_i && !core_full;
-
   always_comb begin
     evt_o          = '0;
-    evt_o.accepted = stored;
+    evt_o.accepted = core_stored;
     evt_o.overflow = core_overflow;
     evt_o.expired  = core_expired;
     evt_o.late     = late_i;
@@ -160,7 +161,7 @@ module mel_source_readout
   // Every write is counted exactly once, as stored or as overflow
   a_write_counted_once :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |=> (core_overflow != $past(
-      stored
+      core_stored
   )));
 `endif
 
