@@ -570,6 +570,7 @@ module mel_match_buffer_tb_dut
   payload_t wr_payload_typed;
   payload_t cp_payload_typed;
   logic     full;
+  logic     stored;
 
   assign wr_payload_typed = payload_t'(wr_payload[$bits(payload_t)-1:0]);
   assign cp_payload = payload_bits_t'(cp_payload_typed);
@@ -585,6 +586,7 @@ module mel_match_buffer_tb_dut
       .wr_payload_i(wr_payload_typed),
       .wr_t_i      (wr_t),
       .wr_epoch_i  (wr_epoch),
+      .wr_stored_o (stored),
       .bcast_i     (bcast),
       .horizon_i   (horizon),
       .release_i   (rel),
@@ -607,5 +609,10 @@ module mel_match_buffer_tb_dut
   // The full flag is a register and must agree with the count in its own cycle
   a_full_is_used :
   assert property (@(posedge clk) disable iff (!rst_n) full == (used == UsedW'(DEPTH)));
+
+  // A write is stored when it is offered, not dropped and finds room
+  a_stored_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stored == (wr_valid && !wr_drop && (used != UsedW'(DEPTH))));
 
 endmodule
