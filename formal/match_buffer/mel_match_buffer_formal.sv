@@ -40,6 +40,7 @@ module mel_match_buffer_formal
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      credit;
   logic                      full;
+  logic                      stored;
   logic                      cp_valid;
   logic                      cp_marker;
   logic     [    SLOT_W-1:0] cp_slot;
@@ -60,6 +61,7 @@ module mel_match_buffer_formal
       .wr_payload_i(sequence_q),
       .wr_t_i      (wr_t_i),
       .wr_epoch_i  (wr_epoch_i),
+      .wr_stored_o (stored),
       .bcast_i     (bcast_i),
       .horizon_i   (horizon_i),
       .release_i   (release_i),
@@ -418,6 +420,7 @@ module mel_match_buffer_formal
       // ring, counts and credits
       assert (dut.count_q == valid_count);
       assert (full == (dut.count_q == 3'(DEPTH)));
+      assert (stored == (wr_valid_i && !wr_drop_i && !full));
       assert (dut.tail_q == dut.head_q + IDX_W'(dut.count_q));
       for (int i = 0; i < DEPTH; i++) begin
         assert (dut.entry_valid_q[i] == (3'(rank[i]) < 3'(dut.count_q)));
