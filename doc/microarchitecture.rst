@@ -104,8 +104,8 @@ and the readout queue are one design.
      - Two-block holding register, scrambler and output register of one lane
 
 The primitives ``mel_fifo``, ``mel_prio_enc``, ``mel_sync``,
-``mel_reset_sync``, ``mel_tmr_reg`` and ``mel_sat_counter`` sit in
-``rtl/prim``. ``mel_reset_sync`` is ``mel_sync`` with a constant one behind
+``mel_reset_sync``, ``mel_tmr_reg``, ``mel_sat_counter`` and
+``mel_delay_line`` sit in ``rtl/prim``. ``mel_reset_sync`` is ``mel_sync`` with a constant one behind
 the reset.
 
 The storage and fixed pipelines that verification most often needs are
@@ -257,8 +257,20 @@ with the slot's own width (``W`` for a validation, the last tick of a slice
 less its first). It fires when it is complete, the spacing has run out and
 every source has a credit. Run-only slots are skipped. This pipeline, the
 broadcast pointer, the spacing counter, the credit counts and
-``slot_ready`` sit in ``mel_vt_broadcast``. The table hands it the window
-fields of every slot, and it selects the slot at its own pointer.
+``slot_ready`` sit in ``mel_vt_broadcast``. The table hands it the windows
+of every slot (``slot_win_t``), and it selects the slot at its own pointer.
+
+The release of an epoch index drops every slot's claim of that index. The
+table keeps a dropped bit per slot and index, set in the cycle after
+``time_info.live`` falls and cleared when the slot is written again, and
+masks the stored claim with it for the broadcast and for the horizon. A slot
+can be in the completeness pipeline while its claim drops, so the broadcast
+register takes the claim from the slot at the fire and not from stage D.
+Only a self-validation, whose window can lie after the old epoch's end, or a
+VALIDATE at an old latency below ``D_fe + M_IN`` can still claim a released
+index, and neither window can hold a hit of it, so the drop only lets the
+event go earlier. Without it, a later epoch that takes the index would be
+judged by the old window.
 
 Expiry horizon
 --------------
@@ -495,8 +507,8 @@ Monitor
 Every source reports one-cycle events (``src_evt_t``). Counter 0 counts a
 hit or cluster only when the match core stores it, and a write that finds
 the buffer full counts as overflow alone. The readout takes the core's
-registered full flag (``full_o``) for this, which holds exactly when the
-core's count equals its depth in the same cycle. A strip group therefore
+write pulse (``wr_stored_o``) for this, which is high exactly when a write
+finds room. A strip group therefore
 counts clusters, and a strip that finds the cluster table full is an
 overflow. Every counter is one ``mel_sat_counter``, 24 bits wide, which
 saturates and restarts from the increment of the cycle in which it is
