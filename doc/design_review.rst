@@ -163,11 +163,11 @@ First review
        75,000 to 100,000 cells, which is listed as a known issue in the
        README. Under ``make pnr-unit`` every unit is laid out whole at
        8 + 2, the strip group and the validation table included, and meets
-       every check after routing. The DC buffer's layout was made on RTL
-       from before its last change and with the earlier SDC, and ``make
-       pnr`` has not passed as one run on the current RTL, so the 8 + 2
-       build has not been shown to close timing on its present RTL. The
-       README's Layout section has the figures.
+       every check after routing with the current SDC. Three units were
+       laid out on RTL that was later edited without a change of logic and
+       proved equivalent to the current RTL with Yosys. ``make pnr`` has
+       not been run as one command, and the top was not laid out as a
+       whole. The README's Layout section has the figures.
    * - R10
      - The event size rested on an unstated reading of the load. Taken as
        20 MHz of clusters, it put the 99th-percentile latency at 2.9 us, and
@@ -250,11 +250,8 @@ Second review
      - ``make synth`` (576 copy flops for 192 bits), and ``tmr_flip`` in
        ``make gls-test``, which flips one bit in each of the three copy flops
        of the 2 + 1 netlist in turn and checks the vote, the scrub and the
-       correction counter. The figures of both in the README come from runs
-       on the RTL before the last change to the old bank's release and
-       before the table's broadcast moved into a module of its own, and
-       neither has been run again since. ``tmr_scrub`` checks the vote
-       and the scrub at RTL.
+       correction counter. Both ran on the current RTL. ``tmr_scrub``
+       checks the vote and the scrub at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
