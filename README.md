@@ -148,16 +148,13 @@ the mutant builds.
 
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
-`make unit-test`, `make test-full`, `make checker-test`, `make coverage`,
-`make formal` and `make mutants-ci` come from the eight-core `.ci/run` of
-the RTL, testbench and tests as they are now. The two-core `.ci/run` row
-comes from the tree before the release fix, the table's broadcast module
-and the ten tests added with them. `make mutants`, `make
-mutants-schemata-check`, `make synth`, `make gls` and `make gls-test` ran
-on the RTL before the release fix and the table's broadcast module, except
-the schemata rows of the changed files, which were checked again (see that
-row). `make mutants-all` and `make measure` were not run again, and their
-rows come from earlier RTL.
+`make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
+`make coverage`, `make formal` and `make mutants-ci` come from the
+eight-core `.ci/run` of the tree as it is now. `make synth`, `make gls`,
+`make gls-test`, `make mutants-all` and the survivor proofs ran on the RTL
+as it is now, and `make measure` on the RTL before the renames and folds
+that Yosys proved equivalent (Layout). The two-core `.ci/run` row and the
+`make mutants-schemata-check` row come from earlier trees, as they say.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -165,29 +162,29 @@ rows come from earlier RTL.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 43 of 43 on the 8 + 2 coverage build, 12 of 12 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 60 of 60 on the 8 + 2 coverage build, 14 of 14 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
-| Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 hits lost | `make measure` (`measure_lanes_1`) |
-| Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 hits lost | `make measure` (`measure_lanes_4`) |
-| Reconfiguration, 200 switches and 5 timestamp resets under the stated load | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations, 0 of 16,674 hits lost | `make test-full` (`reconfig_1`) |
+| Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_1`) |
+| Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_4`) |
+| Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 15,245 hits lost over 441 events | `make test-full` (`reconfig_1`) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
-| Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.3% of lines, 98.2% of branches over the 43 tests of the coverage build | `make coverage` |
+| Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.5% of lines, 98.7% of branches over the 60 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, every cover reached (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (154 rows, every row against its named test behind a run-time selector, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 2,569 s on one job beside the test stage in the two-core `.ci/run` of the earlier tree, 1,938 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
-| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. M02 took about 6 minutes on a lightly loaded machine and was undecided within 30 minutes twice on a loaded one | `make mutants-table`, `dv/mutants/prove.sh` |
-| Mutants, every row in a copy of its own | as above | one run of 151 rows on the RTL before M11, M35 and M97 came back: 142 killed and M149 killed by the whole suite in a second pass; `run.sh M11 M97` killed both with `corner_release_race`; the CI subset of 30 rows, 30 killed in 1,578 s with two jobs | `make mutants-all`, `make mutants` |
-| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The 23 rows of the files changed by the release fix and the broadcast module were checked again on the current RTL | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 359,176 cells, 50,068 flops | `make synth` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the handover cover and the match-core reach task reached. The table's own cover task runs only in `make formal-cover` and was not run again (`formal/README.rst`) | `make formal` |
+| Mutants, whole table in CI (154 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 738 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the current RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs | `make mutants-table`, `dv/mutants/prove.sh` |
+| Mutants, every row in a copy of its own | as above | 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs | `make mutants-all` |
+| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop | `make mutants-schemata-check` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 358,544 cells and 50,101 flops | `make synth` |
 | Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +832.5 ps (`mel_validation_table` at full size), +996.4 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (152,124 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +674.1 ps (`mel_validation_table` at full size), +918.2 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
+| Top-level tests on the 2 + 1 netlist (151,981 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model): formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s (all 154 rows); every stage passed, 106 passed and 0 failed. Measured before the edit of the mutant runner that folded its two loops over the base tests into one function | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 32 minutes (1,943 s): test 1,811 s, mutant stage 1,938 s (all 154 rows), formal 1,148 s, coverage 506 s, unit-test 514 s, elab 136 s, lint 66 s; every stage passed, 116 passed and 0 failed. A layout run (synthesis to global routing of the validation table) and a Yosys equivalence check ran beside it. The same stages took 20 minutes without them on the tree before the release fix | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model) on an earlier tree, before the 27 tests added on the coverage build since (1 to 6 s each there) and before the mutant runner's last edit: formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s; every stage passed, 106 passed and 0 failed. Not measured again | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 12 minutes (741 s): test 732 s on four jobs, mutant stage 738 s on two, formal 410 s on two, coverage 198 s on two, unit-test 202 s, elab 44 s and lint 31 s one after the other; every stage passed, 133 passed and 0 failed. Nothing else ran beside it | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -197,32 +194,41 @@ slow corner (WC) and hold at the fast corner (BC). Cells are logic cells
 without fill and tap cells. The port delays refer to the clock at one flop
 of the unit, because on a balanced chip tree a neighbour's flops see the
 clock when this unit's own flops do. Every unit is laid out whole, with a
-core utilization of 45 % and a placement density of 0.60. The
-strip group's detailed routing took 71 minutes on seven threads and 15 GB
-of memory, and the validation table's 51 minutes and 14 GB, so a large unit
-must have the machine to itself. A run of `make
-pnr-unit` that is stopped keeps its stage results in the build folder, and
-the same command in the same folder goes on from the last finished stage,
-which is how the DC buffer and the monitor were completed.
+core utilization of 45 % and a placement density of 0.60. `make pnr` runs
+`make pnr-unit` for every unit in turn. It has not been run as one command,
+because each large unit needs the machine to itself, so every row below is
+its own `make pnr-unit` run. The detailed routing of the strip group took
+71 minutes on seven threads and 15 GB of memory, that of the validation
+table 28 minutes and 14 GB, and that of the DC buffer 19 minutes and 11 GB.
 
 The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
 hold, because a hold check compares one clock edge with itself and cycle
-jitter does not enter it. Rows marked hold 50 ps were measured with the
-earlier SDC, which applied the full 50 ps to hold as well. The column "RTL
-and SDC" says whether a row was measured on the unit's RTL as it is now.
+jitter does not enter it. Every row was measured with this SDC.
 
-| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL and SDC | Make target |
+Three rows were laid out on RTL that has been edited since without a change
+of logic. The slot ring's wires were renamed, the broadcast unit lost the
+ports that only its assertions read, the slot windows became one struct,
+two delay lines became one primitive, and the match core now exports its
+write pulse to the readout. The validation table (at `NUM_SRC` 10 and
+`NUM_SG` 2), the DC buffer and the strip group of the current RTL were each
+proved equivalent, flattened, to the RTL of their layout with Yosys
+(`equiv_make`, `equiv_simple`, `equiv_induct`), and the table's check failed
+as it must with one planted fault. Assertions added since at the end of
+four modules are not synthesized. The column "RTL" says which rows this
+concerns.
+
+| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,424 | +1,602.7 ps | +8.6 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 31,265 | +978.8 ps | +2.7 ps | 0 | Met (second attempt, detailed routing resumed from the first attempt's global routing) | RTL before the unit's last change, hold 50 ps | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 37,892 | +609.4 ps | +6.1 ps | 0 | Met (every one of 42,398 nets routed, third attempt) | final RTL, hold 20 ps | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | current | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,424 | +1,602.7 ps | +8.6 ps | 0 | Met | current | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | current | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | current | `make pnr-unit UNIT=mel_monitor` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 28,745 | +1,087.2 ps | +8.1 ps | 0 | Met (every one of 30,225 nets routed, from 7,127 violations after the first iteration to 0 after five; 87 hold buffers) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_validation_table` | 37,705 | +585.3 ps | +6.3 ps | 0 | Met (every one of 42,237 nets routed, from 9,719 violations after the first iteration to 0 after seven; 196 hold buffers) | with the release's claim drop, before the renames, proved equivalent | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -234,6 +240,8 @@ proof.
 | 0.1 | Validated mode end to end through the top level, one lane, no epochs | Exact agreement with the model on loss-free traffic: `make test` (`lossfree_1`, `lossfree_2`, `lossfree_dense_21`) | Made |
 | 0.2 | Overlapping windows, overflow accounting, truncation, strip clustering, four lanes | `make test` (`corner_same_tick`, `corner_full_buffer`, `corner_hit_cap`, `corner_strip_order`, `knobs_four_lanes`) and the loss and latency targets of `fullload_2` | Made |
 | 0.3 | Epochs, triplication, live lane changes | The reconfiguration target of `reconfig_1`, `tmr_scrub` and `lane_changes` in `make test`, and `make formal` | Made |
+| 0.4 | Triggerless and self-validation modes, the monitor | `make test` (`triggerless_256`, `triggerless_1024`, `self_validation_3`, `slices_3`, `monitor_fullload_1`, `monitor_service`) and `make pnr-unit` of every unit at 8 + 2 (Layout) | Made |
+| 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the current RTL, and `make pnr-unit` of every unit on the current RTL or on RTL proved equivalent to it (Measured results, Layout) | Made |
 
 ## Known issues
 
@@ -244,21 +252,20 @@ weakness found by a test, a proof or by reading the design.
   CI budget allows a two-core machine. Its test stage alone took 50 minutes
   on two jobs beside the mutant stage, most of it the eight `fullload_2`
   runs, so one more long test at full size would take it past 75. That
-  run was on the tree before the ten tests added on the coverage build
-  since, which take 1 to 6 s each there, and it has not been repeated.
-- The 8 + 2 build synthesizes to 359,176 cells and 50,068 flops (`make
+  run was on an earlier tree, before the 27 tests added on the coverage
+  build since, which take 1 to 6 s each there, and it has not been
+  repeated.
+- The 8 + 2 build synthesizes to 358,544 cells and 50,101 flops (`make
   synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
-- `make pnr` at 8 + 2 has not passed on the current RTL as one run. Every
-  unit meets every check after routing, and every row but one was
-  measured on the unit's current RTL with the current SDC. The DC buffer's
-  row (31,265 cells, +978.8 ps of setup and +2.7 ps of hold slack) comes
-  from RTL that has changed since and from the earlier SDC, whose 50 ps
-  hold uncertainty cost it 3,396 hold buffers (the resizer line of its
-  `make pnr-unit` log). It has not been laid out again, because a unit of
-  its size needs the machine to itself.
+- `make pnr` has not been run as one command. Every unit was laid out by
+  its own `make pnr-unit` run, and three of them on RTL that was edited
+  afterwards without a change of logic, which Yosys proved equivalent unit
+  by unit (Layout). The same check of the whole `mel_top` at 8 + 2 and at
+  1 + 1 went past 6 GB of memory in its second step and was stopped, so
+  the top as a whole was not proved equivalent.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
@@ -272,23 +279,12 @@ weakness found by a test, a proof or by reading the design.
   mode before the end to avoid it.
 - CI does not rerun every mutant proof. The proofs of M02 and M14 on the
   full-size validation table, and those of M40 in the 64-entry match core,
-  the double-column buffer and the strip group, take 5 to 30 minutes each,
-  and their time depends strongly on the load of the machine, so they run
-  in `make mutants-table` and the CI stage reports M02 and M14 as proved by
-  proofs it did not run. M02's proof was undecided within the 30 minutes
-  that `prove.sh` allows by default twice on a loaded machine, and proved in
-  about 6 minutes on a lightly loaded one. After the broadcast moved into
-  `mel_vt_broadcast`, both ran again on the moved lines and passed, M02 in
-  471 s and M14 in 533 s, each beside a layout run.
-- The specification does not say what a slot's claim of an old epoch means
-  once that epoch is released before the slot is complete, which needs an
-  old latency below `D_fe + M_IN`. The reference model keeps waiting for the
-  window with the old epoch's `D_fe`, and the block sends the event as soon
-  as the release drops the claim. No test in the suite reaches the case. It
-  is reached with an old epoch of `L` 0, `W` 20 and `D_fe` 1,023, a switch
-  at 7,500 and VALIDATEs at 7,600 and 7,892, whose old windows lie wholly
-  after the old epoch's end: the block sent both events before those
-  windows were complete, and the model waited for them.
+  the double-column buffer and the strip group, take minutes to half an
+  hour each, and their time depends strongly on the load of the machine,
+  so they run in `make mutants-table` and the CI stage reports M02 and M14
+  as proved by proofs it did not run. M02's proof was undecided within the
+  30 minutes that `prove.sh` allows by default twice on a loaded machine.
+  On the current RTL they ran again with `dv/mutants/prove.sh`: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
   and ABC `dprove` instead of eqy or mcy, which the requirements name,
   because eqy's sat strategy passed partitions that hold a register
@@ -305,9 +301,11 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 1,260 s with one job in the two-core `.ci/run` and
-  676 s with two jobs on eight cores, most of it in the ten horizon
-  tasks and the table's numbering induction.
+- `make formal` took 410 s with two jobs in the eight-core `.ci/run`, and 1,260 s with
+  one job in the two-core run of an earlier tree, most of it in the ten
+  horizon tasks and the table's numbering induction. The table's cover task
+  runs only in `make formal-cover` and was last run on an earlier
+  environment of the table.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
@@ -335,9 +333,6 @@ weakness found by a test, a proof or by reading the design.
   unstarted for about a million cycles, and no test or proof reaches it.
 - A run of exactly 64 lost VALIDATE tags cannot be seen, because tags are
   six bits.
-- The builder pops a source at most every other cycle, so hit words leave at
-  one every two cycles. That is above the four-lane rate of one word every
-  three cycles.
 - The horizon of a self-validation epoch takes the delay as zero, so its
   hits are kept for a fixed age of `L + W + 8` ticks whatever the epoch's
   own delay is, because a later epoch may use a shorter one.
@@ -345,13 +340,23 @@ weakness found by a test, a proof or by reading the design.
   double column and 73 in a strip group, and longer while the expiry scan
   reports in the same cycles.
 - In the release gap (Epoch switches and the shadow lock) the reference
-  model follows the block only for a switch or a timestamp reset, whose
-  outcome `time_bus` shows. A shadow write, a VALIDATE while the old epoch
-  is the only one in validated mode, or a STATUS read inside the gap is
-  still decided as if the old bank were released with the last trailer, so
-  the generators keep such requests 1,200 ticks clear of the gap. While a
-  request waits for its tick, service frames may show one refusal more in
-  global counter 10 than the model has counted.
+  model keeps the block's release tick as an interval and narrows it from
+  what the ports show: `time_bus` at `X` for a switch or timestamp reset,
+  the reply of a STATUS, shadow-register, mask or counter read, and whether
+  a VALIDATE arrives as an event or a no-epoch run. A shadow or mask write
+  in the gap is decided by a later readback or by counter 11. When a switch
+  makes the shadow active before either has shown the outcome, the model
+  takes the write as carried out, and the checker names such writes if the
+  test then fails. A read in the gap keeps at most 16 candidate replies.
+  Old-epoch hits accepted in the gap are compared as the sum of counters 3,
+  4 and 5, and counter 10 is held back while a switch in the gap waits for
+  its tick. A MON_DATA_LO read of counter 10 between `n + 3` and `X - 1` of
+  a refused switch in the gap is expected without the refusal when the
+  trailer that holds the gap has already left, and no test reaches that
+  case.
+- The release that drops a slot's claim of its index got no mutant row of
+  its own. Its test, `self_claim_released`, fails on the RTL before the
+  change, where the self-validation event carried the later epoch's hits.
 - The reference model counts late, masked and no-epoch hits in the cycle of
   acceptance, about six cycles ahead of the block, so `mon_snapshot` pauses
   its hits around every low-half read.
@@ -373,10 +378,18 @@ weakness found by a test, a proof or by reading the design.
   counters read zero in their upper bits.
 - No test drives a monitor counter to its 24-bit saturation, and
   `fullload_2` sends no service frame while it measures latency.
-- The release is not specified to the cycle. Old-epoch hits accepted just
-  before a release that the `D_fe + M_IN` wait fixes are counted as late,
-  as the specification says (`release_edge_hits`), but a release held by
-  the horizon is not tested at the tick.
+- The release tick is fixed at the ports only when the `D_fe + M_IN` wait
+  or the mode's bound is the last condition to hold. Old-epoch hits
+  accepted just before such a release are counted as late, as the
+  specification says (`release_edge_hits`), and the requests around it are
+  tested at `r - 1` to `r + 2` (`validate_release_edge`). A release held by
+  the horizon falls in the release gap, where the tests accept every
+  outcome the specification allows (the `gap_` tests), so it is not tested
+  at the tick.
+- The assertion `a_disagreement_scrubbed` of `mel_tmr_reg` would also fire
+  when a test upsets the same bit in two cycles in a row, which the vote
+  itself handles. The upsets of `tmr_flip` and `tmr_scrub` are spaced
+  apart.
 - Strips and clusters that a release drops in its own cycle are counted
   (open clusters and a squashed drain as expired, a queued strip drop as
   overflow), but no test reaches that cycle with such a strip, because by
