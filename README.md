@@ -284,7 +284,11 @@ weakness found by a test, a proof or by reading the design.
   so they run in `make mutants-table` and the CI stage reports M02 and M14
   as proved by proofs it did not run. M02's proof was undecided within the
   30 minutes that `prove.sh` allows by default twice on a loaded machine.
-  On the current RTL they ran again with `dv/mutants/prove.sh`: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs.
+  On the current RTL they ran again with `dv/mutants/prove.sh`: M02 in
+  about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in
+  the 64-entry match core in about 9 and in the strip group in about 14,
+  each proved, one after another in two queues beside `make mutants-all`
+  on four jobs.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
   and ABC `dprove` instead of eqy or mcy, which the requirements name,
   because eqy's sat strategy passed partitions that hold a register
@@ -301,9 +305,9 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 410 s with two jobs in the eight-core `.ci/run`, and 1,260 s with
-  one job in the two-core run of an earlier tree, most of it in the ten
-  horizon tasks and the table's numbering induction. The table's cover task
+- `make formal` took 410 s with two jobs in the eight-core `.ci/run`, and
+  1,260 s with one job in the two-core run of an earlier tree, most of it
+  in the ten horizon tasks and the table's numbering induction. The table's cover task
   runs only in `make formal-cover` and was last run on an earlier
   environment of the table.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
