@@ -153,8 +153,9 @@ Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 eight-core `.ci/run` of the tree as it is now. `make synth`, `make gls`,
 `make gls-test`, `make mutants-all` and the survivor proofs ran on the RTL
 as it is now, and `make measure` on the RTL before the renames and folds
-that Yosys proved equivalent (Layout). The two-core `.ci/run` row and the
-`make mutants-schemata-check` row come from earlier trees, as they say.
+that Yosys proved equivalent (Layout). The two-core `.ci/run` row comes
+from the same tree, and the `make mutants-schemata-check` row from earlier
+trees, as it says.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -183,7 +184,7 @@ that Yosys proved equivalent (Layout). The two-core `.ci/run` row and the
 | Top-level tests on the 2 + 1 netlist (151,981 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 71 minutes (4,244 s for the stages after a 4 s build of the generator and model) on an earlier tree, before the 27 tests added on the coverage build since (1 to 6 s each there) and before the mutant runner's last edit: formal 1,260 s beside lint, elab, unit-test and coverage, then test 2,980 s beside the mutant stage 2,569 s; every stage passed, 106 passed and 0 failed. Not measured again | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 45 minutes (2,698 s for the stages after a 3 s build of the generator and model): formal 712 s on one job beside lint, elab, unit-test and coverage, then test 1,983 s on one job beside the mutant stage 1,879 s on the other; every stage passed, 133 passed and 0 failed. Nothing else ran on those two cores | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 12 minutes (741 s): test 732 s on four jobs, mutant stage 738 s on two, formal 410 s on two, coverage 198 s on two, unit-test 202 s, elab 44 s and lint 31 s one after the other; every stage passed, 133 passed and 0 failed. Nothing else ran beside it | `.ci/run` (`make ci`) |
 
 ### Layout
@@ -248,13 +249,6 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- `.ci/run` limited to two cores took 71 minutes, close to the 75 that the
-  CI budget allows a two-core machine. Its test stage alone took 50 minutes
-  on two jobs beside the mutant stage, most of it the eight `fullload_2`
-  runs, so one more long test at full size would take it past 75. That
-  run was on an earlier tree, before the 27 tests added on the coverage
-  build since, which take 1 to 6 s each there, and it has not been
-  repeated.
 - The 8 + 2 build synthesizes to 358,544 cells and 50,101 flops (`make
   synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
@@ -306,8 +300,8 @@ weakness found by a test, a proof or by reading the design.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
 - `make formal` took 410 s with two jobs in the eight-core `.ci/run`, and
-  1,260 s with one job in the two-core run of an earlier tree, most of it
-  in the ten horizon tasks and the table's numbering induction. The table's cover task
+  712 s with one job in the two-core run, most of it in the ten horizon
+  tasks and the table's numbering induction. The table's cover task
   runs only in `make formal-cover` and was last run on an earlier
   environment of the table.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
