@@ -276,7 +276,7 @@ module mel_cmd_decoder
             reg_d.addr  = frame_payload;
           end
 
-          OP_RESERVED: begin
+          OP_REJECT: begin
             err_d.bad_opcode = 1'b1;
           end
 

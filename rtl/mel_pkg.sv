@@ -25,6 +25,7 @@ package mel_pkg;
   localparam int unsigned SLICE_W = 11;
   localparam int unsigned SELF_DELAY_W = 13;
   localparam int unsigned HOLDOFF_W = 10;
+  localparam int unsigned L2_HOLD_W = 12;
 
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [TSX_W-1:0] tsx_t;
@@ -118,7 +119,7 @@ package mel_pkg;
     OP_EPOCH_SWITCH = 3'd3,
     OP_REG_WRITE    = 3'd4,
     OP_REG_READ     = 3'd5,
-    OP_RESERVED     = 3'd6,
+    OP_REJECT       = 3'd6,
     OP_DATA         = 3'd7
   } opcode_e;
 
@@ -229,7 +230,8 @@ package mel_pkg;
     word_type_e                   wtype;
     kind_e                        kind;
     logic [RUN_FLAG_W-1:0]        flags;
-    logic [6:0]                   rsvd;
+    logic                         rejected;
+    logic [5:0]                   rsvd;
     logic [EVT_NUM_W-1:0]         first;
     logic [RUN_CNT_W-1:0]         count;
   } run_word_t;
@@ -276,6 +278,7 @@ package mel_pkg;
     logic [COMP_W-1:0]            comp_focal;
     logic [15:0]                  svc_interval;
     logic [15:0]                  svc_max_defer;
+    logic [L2_HOLD_W-1:0]         l2_hold;
   } global_cfg_t;
 
   typedef struct packed {
@@ -298,7 +301,8 @@ package mel_pkg;
     comp_gamma:    COMP_W'(0),
     comp_focal:    COMP_W'(0),
     svc_interval:  16'd0,
-    svc_max_defer: 16'd4096
+    svc_max_defer: 16'd4096,
+    l2_hold:       L2_HOLD_W'(0)
   };
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -357,6 +361,12 @@ package mel_pkg;
     ts_t                          switch_at;
     logic                         ts_reset;
   } cmd_epoch_t;
+
+  // Second-level reject of a VALIDATE tag
+  typedef struct packed {
+    logic                         valid;
+    logic [TAG_W-1:0]             tag;
+  } cmd_rej_t;
 
   typedef struct packed {
     logic                         crc;
@@ -466,6 +476,7 @@ package mel_pkg;
     logic                         valid;
     logic [SLOT_W-1:0]            slot;
     logic                         run_only;
+    logic                         rejected;
     kind_e                        kind;
     logic                         vsrc;
     logic [EPOCH_NUM_W-1:0]       epoch_num;
@@ -504,6 +515,9 @@ package mel_pkg;
     logic                         validation;
     logic                         busy;
     logic [TAG_W-1:0]             lost;
+    logic                         reject_taken;
+    logic                         reject_late;
+    logic                         reject_unmatched;
   } glb_evt_t;
 
   // ---------------------------------------------------------------------
