@@ -5,8 +5,8 @@
 // alignment frames (SYNC or IDLE) and slip the boundary one bit after every
 // miss. Once locked, the aligner registers each frame with its CRC result and
 // stamp, and the command stage turns it into a validation, epoch request,
-// register request or error pulse, all DECODE_DELAY cycles after the tick of
-// bit 0.
+// register request, reject or error pulse, all DECODE_DELAY cycles after the
+// tick of bit 0.
 module mel_cmd_decoder
   import mel_pkg::*;
 (
@@ -20,6 +20,7 @@ module mel_cmd_decoder
     output cmd_val_t   val_o,
     output cmd_epoch_t epoch_o,
     output reg_req_t   reg_o,
+    output cmd_rej_t   rej_o,
     output cmd_err_t   err_o,
     output logic       locked_o
 );
@@ -214,6 +215,7 @@ module mel_cmd_decoder
   cmd_val_t                    val_d;
   cmd_epoch_t                  epoch_d;
   reg_req_t                    reg_d;
+  cmd_rej_t                    rej_d;
   cmd_err_t                    err_d;
 
   assign open_word = {open_high_q, frame_payload};
@@ -228,6 +230,7 @@ module mel_cmd_decoder
     val_d           = '0;
     epoch_d         = '0;
     reg_d           = '0;
+    rej_d           = '0;
     err_d           = '0;
 
     if (frame_valid_q) begin
@@ -276,8 +279,14 @@ module mel_cmd_decoder
             reg_d.addr  = frame_payload;
           end
 
+          // The tag fills payload bits 5:0, and the two bits above must be zero
           OP_REJECT: begin
-            err_d.bad_opcode = 1'b1;
+            if (frame_payload[PAYLOAD_W-1:TAG_W] != '0) begin
+              err_d.bad_opcode = 1'b1;
+            end else begin
+              rej_d.valid = 1'b1;
+              rej_d.tag   = frame_payload[TAG_W-1:0];
+            end
           end
 
           OP_DATA: begin
@@ -315,6 +324,7 @@ module mel_cmd_decoder
       val_o           <= '0;
       epoch_o         <= '0;
       reg_o           <= '0;
+      rej_o           <= '0;
       err_o           <= '0;
       locked_o        <= 1'b0;
     end else begin
@@ -327,6 +337,7 @@ module mel_cmd_decoder
       val_o           <= val_d;
       epoch_o         <= epoch_d;
       reg_o           <= reg_d;
+      rej_o           <= rej_d;
       err_o           <= err_d;
       locked_o        <= frame_locked_q;
     end
@@ -369,13 +380,14 @@ module mel_cmd_decoder
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {val_o.valid, epoch_o.switch_valid, epoch_o.ts_reset, reg_o.valid}
+      {val_o.valid, epoch_o.switch_valid, epoch_o.ts_reset, reg_o.valid, rej_o.valid}
   ))
   else $error("two commands completed in one cycle");
 
   a_command_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    val_o.valid || epoch_o.switch_valid || epoch_o.ts_reset || reg_o.valid |-> locked_o)
+    val_o.valid || epoch_o.switch_valid || epoch_o.ts_reset || reg_o.valid || rej_o.valid |->
+      locked_o)
   else $error("command output while unlocked");
 
   a_error_locked :
@@ -398,6 +410,11 @@ module mel_cmd_decoder
   assert property (@(posedge clk) disable iff (!rst_n)
     open_q |-> open_op_q == OP_EPOCH_SWITCH || open_op_q == OP_REG_WRITE)
   else $error("open command is not a multi-frame command");
+
+  a_reject_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rej_o.valid |-> !err_o.crc && !err_o.bad_opcode && !err_o.lock_loss)
+  else $error("reject and a frame error from one frame");
 
   a_tag_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)

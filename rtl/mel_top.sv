@@ -41,6 +41,7 @@ module mel_top
   cmd_val_t   cmd_val;
   cmd_epoch_t cmd_epoch;
   reg_req_t   reg_req;
+  cmd_rej_t   cmd_rej;
   cmd_err_t   cmd_err;
   logic       cmd_locked;
   time_info_t time_info;
@@ -60,6 +61,7 @@ module mel_top
     .val_o       (cmd_val),
     .epoch_o     (cmd_epoch),
     .reg_o       (reg_req),
+    .rej_o       (cmd_rej),
     .err_o       (cmd_err),
     .locked_o    (cmd_locked)
   );
@@ -159,6 +161,7 @@ module mel_top
     .cfg_i            (cfg),
     .time_info_i      (time_info),
     .val_req_i        (val_req),
+    .rej_i            (cmd_rej),
     .prompt_i         (sg_prompt),
     .bcast_o          (bcast),
     .credit_i         (src_credit),

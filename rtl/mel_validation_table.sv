@@ -26,6 +26,7 @@ module mel_validation_table
     input  cfg_t                     cfg_i,
     input  time_info_t               time_info_i,
     input  req_t                     val_req_i,
+    input  cmd_rej_t                 rej_i,
     input  logic       [ NUM_SG-1:0] prompt_i,
     output bcast_t                   bcast_o,
     input  logic       [NUM_SRC-1:0] credit_i,
@@ -101,7 +102,7 @@ module mel_validation_table
 
   // Global fields serve other units, the horizon leaves out the compensations
   logic unused_glb;
-  assign unused_glb = ^cfg_i.glb;
+  assign unused_glb = ^cfg_i.glb ^ ^rej_i;
 
   for (genvar e = 0; e < 2; e++) begin : g_bank
     tsx_t self_age;

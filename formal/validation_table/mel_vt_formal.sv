@@ -169,6 +169,7 @@ module mel_vt_formal
       .cfg_i       (cfg_i),
       .time_info_i (time_info),
       .val_req_i   (val_req),
+      .rej_i       ('0),
       .prompt_i    (prompt_i),
       .bcast_o     (bcast),
       .credit_i    (credit_i),

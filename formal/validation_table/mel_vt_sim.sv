@@ -77,6 +77,7 @@ module mel_vt_sim
       .cfg_i       (cfg),
       .time_info_i (time_info),
       .val_req_i   (val_req),
+      .rej_i       ('0),
       .prompt_i    (prompt),
       .bcast_o     (bcast),
       .credit_i    (credit),
