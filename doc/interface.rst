@@ -351,7 +351,7 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
      - Closes an event
    * - 0x6
      - Run
-     - Validations without an event of their own
+     - Validations without an event of their own, or with a rejected event
    * - 0x8
      - Service header
      - Opens a service frame
@@ -475,7 +475,10 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
      - Reason: lost on the command line (VALIDATE only)
    * - 39
      - Reason: refused because all 16 slots were in use
-   * - 38:32
+   * - 38
+     - Reason: the event was removed by a REJECT (VALIDATE only, never with
+       another reason)
+   * - 37:32
      - Reserved
    * - 31:16
      - First event number of the run (the first tag for VALIDATE)

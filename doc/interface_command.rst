@@ -4,8 +4,8 @@ Command line and timebase
 The host controls the chip over one serial line, ``cmd_serial``, which
 carries 16-bit frames at one bit per clock. The command decoder finds the
 frame boundary by hunting for SYNC and IDLE frames, checks a 4-bit CRC on
-every frame and turns the good frames into validations, timestamp resets,
-epoch switches and register accesses. The timebase owns the tick counter and the timestamp
+every frame and turns the good frames into validations, rejects, timestamp
+resets, epoch switches and register accesses. The timebase owns the tick counter and the timestamp
 that the front ends see on ``time_bus``, and it turns a decoded VALIDATE into
 the validation time ``V`` that the rest of the chip uses.
 
@@ -131,10 +131,10 @@ Commands
      - none
      - register read
    * - 6
-     - reserved
-     - ignored
+     - REJECT
+     - tag in bits 5:0, bits 7:6 zero
      - none
-     - counted as ``bad_opcode``
+     - second-level reject of the event with this tag
    * - 7
      - DATA
      - one data byte
@@ -232,7 +232,8 @@ depend on the line or on other traffic.
 
    * - Event
      - Cycle, tick of bit 0 = ``k``
-   * - decoder outputs (``val_o``, ``epoch_o``, ``reg_o``, ``err_o``)
+   * - decoder outputs (``val_o``, ``epoch_o``, ``reg_o``, ``rej_o``,
+       ``err_o``)
      - ``k + 5``
    * - ``locked_o`` rises after the locking alignment frame
      - ``k + 5``
@@ -240,6 +241,8 @@ depend on the line or on other traffic.
      - ``k + 5``
    * - ``val_req_o`` from the timebase after a VALIDATE
      - ``k + 8``
+   * - REJECT applied in the validation table (tick ``a``)
+     - ``k + 7``
    * - first tick of the new timeline after a TS_RESET
      - ``k + TS_RESET_DELAY``, with ``TS_RESET_DELAY`` = 8
 
@@ -291,6 +294,32 @@ carries ``lost_cnt`` = 3 (tags 5, 6 and 7) and ``expected`` becomes 9. Lock
 loss does not change ``expected``. Note that a run of exactly 64 lost
 VALIDATEs cannot be seen, because it looks like no loss.
 
+REJECT
+~~~~~~
+
+A REJECT tells the block that the event of an earlier VALIDATE is not
+wanted. It is a single opcode frame whose payload carries the tag in bits
+5:0, which are frame bits 9:4 just as in a VALIDATE, and payload bits 7:6
+must be zero. For example, a REJECT of tag 37 has bits 15:4 equal to
+``0x625``. The decoder emits ``rej_o`` (a ``cmd_rej_t`` with the tag) at
+``k + 5``. The validation table registers it, looks the tag up in tick
+``k + 6`` and applies the result to its slots in tick ``a = k + 7``. What the
+reject does there is specified under Validations and events, Second-level
+reject.
+
+A REJECT does not take part in the tag tracking of VALIDATEs. It leaves
+``expected`` alone and reports no lost tags, and a REJECT lost to a CRC error
+or to lock loss is simply gone.
+
+Because command frames are 16 ticks apart, a REJECT meets VALIDATEs only in
+their order on the line. Every VALIDATE whose frame comes before the REJECT
+frame has been placed or refused before the lookup in tick ``k + 6``, and
+every VALIDATE whose frame comes after it is decided after tick ``a``. For
+example, a VALIDATE in the frame just before the REJECT (bit 0 at
+``k - 16``) is decided at ``k - 6``, or at ``k - 5`` when it carries lost
+tags, and one in the frame just after it is decided at ``k + 26`` or
+``k + 27``.
+
 Errors
 ~~~~~~
 
@@ -307,7 +336,7 @@ pulse in ``err_o`` (a ``cmd_err_t``), and the monitor counts the pulses.
    * - CRC mismatch
      - frame discarded
      - ``crc``
-   * - opcode 6 with a good CRC
+   * - REJECT with payload bits 7:6 not zero
      - frame ignored
      - ``bad_opcode``
    * - DATA frame while no command is open
@@ -319,7 +348,8 @@ pulse in ``err_o`` (a ``cmd_err_t``), and the monitor counts the pulses.
    * - IDLE frame with a payload other than ``0xBC``
      - frame ignored
      - ``bad_opcode``
-   * - non-DATA frame or CRC-error frame while a command is open
+   * - non-DATA frame (REJECT included) or CRC-error frame while a command
+       is open
      - open command discarded, then the frame is handled on its own
      - ``broken``
    * - fourth consecutive CRC-error frame
@@ -332,8 +362,8 @@ it carried shows up later as ``lost_cnt`` of the next good VALIDATE.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-At most one command completes per frame, so ``val_o``, ``epoch_o`` and
-``reg_o`` never pulse in the same cycle. Error pulses can coincide with each
+At most one command completes per frame, so ``val_o``, ``epoch_o``,
+``reg_o`` and ``rej_o`` never pulse in the same cycle. Error pulses can coincide with each
 other and with a command output, and each pulse counts once.
 
 - A VALIDATE that arrives while EPOCH_SWITCH or REG_WRITE waits for data
@@ -432,6 +462,10 @@ tested alone. Every output is driven from a register.
      - out
      - ``reg_req_t``
      - register write or read (``data`` is 0 for a read)
+   * - ``rej_o``
+     - out
+     - ``cmd_rej_t``
+     - REJECT with its tag
    * - ``err_o``
      - out
      - ``cmd_err_t``

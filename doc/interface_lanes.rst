@@ -167,8 +167,8 @@ Lane-count change
 
 After reset one lane is active. The lane count changes only at the start of
 an event whose header word carries a lane count (``lanes_valid`` with
-``sop`` at the builder) that differs from the current one. Run-only outputs
-never change it. When the framer picks such an event, it:
+``sop`` at the builder) that differs from the current one. Run-only slots
+and rejected slots never change it. When the framer picks such an event, it:
 
 1. completes the current group with filler words;
 2. sends an alignment round over lanes 0 to ``U - 1``, where ``U`` is the
@@ -238,33 +238,40 @@ else, and a register-read word is a source of its own, one word long.
 
 An event counts as waiting from the time its slot is ready in the validation
 table, well before the builder offers its first word. We say a slot with an
-event is ready from tick ``r = max(c, p + 4)``, where ``p`` is the tick at
-which it is placed and ``c`` the first tick at which it is complete (see
-Validations and events, Broadcast and completeness). A run-only slot is
-ready from the tick after the refusal that opens it is decided,
-``r = p + 1``. The event of a slot (the run words of a run-only slot) is
-then waiting from tick ``R + 2`` up to and including tick ``e + 3``, where
-``R`` is the latest ready tick of that slot and of every older slot, and
-``e`` is the tick in which the framer takes the slot's last word (its
-trailer or last run word). Ticks here are clock cycles. Because ``R`` takes
-in the older slots, a slot that is complete behind an older one that is not
-starts to wait only when the older one is ready, just as its broadcast waits
-for the older broadcast. A slot waits whether or not it has been broadcast,
-so a broadcast held back by match-queue credits, or one whose nonempty bits
-are still on their way, holds a frame back all the same.
+event is ready from tick ``r = max(c, p + 4, h)``, where ``p`` is the tick
+at which it is placed, ``c`` the first tick at which its windows are
+complete and ``h`` its hold end (see Validations and events, Broadcast and
+completeness and Second-level reject). A run-only slot is ready from the
+tick after the refusal that opens it is decided, ``r = p + 1``. A slot whose
+REJECT is taken in tick ``a`` is ready from tick ``min(r, a + 1)``, so a
+slot rejected before its broadcast is ready from the tick after the reject,
+as a run-only slot is. A slot that is ready stays ready.
+
+The event of a slot (the run words of a run-only or rejected slot) is then
+waiting from tick ``R + 2`` up to and including tick ``e + 3``, where ``R``
+is the latest ready tick of that slot and of every older slot, and ``e`` is
+the tick in which the framer takes the slot's last word (its trailer or its
+last run word). Ticks here are clock cycles. Because ``R`` takes in the
+older slots, a slot that is complete behind an older one that is not starts
+to wait only when the older one is ready, just as its broadcast waits for
+the older broadcast. A slot waits whether or not it has been broadcast, so a
+broadcast held back by match-queue credits, or one whose nonempty bits are
+still on their way, holds a frame back all the same.
 
 The rule covers every kind of slot in the same way: VALIDATE events,
 self-validation events, triggerless slices (placed on the tick after they
-are complete, so ready at ``p + 4``) and run-only slots. A refused or lost
-validation makes nothing wait by itself. Its number goes into a run of the
-youngest slot and leaves with that slot's event, or into a run-only slot,
-which waits like any other slot.
+are complete, so ready at ``p + 4``), rejected slots and run-only slots. A
+refused or lost validation makes nothing wait by itself. Its number goes
+into a run of the youngest slot and leaves with that slot's event, or into
+a run-only slot, which waits like any other slot.
 
 For example, take a VALIDATE placed at tick 5,000 whose windows are
-complete at tick 5,100, with no older slot left. Its event is waiting from
-tick 5,102. When the framer takes its trailer in cycle 5,900 and no younger
-slot is ready, a service frame that is not overdue can be taken from cycle
-5,904 on.
+complete at tick 5,100, with L2_HOLD at 0 and no older slot left. Its event
+is waiting from tick 5,102. When the framer takes its trailer in cycle 5,900
+and no younger slot is ready, a service frame that is not overdue can be
+taken from cycle 5,904 on. With L2_HOLD at 1,667 the same slot is ready
+from 6,667 and waiting from 6,669, and a REJECT taken at 6,000 makes it
+ready from 6,001 and waiting from 6,003.
 
 A service frame whose head word is first offered in cycle ``n`` is overdue
 from cycle ``n + SVC_MAX_DEFER + 1`` on, where ``n`` is the cycle after the

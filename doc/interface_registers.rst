@@ -77,6 +77,14 @@ ignore writes. Reset values are the same for both banks.
      - RW
      - global
      - Ticks a service frame may wait behind events
+   * - 0x06
+     - L2_HOLD
+     - 11:0
+     - 0
+     - RW
+     - global
+     - Hold of every VALIDATE slot before its broadcast, in ticks, 0 turns
+       it off
    * - 0x08
      - MASK_ADDR
      - 14:8, 7, 3:0
@@ -176,7 +184,7 @@ ignore writes. Reset values are the same for both banks.
      - active
      - Fields of the active bank
 
-Addresses 0x06, 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
+Addresses 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
 to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
 before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
 1,024.
@@ -191,6 +199,14 @@ uses the value written by the commands that came before it on the line, so
 a write never changes a VALIDATE already in flight. The expiry horizon does
 not depend on either register (see Validations and events, Expiry horizon),
 so both can be written while validations flow.
+
+L2_HOLD follows the same rule. A VALIDATE slot takes the value in force at
+the tick at which it is placed, and because commands are serialized, every
+VALIDATE whose frame comes after the last frame of the write uses the new
+value and every earlier one the old value. A slot keeps its own hold end
+when the register changes later (see Validations and events, Second-level
+reject). L2_HOLD is not an epoch field, so an epoch switch leaves it alone
+and the shadow lock never refuses a write to it.
 
 The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and 15:8,
 and the choice of bank behind 0x10 to 0x1F, follow the epoch state of tick
@@ -298,7 +314,7 @@ Monitor counters
 Every counter is 24 bits wide and saturates at 0xFFFFFF. A counter is cleared
 only when a service frame reports it, never by a register read. Each source
 has four counters, numbered 0 to 3 in the table below. The block has
-thirteen global counters.
+sixteen global counters.
 
 .. list-table:: Per-source counters
    :header-rows: 1
@@ -353,9 +369,18 @@ thirteen global counters.
      - Refused register accesses
    * - 12
      - Configuration bits corrected by the vote
+   * - 13
+     - REJECTs taken
+   * - 14
+     - REJECTs late
+   * - 15
+     - REJECTs unmatched
 
 A VALIDATE refused with the no-epoch reason is counted by no counter. It
-appears only in its run word.
+appears only in its run word. Every REJECT that reaches the validation table
+counts in exactly one of the counters 13 to 15. A REJECT discarded by the
+decoder (CRC error, or payload bits 7:6 set) reaches no slot and counts only
+as the frame error.
 
 MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
 9 set, bits 3:0 give the global index. With bit 9 clear, bits 8:2 give the
@@ -378,7 +403,9 @@ when LO was read (see also Requests that meet).
 
 An event reaches its counter two cycles after the unit that saw it reports
 it at the monitor. The late, masked and no-epoch sums pass an adder tree
-and reach their counters four cycles after the report.
+and reach their counters four cycles after the report. The outcome of a
+REJECT applied in tick ``a`` is reported in ``a + 1`` and stands in its
+counter from ``a + 3``.
 
 Service frames
 ~~~~~~~~~~~~~~
@@ -444,7 +471,7 @@ counter are zero. In a source group, ``k = 4 p + c`` for the source at
 position ``p`` of the group and per-source counter ``c``. In the global frame
 ``k`` is the global index. A full group therefore has 32 counters in 18 data
 words, a partial group of ``s`` sources has ``ceil(96 s / 44)`` data words
-(5 for two sources), and the global frame has 8. For example, the overflow
+(5 for two sources), and the global frame has 16 counters in 9 data words. For example, the overflow
 count of the source at position 2 is counter 9 at stream bits 239 to 216, so
 its four low bits are bits 43:40 of data word 4 and its upper twenty bits
 are bits 19:0 of data word 5.
@@ -566,6 +593,15 @@ for a hit. The block may release in any tick of the gap, so a request whose
 threshold lies inside the gap has both outcomes of its row. One whose
 threshold lies at or before the gap's first tick finds the old epoch held,
 and one whose threshold lies after the gap has closed finds it released.
+
+A rejected slot (see Validations and events, Second-level reject) moves
+both ends of the gap. A skip takes the slot out of the horizon without
+waiting for its windows, so in the opening the slot counts from the earlier
+of the tick at which it is complete and the tick after its REJECT is
+applied. It has no trailer, and the gap closes with the strobe that takes
+the block holding its last word, which is its Run word or, when the slot
+carries runs of its own, the last of them.
+
 The ports show the two outcomes as follows.
 
 - EPOCH_SWITCH or TS_RESET accepted: the epoch index on ``time_bus`` toggles

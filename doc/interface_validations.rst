@@ -8,7 +8,8 @@ builder in the same order. The builder turns each slot into one event: a
 header, the claimed hits source by source, loss words, a trailer and the run
 records that the slot carries. Validations that get no slot of their own are
 reported in run records, so every event number of every kind appears in the
-stream exactly once.
+stream exactly once. A VALIDATE event that a REJECT removes is replaced by a
+run record too.
 
 In this section ``now`` is the 18-bit internal tick count of the timebase
 (see Command line and timebase), and every window below is given on that
@@ -132,8 +133,8 @@ request is decided.
 A slot holds the kind, the event number, the VALIDATE source, ``V`` for the
 header, the epoch number and lane count for the header, and for each epoch
 index a claim flag, the window start and the width. It also holds the
-nonempty bits returned by the sources and three runs (see Refusals and
-runs). A slot is free again from the third tick after the tick in which the
+nonempty bits returned by the sources, three runs (see Refusals and runs),
+its hold end and a rejected bit (see Second-level reject). A slot is free again from the third tick after the tick in which the
 framer accepts its last word. For example, when the framer takes the trailer
 of a slot without runs at tick 1,000, a decision at tick 1,003 can use that
 slot and a decision at tick 1,002 cannot.
@@ -141,13 +142,24 @@ slot and a decision at tick 1,002 cannot.
 Broadcast and completeness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A slot is complete from the first tick ``c`` at which, for every epoch index
-``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN``. ``D_fe(e)`` is the
-value in the bank of index ``e``, which for a live epoch is its own
-``D_fe``, because the bank of a live epoch never changes. Slots are
-broadcast strictly in slot order. The oldest slot that has not been
-broadcast waits until it is complete, and no younger slot passes it, even
-one that is already complete. Run-only slots (below) are never broadcast.
+The windows of a slot are complete from the first tick ``c`` at which, for
+every epoch index ``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN``.
+``D_fe(e)`` is the value in the bank of index ``e``, which for a live epoch
+is its own ``D_fe``, because the bank of a live epoch never changes. A slot
+is complete from the first tick at or after both ``c`` and its hold end
+``h``, which lies ``L2_HOLD`` ticks after the placement of a VALIDATE slot
+and equals the placement tick for every other kind (see Second-level
+reject). Slots are broadcast strictly in slot order. The oldest slot that
+has not been broadcast waits until it is complete, and no younger slot
+passes it, even one that is already complete. Run-only slots (below) are
+never broadcast.
+
+A slot that is marked rejected when it is the oldest slot not yet broadcast
+is skipped. It is stepped over like a run-only slot, without waiting for
+completeness, hold, the spacing of broadcasts or match-queue room, and no
+source ever sees it. The decision is taken in the cycle in which the slot
+would fire, from its rejected bit in that cycle, so a slot is either
+broadcast or skipped, never both.
 
 There are at least four ticks between two broadcasts, and a broadcast is
 sent only when every source has room in its match queue. Every source
@@ -228,6 +240,10 @@ of the numbers in it.
        them.
    * - No epoch
      - A VALIDATE arrived while no live epoch was in validated mode.
+   * - Rejected
+     - A REJECT was taken for the tag of this VALIDATE slot (see
+       Second-level reject). The run stands in place of the slot's event,
+       has count 1 and no other reason, and never joins another run.
 
 When all 16 slots are in use the youngest slot cannot have been started,
 because the builder works on the oldest one, so a refusal always has a
@@ -253,9 +269,12 @@ an event gives these words in this order:
 4. One run word for each run of the slot that is not empty, in kind order
    (VALIDATE, self-validation, slice).
 
-A run-only slot gives its run words only. Words of two slots never
-interleave, so the last word of one slot is followed by the first word of
-the next.
+A run-only slot gives its run words only. A rejected slot gives one run word
+with the rejected reason in place of items 1 to 3, and then its own run
+words as in item 4. The rejected run word has kind VALIDATE, flags 41:39
+clear, bit 38 set, the slot's tag as its first number and count 1. Words of
+two slots never interleave, so the last word of one slot is followed by the
+first word of the next.
 
 .. list-table:: Header fields
    :header-rows: 1
@@ -316,14 +335,16 @@ column 7, column 7 sends 5 and truncates 5.
    * - Kind
      - Kind of the run
    * - Reasons
-     - OR of the reasons of its numbers (full, lost, no epoch)
+     - OR of the reasons of its numbers (full, lost, no epoch), or the
+       rejected reason alone
    * - First
      - First event number of the run (a tag zero-extended for VALIDATE)
    * - Count
      - Number of consecutive event numbers, saturating at 65,535
 
 The lane count of the header's epoch goes to the framer with the first word
-of each event. A run-only slot carries no lane count.
+of each event. A run-only slot and a rejected slot carry no lane count, so a
+lane-count change waits for the next event with a header.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -367,7 +388,9 @@ Expiry horizon
 The table tells every source, for each live epoch, the earliest window start
 that a pending or future validation can still use. A hit before that point
 can never be claimed, and the source drops it as expired. A slot keeps its
-windows in the horizon until its nonempty bits are back from every source.
+windows in the horizon until its nonempty bits are back from every source,
+or until it is skipped. A slot that waits for its hold end is not broadcast,
+so its windows stay in the horizon and its hits stay in their buffers.
 Future validations are covered with these bounds, in ticks before ``now``:
 
 .. list-table::
@@ -392,3 +415,134 @@ Future validations are covered with these bounds, in ticks before ``now``:
 
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
+
+Second-level reject
+~~~~~~~~~~~~~~~~~~~
+
+A second-level trigger can decide, some microseconds after a VALIDATE, that
+its event is not wanted. It then sends a REJECT with the tag of that
+VALIDATE (see Command line and timebase, REJECT), and the block removes the
+event if the builder has not started its slot yet. The slot then gives a
+single run word with the rejected reason in place of its event, so the tag
+still appears in the stream exactly once. At the stated load a slot is
+broadcast and its event leaves well within a microsecond, which is too early
+for any second-level decision, so every VALIDATE slot is held back from its
+broadcast by a programmed time, ``L2_HOLD``.
+
+**Hold.** A VALIDATE slot placed in tick ``p`` has the hold end
+``h = p + L2_HOLD``, with the L2_HOLD value in force at ``p`` (Registers,
+masks and monitor, Register map). Self-validation slots, slices and run-only
+slots have ``h = p``, so they are never held. The hold end is the third
+condition of completeness (see Broadcast and completeness), and it counts
+for the broadcast and for the framer's waiting rule alike. Because a slot is
+never ready before ``p + 4``, an L2_HOLD of 0 to 4 changes nothing. The hold
+end lies on the internal timeline, so a timestamp reset does not move it,
+and a later write to L2_HOLD does not change it either.
+
+**Tag record.** The table keeps a record of three states for each of the 64
+tags. Every record is NONE after reset and changes as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Event for tag ``t``
+     - Record of ``t``
+   * - A VALIDATE with tag ``t`` takes a slot
+     - PLACED
+   * - The builder starts a VALIDATE slot that holds tag ``t``
+     - STARTED
+   * - A VALIDATE with tag ``t`` is refused (full or no epoch)
+     - NONE
+   * - Tag ``t`` is reported lost (one of the ``lost_cnt`` tags before a
+       VALIDATE)
+     - NONE
+
+A model knows every change to NONE and PLACED exactly, because they follow
+the VALIDATE decisions. Only the start of a slot is left to the block, within
+the bounds given below.
+
+**Lookup and outcome.** With ``k`` the tick of bit 0 of the REJECT frame,
+the REJECT is looked up in tick ``k + 6`` against every used slot of kind VALIDATE that is not run-only, and the youngest slot
+holding the tag is picked. Refused and lost tags take no slot, so after a
+long busy run one tag can hold two slots. The youngest of them is the one
+the host sent last. In the apply tick ``a = k + 7`` the REJECT has exactly
+one outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 22 14
+
+   * - Outcome
+     - Condition in tick ``a``
+     - Effect
+     - Counter
+   * - Taken
+     - The record is PLACED, and the youngest slot holding the tag has not
+       been started and is not started in tick ``a``
+     - The slot is marked rejected
+     - global 13
+   * - Late
+     - The record is STARTED, or the record is PLACED and the slot has been
+       started, in tick ``a`` or earlier
+     - None, the event leaves whole
+     - global 14
+   * - Unmatched
+     - The record is NONE
+     - None
+     - global 15
+
+A second REJECT of the same tag is judged in the same way. It is taken again,
+and counted again, while the slot has not started, and it is late after
+that. A rejected VALIDATE still counts in global counter 0, because it took
+a slot. Self-validation and slice numbers are not tags and are never
+matched, and a run-only slot holds no tag of its own.
+
+**When the outcome is certain.** Let ``r`` be the tick from which the slot
+would be ready without the reject (see Output lanes, Word sources and
+priority). The outcome of a REJECT whose record is PLACED depends on that
+tick:
+
+- ``a < r``: the REJECT is taken, and the slot is skipped, since it cannot
+  be broadcast before it is complete.
+- ``a >= r``, up to the start of the slot: the block may give taken or late.
+  A taken REJECT may then find the slot skipped or already broadcast, in
+  which case the slot is drained.
+- Late is certain when the lane strobe that takes the block carrying the
+  last bit of the slot's header comes at tick ``a + 2`` or earlier.
+
+A checker follows what the stream shows. A run word with the rejected reason
+in place of the event means taken, and the event itself means late. The
+counters 13 and 14 must agree with the stream.
+
+**Skip and drain.** A skipped slot is never broadcast, so no source matches
+it and it leaves the horizon at the skip. Hits in its windows that no other
+validation claims expire and count in per-source counter 2. A slot that is
+rejected after its broadcast is drained instead. Its hits were matched and
+copied to the readout queues, and the builder reads them out and drops them,
+so they count neither as expired nor as truncated, and the slot gives no
+loss word. The stream looks the same in both cases. For a REJECT applied at
+or after ``r``, a checker therefore accepts per-source counter 2 with or
+without the hits that only the rejected slot claims. Overflow (counter 1)
+is counted at the drop and does not depend on the reject.
+
+For example, take ``L2_HOLD`` = 1,667 (5 us) and a VALIDATE placed at tick
+10,000 whose windows are complete at tick 10,040. Its hold end is 11,667,
+so ``r`` = 11,667. A REJECT applied at tick 11,000 (bit 0 of its frame at
+10,993) is taken and the slot is skipped. The outcome is reported at 11,001
+and stands in counter 13 from 11,003, and the slot is ready from 11,001, so
+with no older slot left its run word is waiting from 11,003. A REJECT
+applied at tick 11,700 may be taken or late. It is late for certain when the
+block holding the end of the header was taken by a strobe at tick 11,702 or
+earlier.
+
+**Same tag in two slots.** Suppose the lanes stall while tag 5 holds a slot
+that the builder has not reached, and the table fills up behind it. The host
+keeps sending, and its tags run on and wrap, so 64 tags later tag 5 comes
+again. When that VALIDATE takes a slot (a slot has just become free), a
+REJECT of tag 5 applied while both slots wait is taken by the new slot, and
+the older event leaves whole. When the second tag 5 is refused as full
+instead, the record of tag 5 becomes NONE, and a REJECT of tag 5 applied
+while the older slot waits is unmatched. It names the host's latest tag 5,
+which has no event, so the older slot keeps its event although it has not
+started.
