@@ -134,10 +134,11 @@ A slot holds the kind, the event number, the VALIDATE source, ``V`` for the
 header, the epoch number and lane count for the header, and for each epoch
 index a claim flag, the window start and the width. It also holds the
 nonempty bits returned by the sources, three runs (see Refusals and runs),
-its hold end and a rejected bit (see Second-level reject). A slot is free again from the third tick after the tick in which the
-framer accepts its last word. For example, when the framer takes the trailer
-of a slot without runs at tick 1,000, a decision at tick 1,003 can use that
-slot and a decision at tick 1,002 cannot.
+its hold end and a rejected bit (see Second-level reject). A slot is free
+again from the third tick after the tick in which the framer accepts its
+last word. For example, when the framer takes the trailer of a slot without
+runs at tick 1,000, a decision at tick 1,003 can use that slot and a
+decision at tick 1,002 cannot.
 
 Broadcast and completeness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,9 +158,9 @@ never broadcast.
 A slot that is marked rejected when it is the oldest slot not yet broadcast
 is skipped. It is stepped over like a run-only slot, without waiting for
 completeness, hold, the spacing of broadcasts or match-queue room, and no
-source ever sees it. The decision is taken in the cycle in which the slot
-would fire, from its rejected bit in that cycle, so a slot is either
-broadcast or skipped, never both.
+source ever sees it. The broadcast unit decides between the two from the
+rejected bit as it stands in the cycle in which it acts on the slot, so a
+slot is either broadcast or skipped, never both.
 
 There are at least four ticks between two broadcasts, and a broadcast is
 sent only when every source has room in its match queue. Every source
@@ -432,7 +433,7 @@ broadcast by a programmed time, ``L2_HOLD``.
 **Hold.** A VALIDATE slot placed in tick ``p`` has the hold end
 ``h = p + L2_HOLD``, with the L2_HOLD value in force at ``p`` (Registers,
 masks and monitor, Register map). Self-validation slots, slices and run-only
-slots have ``h = p``, so they are never held. The hold end is the third
+slots have ``h = p``, so they are never held. The hold end is one more
 condition of completeness (see Broadcast and completeness), and it counts
 for the broadcast and for the framer's waiting rule alike. Because a slot is
 never ready before ``p + 4``, an L2_HOLD of 0 to 4 changes nothing. The hold
