@@ -419,3 +419,105 @@ validation table while the release gap was being specified.
        epoch's end), the checker self-test that moves a hit onto the window
        of a dropped claim, and the validation-table proofs with the new
        table checks.
+
+Second-level reject
+-------------------
+
+The second-level reject (REJECT, L2_HOLD, skip and drain) changes the
+decoder, the validation table, the event builder and the monitor, so its
+plan was reviewed in the same way before its RTL was written. The reviewer
+had the requirements, the plan and this specification, and no RTL. L1 to L5
+are that review's findings. L6 was found while the table was being built.
+The tests named here are specified in the Test plan, and no result of them
+is recorded in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The ring marked slot S rejected two cycles before S fired from the
+       four-stage completeness pipeline. S was broadcast anyway while the
+       builder took it as skipped and empty, so its copies and marker stayed
+       in the readout queues. The next event of those sources took them or
+       failed the slot check, and the copier stalled.
+     - Data corruption
+     - The ring only records a rejected bit. The broadcast unit alone
+       decides between fire and skip, in its fire cycle, from the live bit
+       of the slot at its pointer, and only a skip marks the ``ne`` vector
+       back and empty. A slot rejected after its fire is drained by the
+       builder, which pops its words up to the slot's marker and sends none
+       of them.
+     - ``reject_sweep_fire`` (a REJECT moved one cycle at a time across the
+       cycle in which its slot fires, every event compared with the model
+       and the per-source counters accepted for a skip or a drain), the
+       assertions that a rejected slot is never broadcast and that the
+       builder pushes no hit or loss word of a rejected slot, and the
+       table's ``order`` and ``numbers`` proofs. The table's formal harness
+       ties the reject input to zero, so the proofs cover rejects only once
+       it drives that input.
+   * - L2
+     - At the stated load and maximum latency a slot is complete when its
+       VALIDATE arrives, and its event has left within about a microsecond,
+       long before any second-level decision. No REJECT would ever be taken.
+     - Feature inert
+     - L2_HOLD (0x06) holds the broadcast of every VALIDATE slot until
+       L2_HOLD ticks after its placement. Each slot keeps its own hold end,
+       and the loss, latency and reconfiguration targets are still measured
+       with L2_HOLD at 0.
+     - ``fullload_reject`` at full size (the stated load on two lanes with
+       L2_HOLD at 1,667 ticks, 30% of VALIDATEs rejected at random delays
+       inside and beyond the hold). Every REJECT applied before its hold end
+       must be taken, the loss target must be met, and the latency is
+       reported with the hold. ``reject_in_hold`` and ``l2_hold_write``
+       cover the hold on the 8 + 2 build.
+   * - L3
+     - A REJECT 50 cycles after the header found the slot started (late),
+       and one 400 cycles after found it freed (unmatched). The stream was
+       the same in both cases, so the service frame's counters differed from
+       the model.
+     - Counter mismatch
+     - A record per tag (NONE, PLACED, STARTED), set by the VALIDATE
+       decisions and the slot start, decides late and unmatched exactly. A
+       tag whose slot has started stays late after the slot is freed.
+     - ``reject_sent_tag`` (a tag whose event has left), ``reject_busy_run_tag``
+       (a tag inside a busy run) and ``reject_lost_tag`` (a tag lost on the
+       line), each with global counters 13 to 15 compared with the model.
+   * - L4
+     - With the lanes stalled, tags 16 to 68 were refused into a run, and
+       tag 69 (5 modulo 64) took a slot while the slot of tag 5 was still
+       queued. A REJECT of tag 5 then matched two slots.
+     - Wrong event removed
+     - The lookup takes the youngest match with a priority encoder from the
+       tail, which is the tag the host sent last.
+     - ``reject_tag_twice`` (a REJECT of a tag held by two slots after a
+       long busy run) and ``reject_table_full`` (REJECTs while all 16 slots
+       are in use).
+   * - L5
+     - A slot rejected before its broadcast became ready at once, so its
+       run word went ahead of a service frame that the waiting rule sends
+       first.
+     - Word order
+     - A slot whose REJECT is taken in tick ``a`` is ready from
+       ``min(r, a + 1)``, as a run-only slot, and the release gap closes
+       with the strobe that takes the slot's last word.
+     - ``reject_service_frame`` (a service frame due while a rejected slot
+       is ready) and ``reject_switch_end_of_epoch`` (a switch requested
+       around a rejected slot at the end of the old epoch).
+   * - L6
+     - Tag 5 waits in a slot that the builder has not reached, and 64 tags
+       later the host's next tag 5 is refused as full. With only a record
+       of started tags, a REJECT of tag 5 found the older slot unstarted and
+       removed its event, although the host meant its latest tag 5, which
+       has no event.
+     - Wrong event removed
+     - The record also keeps PLACED. A refusal or a lost report of the tag
+       sets it to NONE, and a REJECT of a tag in NONE is unmatched.
+     - ``reject_refused_tag`` (the case above, with the older event
+       compared word for word and counter 15), and the assertion that the
+       tag record agrees with the slot ring.
