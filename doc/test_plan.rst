@@ -17,8 +17,8 @@ and serializer models of the testbench. The testbench reports every
 accepted hit and every command bit to the model and feeds every received
 word to the checker. Below overflow the checker compares word for word. The
 tests at the stated load in validated mode (``fullload_1``, ``fullload_2``,
-the ``measure_`` runs, ``reconfig_1`` and ``monitor_fullload_1``) run in
-loss-covered mode instead. There every received hit must be
+the ``measure_`` runs, ``reconfig_1``, ``monitor_fullload_1`` and
+``fullload_reject``) run in loss-covered mode instead. There every received hit must be
 expected, and every expected hit that is missing must be covered by a loss
 count of its source in that event. A refused validation that the model
 expected as an event is also accepted there, if its run word gives the full
@@ -29,7 +29,7 @@ every expected word has arrived, and it fails when no word arrives for
 
 Every top-level test also compares every monitor counter with the model,
 the four counters of each source (accepted, overflow, expired, truncated)
-and the thirteen global counters. The testbench sums the counters that
+and the sixteen global counters. The testbench sums the counters that
 service frames report. After each frame no sum may be above the model's
 count, because the model counts an event on the earliest tick the chip can.
 In loss-covered mode only the global counters are checked after each frame,
@@ -48,6 +48,16 @@ differ from the model's only by that difference in overflow. Global counter
 12 is compared with the upsets that the testbench deposited. Only
 ``hang_watchdog`` compares no counter, because it stops the strobes and ends
 when its watchdog fires.
+
+The tests of the second-level reject set L2_HOLD, and every other test
+keeps it at 0 and sends no REJECT. The model gives every VALIDATE slot its
+hold end and keeps the tag records. It expects a REJECT applied before its
+slot's ready tick to be taken, and it knows an unmatched REJECT exactly.
+For a REJECT applied later the checker follows the stream, where a rejected
+run word in place of the event means taken and the event means late, and
+counters 13 and 14 must agree with what the stream showed. Because skip and drain look
+the same in the stream, per-source counter 2 is then accepted with or
+without the hits that only the rejected slot claimed.
 
 Tests that track register writes also check when service frames leave.
 The testbench follows the due times that the SVC_INTERVAL writes give,
@@ -117,7 +127,16 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``gap_validate_old_only_backlog``, ``gap_status_read``,
   ``gap_status_read_backlog``, ``gap_request_before``,
   ``gap_request_after``, ``old_claim_released``, ``self_claim_released`` and
-  ``validate_release_edge``.
+  ``validate_release_edge``;
+- tests of the second-level reject ``reject_in_hold``,
+  ``reject_drain_backed_up``, ``reject_sweep_fire``, ``reject_sweep_start``,
+  ``reject_busy_run_tag``, ``reject_lost_tag``, ``reject_sent_tag``,
+  ``reject_tag_twice``, ``reject_refused_tag``, ``reject_self_number``,
+  ``reject_truncated``, ``reject_loss_words``, ``reject_with_runs``,
+  ``reject_epoch_switch``, ``reject_release``,
+  ``reject_switch_end_of_epoch``, ``reject_ts_reset``, ``reject_table_full``,
+  ``reject_service_frame``, ``reject_crc_error``, ``reject_bad_bits`` and
+  ``l2_hold_write``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -606,6 +625,97 @@ only the other.
        reach the event
    * - ``hang_watchdog``
      - The testbench's own hang check
+   * - ``reject_in_hold``
+     - REJECTs applied inside the hold of their slots, whose windows are
+       complete long before the hold ends. Each must be taken and give its
+       run word in place of the event, and the hits that only it claimed
+       must count as expired. A second REJECT of one tag before its slot
+       starts must be taken and counted again
+   * - ``reject_drain_backed_up``
+     - REJECTs applied after their slots were broadcast while stalled lanes
+       hold the builder back, so a taken REJECT drains its slot. The hits
+       of a drained slot must count neither as expired nor as truncated
+   * - ``reject_sweep_fire``
+     - One round per cycle offset, moving the REJECT of one slot across the
+       cycle in which that slot fires. Every round is checked against the
+       model, with the per-source counters accepted for a skip and for a
+       drain, and no rejected slot may reach a source
+   * - ``reject_sweep_start``
+     - The same sweep across the builder's start of the slot. Each round
+       must show taken or late in the stream, with counters 13 and 14 in
+       agreement, and must be late once the strobe that takes the end of
+       the header comes by ``a + 2``
+   * - ``reject_busy_run_tag``
+     - A REJECT of a tag refused as full into a busy run, which must be
+       unmatched (counter 15) and change no word of the stream
+   * - ``reject_lost_tag``
+     - A REJECT of a tag lost to a CRC error on its VALIDATE frame, which
+       must be unmatched
+   * - ``reject_sent_tag``
+     - REJECTs of a tag whose event has left, one while its slot is still
+       in the table and one after it is freed. Both must be late (counter
+       14)
+   * - ``reject_tag_twice``
+     - A tag held by two slots after a long busy run. The REJECT must take
+       the younger slot, and the older event must leave whole
+   * - ``reject_refused_tag``
+     - A tag whose second VALIDATE is refused as full while the older slot
+       with that tag waits. The REJECT must be unmatched, and the older
+       event must leave whole
+   * - ``reject_self_number``
+     - REJECTs whose tags equal the low bits of waiting self-validation and
+       slice numbers, with no VALIDATE of those tags placed. They must be
+       unmatched and leave the self-validation and slice events whole
+   * - ``reject_truncated``
+     - A rejected slot whose event would pass 255 hits, once skipped and
+       once drained. No truncation may be counted for it
+   * - ``reject_loss_words``
+     - A rejected slot whose windows overlap drop records. It must give no
+       loss word, while the drops still count as overflow
+   * - ``reject_with_runs``
+     - A rejected slot that collected busy, lost and no-epoch runs. Its
+       rejected run word must come first, followed by its own run words in
+       kind order
+   * - ``reject_epoch_switch``
+     - REJECTs of slots that claim old-epoch and new-epoch windows across a
+       switch that changes the lane count. A lane change must wait for the
+       next event with a header
+   * - ``reject_release``
+     - A REJECT of the slot that holds the old epoch's horizon. The release
+       may come as soon as the slot is skipped, and requests in the gap are
+       checked against the gap as the rejected slot moves it
+   * - ``reject_switch_end_of_epoch``
+     - A switch requested just before and just after the strobe that takes
+       the run word of a rejected slot at the end of the old epoch, whose
+       outcome must fit the release gap closing at that strobe
+   * - ``reject_ts_reset``
+     - REJECTs of slots placed before a timestamp reset and applied after
+       it. The hold ends must not move with the reset
+   * - ``reject_table_full``
+     - REJECTs while all 16 slots are in use and refusals pile up. Waiting
+       slots must be taken, refused tags unmatched, and the youngest
+       rejected slot must send the busy run it collected after its run word
+   * - ``reject_service_frame``
+     - A service frame that falls due while a slot rejected before its
+       broadcast is ready. The frame must wait behind the run word from
+       ``a + 3``, unless it is overdue
+   * - ``reject_crc_error``
+     - REJECT frames with CRC errors (counter 6, no effect on any slot),
+       and a REJECT inside an open REG_WRITE, which breaks it (counter 8)
+       and is then applied
+   * - ``reject_bad_bits``
+     - REJECT frames with payload bits 7:6 equal to 1, 2 and 3, each counted
+       as a bad opcode (counter 7) with no effect on any slot
+   * - ``l2_hold_write``
+     - L2_HOLD written between VALIDATEs on the line, during a shadow lock
+       and with bits 15:12 set. Each slot must wait for the value in force
+       at its placement, and a readback shows bits 15:12 as zero
+   * - ``fullload_reject``
+     - At full size, the stated load on two lanes with L2_HOLD at 1,667
+       ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
+       and beyond the hold. Every REJECT applied before its hold end must be
+       taken, the loss limit of ``fullload_2`` applies to the events that
+       leave whole, and the result line reports the latency with the hold
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
@@ -725,7 +835,15 @@ stream and from the model's placement of the event that the checker matched.
        triggerless), events sent over one to four lanes, and a truncated
        event
    * - ``cg_refusal``
-     - Run words with the full, lost and no-epoch reasons
+     - Run words with the full, lost, no-epoch and rejected reasons
+   * - ``cg_reject.cp_outcome``
+     - A REJECT taken, late and unmatched, as the checker resolved it
+   * - ``cg_reject.cp_when``
+     - A REJECT applied before its slot's ready tick, and one applied at or
+       after it that was taken and one that was late
+   * - ``cg_reject.cp_runs``, ``cp_two_slots``
+     - A rejected run word followed by the slot's own run words, and a
+       REJECT whose tag is held by two slots
    * - ``cg_counters``
      - A refused epoch switch and a refused register access, from the
        counters read out at the end
