@@ -78,11 +78,16 @@ and the readout queue are one design.
        builder
    * - ``mel_vt_slots``
      - 1
-     - Slot ring, slot payload, runs of refused numbers, nonempty capture
+     - Slot ring, slot payload and hold end, runs of refused numbers,
+       nonempty capture, started and rejected bits
    * - ``mel_vt_broadcast``
      - 1
-     - Completeness pipeline, broadcast pointer and register, spacing,
-       credits, ready slot toward the framer
+     - Completeness pipeline with the hold, broadcast pointer and register,
+       skip of rejected slots, spacing, credits, ready slot toward the framer
+   * - ``mel_vt_reject``
+     - 1
+     - Tag records, parallel tag lookup over the slots, youngest-match
+       encoder, registered result
    * - ``mel_vt_self``
      - 1
      - Strip-OR self-validations with hold-off
@@ -144,6 +149,9 @@ of the module named.
    * - Validation slots
      - 16
      - ``NUM_SLOTS``
+   * - Tag records
+     - 64
+     - ``mel_vt_reject``, one of NONE, PLACED and STARTED per tag
    * - Builder output FIFO
      - 4 words
      - ``mel_event_builder``
@@ -164,6 +172,10 @@ of the module named.
      - 5 cycles
      - ``DECODE_DELAY`` of ``mel_cmd_decoder``, from the tick of the last bit
        of a frame to the decoder outputs
+   * - Reject
+     - 2 cycles
+     - ``mel_vt_reject`` and ``mel_vt_slots``, from ``rej_o`` to the apply in
+       the slot ring
    * - Validation time
      - 3 cycles
      - ``mel_timebase``, phase added, compensation taken off, registered
@@ -254,8 +266,10 @@ Slots are broadcast strictly in slot order. The oldest slot not yet
 broadcast passes a four-stage pipeline that decides completeness, which for
 every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN``
 with the slot's own width (``W`` for a validation, the last tick of a slice
-less its first). It fires when it is complete, the spacing has run out and
-every source has a credit. Run-only slots are skipped. This pipeline, the
+less its first), and ``now`` at or past the slot's hold end. It fires when
+it is complete, the spacing has run out and every source has a credit.
+Run-only slots are skipped, and so are rejected slots (see Second-level
+reject). This pipeline, the
 broadcast pointer, the spacing counter, the credit counts and
 ``slot_ready`` sit in ``mel_vt_broadcast``. The table hands it the windows
 of every slot (``slot_win_t``), and it selects the slot at its own pointer.
@@ -386,7 +400,8 @@ The builder emits, per slot: header, then for each source with its
 ``nonempty`` bit set, in source order, its hit words and a loss word when
 that source's overflow or truncation count is not zero, then the trailer,
 then one run word for each valid run in kind order (VALIDATE, self, slice).
-A run-only slot produces its run words only. Hits past the 255th of an event
+A run-only slot produces its run words only, and a rejected slot is
+described under Second-level reject. Hits past the 255th of an event
 are popped and counted but not sent. ``sop`` marks the first word of a
 slot's output and ``eop`` the last one. ``lanes_valid`` and ``lanes_m1`` go
 with ``sop`` of a slot that has an event and give the lane count of the
@@ -429,6 +444,68 @@ because its registered slice length still holds its reset value, so a bank
 that is triggerless from reset starts with a full slice at tick zero. When
 its index becomes current the slicer starts at the switch tick, and when it
 is retired its last slice ends at ``X - 1``.
+
+Second-level reject
+-------------------
+
+A REJECT reaches the table as ``cmd_rej_t`` from the decoder, at the same
+delay after its frame as every other decoder output. The table looks the tag
+up in the cycle after the pulse, registers the result and applies it to the
+ring in the cycle after that. Command frames are 16 cycles apart, so no
+VALIDATE decision falls into the lookup cycle, and the table asserts that.
+
+``mel_vt_reject`` keeps a record per tag. A VALIDATE that takes a slot sets
+its tag to PLACED, ``slot_start_i`` of a VALIDATE slot that is not run-only
+sets STARTED, and a refusal of the tag (full or no epoch) or a lost report
+sets NONE. The PLACED state is our addition to the plan, where a 64-bit
+record of started tags alone would let a REJECT take an older slot when the
+host's latest use of the tag was refused. The lookup compares the tag with
+all 16 slots in parallel, qualified by used, not run-only and kind VALIDATE,
+and a priority encoder from the tail picks the youngest match. The match and
+the record state are registered together.
+
+The result is applied in ``mel_vt_slots``, in the same always block that
+sets the started bit on ``slot_start_i``, so the order between the builder
+taking a slot and a reject is settled in one place. A PLACED record whose
+slot is neither started nor being started in this cycle sets the slot's
+rejected bit (taken). Anything else with a PLACED or STARTED record is late,
+and a NONE record is unmatched. The three outcomes go to the monitor as
+one-cycle pulses in ``glb_evt_o`` (``reject_taken``, ``reject_late``,
+``reject_unmatched``). The rejected bit is cleared when the slot is written
+again, and the ring does nothing else with it.
+
+Each slot also stores its hold end, ``p + L2_HOLD`` for a VALIDATE placed in
+``p`` and ``p`` for every other kind, as a ``tsx_t`` with the payload, so it
+ages like every other stored time. The completeness test of
+``mel_vt_broadcast`` takes it as a third condition. The hold does not enter
+the horizon, since a slot that has not been broadcast keeps its windows
+there anyway.
+
+The broadcast unit alone decides what happens to a rejected slot. In the
+cycle in which the slot at its pointer would fire, it reads the live
+rejected bit of that slot from the ring, not a copy from its completeness
+pipeline. A rejected slot is skipped like a run-only slot, without waiting
+for completeness, hold, spacing or credits, and only the skip marks the
+slot's ``ne`` vector back and all zero in the ring, through a registered
+``skip`` output with the slot index. That also takes the slot out of the
+horizon. A slot rejected after its fire keeps its windows in the horizon
+until its ``ne`` vector is back, as every broadcast slot does.
+
+The builder reads the rejected bit from ``slot_info_t``, which the table
+freezes at ``slot_start`` and which includes a reject taken in the start
+cycle at the head. For a rejected slot it sends one run word (kind VALIDATE,
+reason bit 38, the tag as first number, count 1) with ``sop`` and no lane
+count. When the slot was broadcast, the builder then drains it. It visits
+every nonempty source as usual and pops the readout queue up to and
+including the slot's marker, but pushes no hit or loss word and counts no
+truncation. The slot's own run words follow in kind order, and the last
+word carries ``eop``.
+
+The design asserts that a started slot is never marked rejected, that a
+rejected slot is never broadcast, that the builder pushes no hit or loss
+word of a rejected slot, that a PLACED tag has an unstarted youngest holder
+and a STARTED tag has no unstarted holder, and that the lookup never meets a
+VALIDATE decision.
 
 Framer inputs
 -------------
