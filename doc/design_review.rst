@@ -494,7 +494,9 @@ is recorded in this table.
        queued. A REJECT of tag 5 then matched two slots.
      - Wrong event removed
      - The lookup takes the youngest match with a priority encoder from the
-       tail, which is the tag the host sent last.
+       tail, which is the tag the host sent last. The start of the older
+       slot leaves the tag's record as it is, so the younger slot stays
+       rejectable after the older one has started.
      - ``reject_tag_twice`` (a REJECT of a tag held by two slots after a
        long busy run) and ``reject_table_full`` (REJECTs while all 16 slots
        are in use).

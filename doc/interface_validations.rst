@@ -451,13 +451,19 @@ tags. Every record is NONE after reset and changes as follows:
      - Record of ``t``
    * - A VALIDATE with tag ``t`` takes a slot
      - PLACED
-   * - The builder starts a VALIDATE slot that holds tag ``t``
+   * - The builder starts a VALIDATE slot that holds tag ``t`` while the
+       record is PLACED and no other slot holds ``t``
      - STARTED
    * - A VALIDATE with tag ``t`` is refused (full or no epoch)
      - NONE
    * - Tag ``t`` is reported lost (one of the ``lost_cnt`` tags before a
        VALIDATE)
      - NONE
+
+The start changes the record only when the started slot holds the latest
+placement of ``t``. An older slot that holds the same tag from 64 tags
+earlier leaves the record as it is when it starts, so a younger slot that
+still waits keeps its tag PLACED, and a tag refused since stays NONE.
 
 A model knows every change to NONE and PLACED exactly, because they follow
 the VALIDATE decisions. Only the start of a slot is left to the block, within
@@ -542,8 +548,10 @@ that the builder has not reached, and the table fills up behind it. The host
 keeps sending, and its tags run on and wrap, so 64 tags later tag 5 comes
 again. When that VALIDATE takes a slot (a slot has just become free), a
 REJECT of tag 5 applied while both slots wait is taken by the new slot, and
-the older event leaves whole. When the second tag 5 is refused as full
+the older event leaves whole. It is also taken by the new slot after the
+older one has started, because that start does not change the record. When the second tag 5 is refused as full
 instead, the record of tag 5 becomes NONE, and a REJECT of tag 5 applied
 while the older slot waits is unmatched. It names the host's latest tag 5,
 which has no event, so the older slot keeps its event although it has not
-started.
+started. The record stays NONE when the older slot starts, so a later REJECT
+of tag 5 is unmatched too.
