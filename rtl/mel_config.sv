@@ -51,6 +51,7 @@ module mel_config
     ADDR_COMP_FOCAL    = 8'h03,
     ADDR_SVC_INTERVAL  = 8'h04,
     ADDR_SVC_MAX_DEFER = 8'h05,
+    ADDR_L2_HOLD       = 8'h06,
     ADDR_MASK_ADDR     = 8'h08,
     ADDR_MASK_DATA     = 8'h09,
     ADDR_MON_SEL       = 8'h0A,
@@ -161,6 +162,10 @@ module mel_config
         end
         ADDR_SVC_MAX_DEFER: begin
           cfg_next.glb.svc_max_defer = wdata;
+          write_ok = 1'b1;
+        end
+        ADDR_L2_HOLD: begin
+          cfg_next.glb.l2_hold = wdata[L2_HOLD_W-1:0];
           write_ok = 1'b1;
         end
         ADDR_MASK_ADDR, ADDR_MON_SEL: begin
@@ -286,6 +291,7 @@ module mel_config
       ADDR_COMP_FOCAL:    read_data = 16'(cfg.glb.comp_focal);
       ADDR_SVC_INTERVAL:  read_data = cfg.glb.svc_interval;
       ADDR_SVC_MAX_DEFER: read_data = cfg.glb.svc_max_defer;
+      ADDR_L2_HOLD:       read_data = 16'(cfg.glb.l2_hold);
       ADDR_MASK_ADDR: begin
         read_data[8+:SRC_W]         = mask_src_q;
         read_data[7]                = mask_bank_q;
@@ -483,6 +489,17 @@ module mel_config
   assert property (@(posedge clk) disable iff (!rst_n)
     cfg_o.bank[0].slice_len inside {[SLICE_MIN : SLICE_MAX]}
     && cfg_o.bank[1].slice_len inside {[SLICE_MIN : SLICE_MAX]});
+
+  a_l2_hold_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_L2_HOLD |-> write_ok);
+
+  a_l2_hold_readback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage1_q.valid && stage1_q.read && stage1_q.addr == ADDR_L2_HOLD |->
+      !stage1_q.invalid && stage1_q.data == 16'($past(
+      cfg_o.glb.l2_hold
+  )));
 
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
