@@ -1,6 +1,6 @@
 // Rate and error counters with periodic service frames
 //
-// Every source has four 24-bit saturating counters and the block has thirteen
+// Every source has four 24-bit saturating counters and the block has sixteen
 // global ones. At each service interval we capture one group of eight
 // sources (or the global set) into a shift register, clear those counters in
 // the same cycle, and send the head word and the 44-bit data words to the
@@ -35,7 +35,7 @@ module mel_monitor
   localparam int unsigned GROUP_SIZE = SVC_GROUP_SOURCES;
   localparam int unsigned NUM_GROUPS = (NUM_SRC + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned CNT_PER_SRC = 4;
-  localparam int unsigned NUM_GLB = 13;
+  localparam int unsigned NUM_GLB = 16;
   localparam int unsigned DATA_BITS = 44;
   localparam int unsigned GROUP_CNTS = GROUP_SIZE * CNT_PER_SRC;
   localparam int unsigned FULL_WORDS = (GROUP_CNTS * CNT_W + DATA_BITS - 1) / DATA_BITS;
@@ -201,6 +201,9 @@ module mel_monitor
     glb_inc[10] = INC_W'(refused_switch_q);
     glb_inc[11] = INC_W'(refused_write_q);
     glb_inc[12] = INC_W'(tmr_corr_q);
+    glb_inc[13] = INC_W'(glb_q.reject_taken);
+    glb_inc[14] = INC_W'(glb_q.reject_late);
+    glb_inc[15] = INC_W'(glb_q.reject_unmatched);
   end
 
   for (genvar k = 0; k < NUM_GLB; k++) begin : g_glb
@@ -250,7 +253,7 @@ module mel_monitor
           end
         end
       end
-      glb_value_q  <= (32'(sel_index) < NUM_GLB) ? glb_cnt_q[sel_index] : '0;
+      glb_value_q  <= glb_cnt_q[sel_index];
       sel_global_q <= sel_global;
       mon_value_o  <= sel_global_q ? glb_value_q : group_value;
     end
@@ -421,6 +424,11 @@ module mel_monitor
 
   a_build_idle :
   assert property (@(posedge clk) disable iff (!rst_n) build |-> !svc_valid_o);
+
+  a_reject_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {glb_evt_i.reject_taken, glb_evt_i.reject_late, glb_evt_i.reject_unmatched}
+  ));
 
   a_trunc_source :
   assert property (@(posedge clk) disable iff (!rst_n)
