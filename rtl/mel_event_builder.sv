@@ -3,6 +3,8 @@
 // We take the oldest slot from the validation table, send its header, then
 // drain the readout queue of every nonempty source in source order up to that
 // source's marker, and close with loss words, the trailer and the run words.
+// A slot rejected by the second-level trigger sends one Run word instead of
+// its header and drains its sources without sending or counting anything.
 // The queue heads come through a registered 72-way mux, so one source is
 // popped at most every other cycle.
 module mel_event_builder
@@ -32,9 +34,10 @@ module mel_event_builder
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_HEADER,
+    ST_REJECT,
     ST_FIRST,
     ST_SOURCE,
     ST_TRAILER,
@@ -67,6 +70,7 @@ module mel_event_builder
   logic                     any_overflow_q;
   logic   [            1:0] run_idx_q;
   logic                     sop_pending_q;
+  logic                     rejected_q;
 
   // Output FIFO
   out_t                     push_word;
@@ -151,6 +155,7 @@ module mel_event_builder
   loss_word_t    loss;
   trailer_word_t trailer;
   run_word_t     run_word;
+  run_word_t     reject_word;
 
   always_comb begin
     header                       = '0;
@@ -181,6 +186,13 @@ module mel_event_builder
     run_word.flags               = slot_i.runs[run_pick].flags;
     run_word.first               = slot_i.runs[run_pick].first;
     run_word.count               = slot_i.runs[run_pick].count;
+
+    reject_word                  = '0;
+    reject_word.wtype            = WT_RUN;
+    reject_word.kind             = KIND_VALIDATE;
+    reject_word.rejected         = 1'b1;
+    reject_word.first            = evt_num_q;
+    reject_word.count            = RUN_CNT_W'(1);
   end
 
   // Push selection
@@ -195,14 +207,21 @@ module mel_event_builder
         push_word.lanes_valid = 1'b1;
         push_word.lanes_m1    = lanes_q;
       end
+      ST_REJECT: begin
+        push           = room;
+        push_word.word = word_t'(reject_word);
+        push_word.sop  = 1'b1;
+        // The slot's own runs, if any, come after the drain
+        push_word.eop  = !run_any;
+      end
       ST_SOURCE: begin
-        if (pop) begin
+        if (pop && !rejected_q) begin
           push           = is_marker ? need_loss : under_cap;
           push_word.word = is_marker ? word_t'(loss) : mux_word_q.word;
         end
       end
       ST_TRAILER: begin
-        push           = room;
+        push           = room && !rejected_q;
         push_word.word = word_t'(trailer);
         push_word.eop  = !run_any;
       end
@@ -255,6 +274,7 @@ module mel_event_builder
       any_overflow_q <= 1'b0;
       run_idx_q      <= '0;
       sop_pending_q  <= 1'b0;
+      rejected_q     <= 1'b0;
     end else begin
       stale_q <= pop;
 
@@ -276,11 +296,18 @@ module mel_event_builder
             any_overflow_q <= 1'b0;
             run_idx_q      <= '0;
             sop_pending_q  <= slot_i.run_only;
-            state_q        <= slot_i.run_only ? ST_RUNS : ST_HEADER;
+            rejected_q     <= slot_i.rejected;
+            if (slot_i.run_only) begin
+              state_q <= ST_RUNS;
+            end else if (slot_i.rejected) begin
+              state_q <= ST_REJECT;
+            end else begin
+              state_q <= ST_HEADER;
+            end
           end
         end
 
-        ST_HEADER: begin
+        ST_HEADER, ST_REJECT: begin
           if (room) begin
             state_q <= ST_FIRST;
           end
@@ -298,17 +325,20 @@ module mel_event_builder
           end
         end
 
+        // A drained slot counts no hits and reports no truncation
         ST_SOURCE: begin
-          if (pop && !is_marker) begin
-            if (hits_matched_q != '1) begin
-              hits_matched_q <= hits_matched_q + 1'b1;
-            end
-            if (under_cap) begin
-              hits_sent_q <= hits_sent_q + 1'b1;
-            end else begin
-              any_trunc_q <= 1'b1;
-              if (trunc_cnt_q != '1) begin
-                trunc_cnt_q <= trunc_cnt_q + 1'b1;
+          if (!rejected_q) begin
+            if (pop && !is_marker) begin
+              if (hits_matched_q != '1) begin
+                hits_matched_q <= hits_matched_q + 1'b1;
+              end
+              if (under_cap) begin
+                hits_sent_q <= hits_sent_q + 1'b1;
+              end else begin
+                any_trunc_q <= 1'b1;
+                if (trunc_cnt_q != '1) begin
+                  trunc_cnt_q <= trunc_cnt_q + 1'b1;
+                end
               end
             end
           end
@@ -371,7 +401,10 @@ module mel_event_builder
   end
 
 `ifndef SYNTHESIS
-  logic in_slot_q;
+  logic       in_slot_q;
+  word_type_e push_type;
+
+  assign push_type = word_type_e'(push_word.word[WORD_W-1-:4]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,6 +430,21 @@ module mel_event_builder
 
   a_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> out_ready);
+
+  a_reject_only_validate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_start_o && slot_i.rejected |-> !slot_i.run_only && slot_i.kind == KIND_VALIDATE);
+
+  a_reject_no_hit_or_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rejected_q && (state_q == ST_SOURCE) |-> !push);
+
+  a_reject_only_run_words :
+  assert property (@(posedge clk) disable iff (!rst_n) rejected_q && push |-> push_type == WT_RUN);
+
+  a_reject_no_truncation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rejected_q && pop |-> trunc_cnt_q == '0 && hits_matched_q == '0);
 
   a_run_only_has_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
