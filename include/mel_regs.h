@@ -9,6 +9,7 @@
 #define MEL_REG_COMP_FOCAL       0x03u
 #define MEL_REG_SVC_INTERVAL     0x04u
 #define MEL_REG_SVC_MAX_DEFER    0x05u
+#define MEL_REG_L2_HOLD          0x06u
 #define MEL_REG_MASK_ADDR        0x08u
 #define MEL_REG_MASK_DATA        0x09u
 #define MEL_REG_MON_SEL          0x0Au
@@ -53,6 +54,7 @@
 
 /* Field masks of the RW registers */
 #define MEL_COMP_MASK            0x03FFu
+#define MEL_L2_HOLD_MASK         0x0FFFu
 #define MEL_LATENCY_MASK         0x0FFFu
 #define MEL_WINDOW_MASK          0x03FFu
 #define MEL_MODE_MASK            0x0003u
@@ -77,6 +79,7 @@
 #define MEL_RESET_COMP           0x0000u
 #define MEL_RESET_SVC_INTERVAL   0x0000u
 #define MEL_RESET_SVC_MAX_DEFER  0x1000u
+#define MEL_RESET_L2_HOLD        0x0000u
 #define MEL_RESET_LATENCY        0x0FFFu
 #define MEL_RESET_WINDOW         0x014Cu
 #define MEL_RESET_MODE           0x0000u
@@ -145,16 +148,28 @@
 #define MEL_GCNT_REFUSED_SWITCH  10u
 #define MEL_GCNT_REFUSED_ACCESS  11u
 #define MEL_GCNT_TMR             12u
-#define MEL_GCNT_COUNT           13u
+#define MEL_GCNT_REJECT_TAKEN    13u
+#define MEL_GCNT_REJECT_LATE     14u
+#define MEL_GCNT_REJECT_UNMATCHED 15u
+#define MEL_GCNT_COUNT           16u
 
 #define MEL_CNT_WIDTH            24u
 #define MEL_CNT_MAX              0xFFFFFFu
 
+/* REJECT command frame, tag in payload bits 5:0, bits 7:6 zero */
+#define MEL_OP_REJECT            6u
+#define MEL_REJECT_TAG_MASK      0x3Fu
+
 /* Output word types */
+#define MEL_WT_RUN               0x6u
 #define MEL_WT_SVC_HEAD          0x8u
 #define MEL_WT_SVC_DATA          0x9u
 #define MEL_WT_REG_READ          0xAu
 #define MEL_WORD_TYPE_SHIFT      44
+
+/* Run word */
+#define MEL_RUN_REJECTED_SHIFT   38
+#define MEL_RUN_REJECTED_MASK    0x1ull
 
 /* Service head word */
 #define MEL_SVC_GROUP_SHIFT      40
@@ -170,7 +185,7 @@
 #define MEL_SVC_DATA_BITS        44u
 #define MEL_SVC_DATA_MASK        0xFFFFFFFFFFFull
 #define MEL_SVC_WORDS_FULL_GROUP 18u
-#define MEL_SVC_WORDS_GLOBAL     8u
+#define MEL_SVC_WORDS_GLOBAL     9u
 
 /* Register-read word */
 #define MEL_RD_ADDR_SHIFT        32
