@@ -31,7 +31,7 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
 
 .PHONY: release-gap
-release-gap: $(BUILD)/mel_selftest
+release-gap: $(BUILD)/mel_selftest reject
 	@fail=0; for s in $(GAP_SCENARIOS); do \
 	  python3 ../tb/mel_stim.py $$s 1 > $(BUILD)/$$s.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 && \
@@ -47,6 +47,25 @@ release-gap: $(BUILD)/mel_selftest
 	python3 ../tb/mel_stim.py self_claim_released 1 > $(BUILD)/self_claim_released.stim && \
 	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim && \
 	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim --corrupt later_index || fail=1; \
+	exit $$fail
+
+# Second-level reject. Every scenario must pass with the stand-in starting
+# slots as soon as they are ready and 500 ticks later, each with and without
+# a 5,000-tick lane lag, and every reject corruption must fail for its own
+# reason. make checker-test reaches these through release-gap.
+REJECT_SCENARIOS = reject reject_twice reject_tags
+REJECT_CORRUPTIONS = reject_hit reject_tag reject_count reject_missing reject_event reject_counter
+
+.PHONY: reject
+reject: $(BUILD)/mel_selftest
+	@fail=0; for s in $(REJECT_SCENARIOS); do \
+	  for timing in "" "--start-delay 500" "--lag 5000" "--start-delay 500 --lag 5000"; do \
+	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
+	  done; \
+	done; \
+	for c in $(REJECT_CORRUPTIONS); do \
+	  $(BUILD)/mel_selftest scenario:reject --start-delay 500 --corrupt $$c || fail=1; \
+	done; \
 	exit $$fail
 
 $(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_model.h mel_model_int.h | $(BUILD)

@@ -9,7 +9,7 @@
 
 #define MAX_EVENT_WORDS 1024
 #define MAX_SAMPLES 200000
-#define NUM_GLOBAL 13
+#define NUM_GLOBAL MEL_NUM_GLOBAL
 #define GLOBAL_BASE (4 * MEL_NUM_SRC)
 #define NUM_COUNTERS (GLOBAL_BASE + NUM_GLOBAL)
 #define TMR_COUNTER (GLOBAL_BASE + 12)
@@ -79,7 +79,11 @@ static struct {
   int64_t *placed;
   int num_placed;
   int cap_placed;
-} c = {.exact = 1, .last_event_item = -1};
+
+  /* Tag of the rejected run word received last, until the next record */
+  int after_rejected;
+  long long rejects_at_snapshot;
+} c = {.exact = 1, .last_event_item = -1, .after_rejected = -1};
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -118,6 +122,8 @@ void mel_check_on_reset(void) {
   c.num_spans = 0;
   c.dropped_replies = 0;
   c.num_placed = 0;
+  c.after_rejected = -1;
+  c.rejects_at_snapshot = 0;
 }
 
 int mel_check_last_event_item(void) { return c.last_event_item; }
@@ -125,6 +131,8 @@ int mel_check_last_event_item(void) { return c.last_event_item; }
 static int field(uint64_t w, int hi, int lo) { return (int)((w >> lo) & ((1ULL << (hi - lo + 1)) - 1)); }
 
 static int number_mod(int kind) { return kind == 0 ? 64 : 65536; }
+
+static int next_unit(unit_t *u);
 
 /* Invariant 3 on the received stream alone, counting each gap once */
 static int check_number(int kind, int number) {
@@ -135,6 +143,14 @@ static int check_number(int kind, int number) {
   c.next_number[kind] = (number + 1) % number_mod(kind);
   if (!gap) return 0;
   if (kind == KIND_VALIDATE) c.stat[MEL_STAT_LOST_VALIDATIONS] += (number - want) & 63;
+  unit_t u;
+  if (kind == KIND_VALIDATE && next_unit(&u) && u.kind == kind && u.number == want && !u.run_flags) {
+    long long taken = mel_model_reject_before_ready(&mel_exp.items[u.item]);
+    if (taken >= 0)
+      return fail("kind %d number %d received, %d expected next (tag %d was taken by the REJECT applied at tick %lld "
+                  "before its slot could start, so its rejected run word must stand in its place)",
+                  kind, number, want, want, taken);
+  }
   return fail("kind %d number %d received, %d expected next", kind, number, want);
 }
 
@@ -365,6 +381,9 @@ static int check_event(void) {
     return fail("event kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
   if (u.run_flags) return fail("event %d received, expected in a run with reasons %x", number, u.run_flags);
   mel_item *it = &mel_exp.items[u.item];
+  char why[256];
+  if (it->kind == KIND_VALIDATE && mel_model_reject_shown(u.item, SHOWN_EVENT, why, sizeof(why)))
+    return fail("event %d: %s", number, why);
   if (it->gap_placed > 0) mel_model_gap_narrow(it->gap_placed - 1, INT64_MAX);
   consume_unit();
   c.last_event_item = u.item;
@@ -445,12 +464,38 @@ static int check_event(void) {
   return 0;
 }
 
+/*
+ * A rejected run word stands alone in place of the event of its slot, and
+ * settles the outcomes of the REJECTs of that slot
+ */
+static int check_rejected_run(uint64_t w) {
+  int kind = field(w, 43, 42);
+  int first = field(w, 31, 16);
+  int count = field(w, 15, 0);
+  if (field(w, 41, 39) || field(w, 37, 32) || kind != KIND_VALIDATE)
+    return fail("rejected run word %012llx with another reason, reserved bits or kind %d", (unsigned long long)w, kind);
+  unit_t u;
+  if (!next_unit(&u)) return fail("rejected run word of tag %d not expected (model has nothing final)", first);
+  mel_item *it = &mel_exp.items[u.item];
+  if (u.kind != KIND_VALIDATE || u.number != first || it->type != ITEM_EVENT)
+    return fail("rejected run word of tag %d received, kind %d number %d expected", first, u.kind, u.number);
+  if (count != 1) return fail("rejected run word of tag %d with count %d", first, count);
+  if (check_number(kind, first)) return 1;
+  char why[256];
+  if (mel_model_reject_shown(u.item, SHOWN_REJECTED, why, sizeof(why))) return fail("%s", why);
+  consume_unit();
+  c.after_rejected = first;
+  return 0;
+}
+
 static int check_run(uint64_t w) {
   int kind = field(w, 43, 42);
   int flags = field(w, 41, 39);
   int first = field(w, 31, 16);
   int count = field(w, 15, 0);
   c.stat[MEL_STAT_RUNS]++;
+  if (field(w, 38, 38)) return check_rejected_run(w);
+  c.after_rejected = -1;
   if (field(w, 38, 32)) return fail("run %012llx with reserved bits", (unsigned long long)w);
   if (!flags) return fail("run %d+%d without a reason", first, count);
   if (!count) return fail("run %d of length zero", first);
@@ -465,6 +510,10 @@ static int check_run(uint64_t w) {
     if (u.kind != kind || u.number != number)
       return fail("run kind %d number %d received, kind %d number %d expected", kind, number, u.kind, u.number);
     mel_item *expected = &mel_exp.items[u.item];
+    char why[256];
+    if (!u.run_flags && expected->kind == KIND_VALIDATE &&
+        mel_model_reject_shown(u.item, SHOWN_REFUSED, why, sizeof(why)))
+      return fail("%s", why);
     if (u.run_flags) {
       if ((u.run_flags & flags) != u.run_flags)
         return fail("run number %d reasons %x, expected %x", number, flags, u.run_flags);
@@ -557,7 +606,9 @@ static int check_reg(uint64_t w) {
         it->reg_word = w;
       }
     }
-    if (verdict != REPLY_DROPPED && w == it->reg_word) {
+    int in_span = it->reply_span > 0 && (w & ~0xFFFFULL) == (it->reg_word & ~0xFFFFULL) &&
+                  (int)((w - it->reg_word) & 0xFFFF) <= it->reply_span;
+    if (verdict != REPLY_DROPPED && (w == it->reg_word || in_span)) {
       it->received = 1;
       it->received_tick = mel_exp.now;
       c.reg_cursor++;
@@ -611,6 +662,7 @@ long long mel_check_next_wait(void) {
     if (it->type == ITEM_REG || !it->own_slot) continue;
     int64_t ready = it->type == ITEM_EVENT ? c.placed[i] + 4 : c.placed[i] + 1;
     if (it->type == ITEM_EVENT && mel_model_ready_latest(it) > ready) ready = mel_model_ready_latest(it);
+    if (it->type == ITEM_EVENT && it->reject_ready < ready) ready = it->reject_ready;
     if (ready > latest) latest = ready;
     if (!it->received) return latest + 2;
   }
@@ -619,14 +671,14 @@ long long mel_check_next_wait(void) {
 
 /* Service frames */
 static int svc_sources(int group, int words) {
-  if (group == 15) return words == 8 ? 0 : -1;
+  if (group == 15) return words == (24 * NUM_GLOBAL + 43) / 44 ? 0 : -1;
   for (int sources = 1; sources <= 8; sources++)
     if ((96 * sources + 43) / 44 == words) return sources;
   return -1;
 }
 
 static int svc_close(void) {
-  int counters = c.svc_group == 15 ? 13 : 4 * c.svc_sources;
+  int counters = c.svc_group == 15 ? NUM_GLOBAL : 4 * c.svc_sources;
   for (int bit = counters * 24; bit < c.svc_total * 44; bit++)
     if ((c.svc_bits[bit / 44] >> (bit % 44)) & 1) return fail("service frame %d: stream bit %d past the counters", c.svc_seq - 1, bit);
   return 0;
@@ -674,6 +726,7 @@ int mel_check_word(long long word) {
   switch (type) {
     case 0: return 0;
     case 1:
+      c.after_rejected = -1;
       c.in_event = 1;
       c.open_head = mel_exp.now;
       c.event[0] = w;
@@ -682,7 +735,11 @@ int mel_check_word(long long word) {
     case 6: return check_run(w);
     case 8: return check_svc_head(w);
     case 0xA: return check_reg(w);
-    default: return fail("word %012llx outside an event", (unsigned long long)w);
+    default:
+      if ((type == 2 || type == 3 || type == 4) && c.after_rejected >= 0)
+        return fail("hit or loss word %012llx after the rejected run word of tag %d", (unsigned long long)w,
+                    c.after_rejected);
+      return fail("word %012llx outside an event", (unsigned long long)w);
   }
 }
 
@@ -729,6 +786,16 @@ int mel_check_end(void) {
 int mel_check_stat(int which) {
   if (which < 0 || which >= MEL_STAT_COUNT) return 0;
   long long v = c.stat[which];
+  if (which == MEL_STAT_REJECTS_TAKEN) v = mel_model_reject_count(REJECT_TAKEN, 0);
+  if (which == MEL_STAT_REJECTS_LATE) v = mel_model_reject_count(REJECT_LATE, 0);
+  if (which == MEL_STAT_REJECTS_UNMATCHED) v = mel_model_reject_count(REJECT_UNMATCHED, 0);
+  if (which == MEL_STAT_REJECTS_OPEN)
+    v = mel_exp.num_rejects - mel_model_reject_count(REJECT_TAKEN, 0) - mel_model_reject_count(REJECT_LATE, 0) -
+        mel_model_reject_count(REJECT_UNMATCHED, 0);
+  if (which == MEL_STAT_REJECTS_BEFORE_READY) {
+    v = 0;
+    for (int i = 0; i < mel_exp.num_rejects; i++) v += mel_exp.rejects[i].before_ready;
+  }
   return v > 0x7FFFFFFF ? 0x7FFFFFFF : (int)v;
 }
 
@@ -749,6 +816,7 @@ static long long model_counter(int index) {
 
 void mel_check_counter_snapshot(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) c.counter_low[i] = model_counter(i) - mel_model_counter_behind(i);
+  c.rejects_at_snapshot = mel_exp.num_rejects;
   c.snapshot_taken = 1;
 }
 
@@ -761,14 +829,29 @@ static const char *counter_name(int index, char *buf, size_t size) {
   return buf;
 }
 
+/* Slack of a counter that comes from REJECTs, named in a failure */
+static void slack_note(int index, char *note, size_t size) {
+  note[0] = 0;
+  if (index < GLOBAL_BASE && index % 4 == 2 && mel_exp.skip_slack[index / 4])
+    snprintf(note, size, " (%lld of them hits that only rejected slots claimed, expired if skipped, not if drained)",
+             mel_exp.skip_slack[index / 4]);
+  if (index >= GLOBAL_BASE + 13) {
+    long long open = mel_exp.num_rejects - mel_model_reject_count(REJECT_TAKEN, 0) -
+                     mel_model_reject_count(REJECT_LATE, 0) - mel_model_reject_count(REJECT_UNMATCHED, 0);
+    if (open) snprintf(note, size, " (%lld REJECT outcomes that the stream left open)", open);
+  }
+}
+
 static int counter_range(int index, long long reported, long long low, long long high) {
   char name[48];
+  char note[160];
   if (reported >= low && reported <= high) return 0;
+  slack_note(index, note, sizeof(note));
   if (low == high)
-    return fail("%s reported %lld in service frames, model counts %lld", counter_name(index, name, sizeof(name)),
-                reported, high);
-  return fail("%s reported %lld in service frames, model counts %lld to %lld", counter_name(index, name, sizeof(name)),
-              reported, low, high);
+    return fail("%s reported %lld in service frames, model counts %lld%s", counter_name(index, name, sizeof(name)),
+                reported, high, note);
+  return fail("%s reported %lld in service frames, model counts %lld to %lld%s",
+              counter_name(index, name, sizeof(name)), reported, low, high, note);
 }
 
 /*
@@ -799,7 +882,7 @@ static int check_source(int src, int final_check) {
     bad = fail("source %d accepted %lld and overflow %lld in service frames, model counts %lld hits in all", src, r[0],
                r[1], high[0] + high[1]);
   bad |= counter_range(4 * src, r[0], low[0] - slack, high[0] + slack);
-  bad |= counter_range(4 * src + 2, r[2], low[2] - slack, high[2] + slack);
+  bad |= counter_range(4 * src + 2, r[2], low[2] - slack, high[2] + slack + mel_exp.skip_slack[src]);
   bad |= counter_range(4 * src + 3, r[3], low[3] - c.truncation_slack[src], high[3]);
   return bad;
 }
@@ -835,6 +918,13 @@ int mel_check_counters(int final_check) {
                      (index == REFUSED_ACCESS_COUNTER && !final_check ? unanswered : 0);
     bad |= counter_range(index, c.counter_sum[index], final_check ? c.counter_low[index] : 0, high);
   }
+
+  /* Every REJECT applied has exactly one outcome */
+  long long outcomes = c.counter_sum[GLOBAL_BASE + 13] + c.counter_sum[GLOBAL_BASE + 14] + c.counter_sum[GLOBAL_BASE + 15];
+  long long applied_low = final_check ? c.rejects_at_snapshot : 0;
+  if (outcomes < applied_low || outcomes > mel_exp.num_rejects)
+    bad |= fail("global counters 13 to 15 report %lld REJECT outcomes in service frames, %lld to %d REJECTs applied",
+                outcomes, applied_low, mel_exp.num_rejects);
   if (bad && final_check) append_figures();
   return bad;
 }

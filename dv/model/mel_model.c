@@ -1,5 +1,6 @@
 /* Melodica-ROC transaction-level reference model */
 #include <stdint.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -16,6 +17,8 @@
 #define UNLOCK_ERRORS 4
 #define DECODE_DELAY 5
 #define TIMEBASE_DELAY 3
+#define REJECT_APPLY 7
+#define L2_HOLD_MASK 0xFFF
 #define HORIZON_MARGIN 32
 /* The horizon bounds a future VALIDATE with the largest compensation, not the registers */
 #define HORIZON_COMP 1023
@@ -90,7 +93,7 @@ typedef struct {
   int64_t line_tick;
 } mel_action;
 
-enum { ACT_CMD, ACT_WRITE_APPLY, ACT_LOCK, ACT_UNLOCK, ACT_VALREQ, ACT_TOGGLE };
+enum { ACT_CMD, ACT_WRITE_APPLY, ACT_LOCK, ACT_UNLOCK, ACT_VALREQ, ACT_TOGGLE, ACT_REJECT };
 enum { CMD_VALIDATE, CMD_TS_RESET, CMD_SWITCH, CMD_WRITE, CMD_READ };
 
 static struct {
@@ -117,6 +120,7 @@ static struct {
   /* registers and banks */
   int comp_gamma;
   int comp_focal;
+  int l2_hold;
   int svc_interval;
   int svc_max_defer;
   int mask_addr;
@@ -145,6 +149,10 @@ static struct {
   /* validations */
   int self_counter;
   int slice_counter;
+
+  /* Tag records: the item of the latest placement plus one, 0 for NONE */
+  int tag_item[64];
+
   int64_t holdoff_until;
   mel_request *requests;
   int num_requests;
@@ -186,6 +194,12 @@ static struct {
     int outcome;
   } undecided;
 } m;
+
+/* The self-test's stand-in block, kept across resets */
+static struct {
+  int start_delay;
+  int lag;
+} stand_in;
 
 #define GAP_WRITES 64
 #define GAP_HITS 4096
@@ -261,6 +275,9 @@ static mel_item *new_item(int type) {
   mel_item *it = &mel_exp.items[mel_exp.num_items++];
   memset(it, 0, sizeof(*it));
   it->type = type;
+  it->placed_tick = mel_exp.now;
+  it->hold_end = mel_exp.now;
+  it->reject_ready = NEVER;
   return it;
 }
 
@@ -300,8 +317,10 @@ static void free_state(void) {
   for (int i = 0; i < mel_exp.num_items; i++) {
     free(mel_exp.items[i].hits);
     free(mel_exp.items[i].maybe);
+    free(mel_exp.items[i].skip_hits);
   }
   free(mel_exp.items);
+  free(mel_exp.rejects);
   free(mel_exp.epochs);
   free(m.requests);
   free(m.actions);
@@ -338,7 +357,7 @@ static int64_t local_tick(long long tick) {
 
 /* Registers */
 static int reg_mapped(int addr) {
-  return addr <= 0x05 || (addr >= 0x08 && addr <= 0x0C) || (addr >= 0x10 && addr <= 0x1F);
+  return addr <= 0x06 || (addr >= 0x08 && addr <= 0x0C) || (addr >= 0x10 && addr <= 0x1F);
 }
 
 static int bank_field(const mel_bank *b, int field) {
@@ -375,10 +394,13 @@ static int src_present(int src) {
   return (src < MEL_NUM_DC_MAX && src < m.num_dc) || (src >= 64 && src < 64 + m.num_sg);
 }
 
+static long long reject_counted(int counter, int64_t n, int *open);
+
 static long long counter_value(int sel) {
   if (sel & 0x200) {
     int idx = sel & 0xF;
-    return idx < 13 ? mel_exp.global_count[idx] : 0;
+    if (idx >= 13) return reject_counted(idx, mel_exp.now, NULL);
+    return mel_exp.global_count[idx];
   }
   int src = (sel >> 2) & 0x7F;
   if (!src_present(src)) return 0;
@@ -521,6 +543,8 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     data = m.svc_interval;
   } else if (addr == 0x05) {
     data = m.svc_max_defer;
+  } else if (addr == 0x06) {
+    data = m.l2_hold;
   } else if (addr == 0x08) {
     data = m.mask_addr;
   } else if (addr == 0x09) {
@@ -542,9 +566,12 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   } else {
     data = bank_field(&m.bank[next.idx], addr - 0x18);
   }
+  int span = 0;
+  if (addr == 0x0B && (m.mon_sel & 0x200) && (m.mon_sel & 0xF) >= 13) reject_counted(m.mon_sel & 0xF, n, &span);
   mel_item *it = new_item(ITEM_REG);
   uint64_t head = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16);
   it->reg_word = head | (uint64_t)(invalid ? 0 : data);
+  it->reply_span = span;
   it->line_tick = line_tick;
   it->read_tick = n;
   it->final = 1;
@@ -553,7 +580,7 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
 
 static void reg_write(int64_t n, int addr, int data) {
   int epoch_field = (addr >= 0x10 && addr <= 0x17) || addr == 0x09;
-  int writable = addr == 0x02 || addr == 0x03 || addr == 0x04 || addr == 0x05 || addr == 0x08 ||
+  int writable = addr == 0x02 || addr == 0x03 || addr == 0x04 || addr == 0x05 || addr == 0x06 || addr == 0x08 ||
                  addr == 0x09 || addr == 0x0A || (addr >= 0x10 && addr <= 0x17);
   if (writable && epoch_field && m.lock && gap_applies(m.epoch_of_idx[!m.cur_idx]) && gap_held(n) < 0) {
     gap_write(n, addr, data, WRITE_PENDING);
@@ -573,6 +600,7 @@ static void reg_write_apply(int addr, int data) {
     case 0x03: m.comp_focal = data & 0x3FF; break;
     case 0x04: m.svc_interval = data & 0xFFFF; break;
     case 0x05: m.svc_max_defer = data & 0xFFFF; break;
+    case 0x06: m.l2_hold = data & L2_HOLD_MASK; break;
     case 0x08: m.mask_addr = data & 0x7F8F; break;
     case 0x0A: m.mon_sel = data & 0x3FF; break;
     case 0x09: {
@@ -616,12 +644,26 @@ static int64_t release_bound(int id, int64_t first_new) {
  * slot's event, so under an output backlog the model refuses what the chip
  * surely refuses. A request in between is decided as refused.
  */
+/* A rejected slot has no trailer and holds the gap until the last of its own run words */
+static int slot_left(int index) {
+  const mel_item *it = &mel_exp.items[index];
+  if (!it->received) return 0;
+  if (it->shown != SHOWN_REJECTED) return 1;
+  for (int i = index + 1; i < mel_exp.num_items; i++) {
+    const mel_item *next = &mel_exp.items[i];
+    if (next->type == ITEM_REG) continue;
+    if (next->type != ITEM_RUN || !next->joined) return 1;
+    if (!next->received) return 0;
+  }
+  return 1;
+}
+
 static int claims_pending(int id) {
   mel_epoch *e = epoch_at(id);
   int first = mel_check_last_event_item();
   for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type != ITEM_EVENT || it->received) continue;
+    if (it->type != ITEM_EVENT || slot_left(i)) continue;
     for (int c = 0; c < it->num_claims; c++)
       if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick) return 1;
   }
@@ -774,6 +816,7 @@ static void gap_write(int64_t n, int addr, int data, int state) {
 long long mel_model_counter_behind(int index) {
   int global = index - 4 * MEL_NUM_SRC;
   long long count = 0;
+  if (index >= 0 && index < 4 * MEL_NUM_SRC && index % 4 == 3) return mel_exp.open_truncated[index / 4];
   if (global == 3 || global == 4)
     for (int i = 0; i < gap.num_hits; i++) count += gap.hits[i].counter == global;
   if (global == 0)
@@ -825,6 +868,7 @@ static int claim_dropped(const mel_claim *claim, int64_t tick) {
 }
 
 static int slot_complete(const mel_item *it, int64_t tick) {
+  if (tick < it->hold_end) return 0;
   for (int c = 0; c < it->num_claims; c++)
     if (!claim_dropped(&it->claim[c], tick) && tick < claim_ready(&it->claim[c])) return 0;
   return 1;
@@ -839,7 +883,8 @@ int64_t mel_model_ready_latest(const mel_item *it) {
     if (released != NEVER && released + 4 < ready) ready = released + 4;
     if (ready > latest) latest = ready;
   }
-  return latest;
+  if (it->hold_end > it->placed_tick && it->hold_end > latest) latest = it->hold_end;
+  return it->reject_ready < latest ? it->reject_ready : latest;
 }
 
 static void release_epoch(int id, int64_t tick) {
@@ -1362,6 +1407,7 @@ static int claim_held(int id, int64_t tick) {
 
 static void place(mel_request *r, int64_t tick) {
   if (r->kind == KIND_VALIDATE && r->lost_only) {
+    for (int i = 1; i <= r->lost; i++) m.tag_item[(r->tag - i) & 63] = 0;
     mel_exp.global_count[2] += r->lost;
     add_run(KIND_VALIDATE, RUN_LOST, (r->tag - r->lost) & 63, r->lost, r->line_tick);
     return;
@@ -1398,12 +1444,17 @@ static void place(mel_request *r, int64_t tick) {
     ids[num++] = id;
   }
   int evt = r->kind == KIND_VALIDATE ? r->tag : (m.self_counter++ & 0xFFFF);
+  if (r->kind == KIND_VALIDATE) m.tag_item[evt & 63] = 0;
   if (num == 0) {
     add_run(r->kind, RUN_NO_EPOCH, evt, 1, r->line_tick);
     return;
   }
   if (table_full(tick, r->kind, evt, r->line_tick, &may_refuse)) return;
   mel_item *it = new_item(ITEM_EVENT);
+  if (r->kind == KIND_VALIDATE) {
+    m.tag_item[evt & 63] = mel_exp.num_items;
+    it->hold_end = tick + m.l2_hold;
+  }
   it->own_slot = 1;
   it->may_refuse = may_refuse;
   if (maybe_released && num == 1) it->gap_placed = tick;
@@ -1432,6 +1483,7 @@ static void place(mel_request *r, int64_t tick) {
     mel_epoch *e = epoch_at(ids[i]);
     make_claim(it, ids[i], r->v_abs - e->cfg.latency - e->cfg.window, e->cfg.window);
   }
+  if (it->hold_end > it->placed_tick && it->hold_end > it->ready_tick) it->ready_tick = it->hold_end;
   mel_exp.global_count[0]++;
 }
 
@@ -1556,7 +1608,12 @@ static void frame_done(int64_t k, int frame) {
       m.open_data = 0;
       break;
     case 5: schedule(k + DECODE_DELAY, ACT_CMD, CMD_READ, payload, 0, k); break;
-    case 6: mel_exp.global_count[7]++; break;
+    case 6:
+      if (payload & 0xC0)
+        mel_exp.global_count[7]++;
+      else
+        schedule(k + REJECT_APPLY, ACT_REJECT, payload & 0x3F, 0, 0, k);
+      break;
     default:
       if (!m.open_op) {
         mel_exp.global_count[7]++;
@@ -1699,6 +1756,263 @@ static void validate_request(int64_t n, int fields, int64_t k) {
   add_request(&r);
 }
 
+/* Second-level reject */
+static int outcome_count(int allowed) { return (allowed & 1) + ((allowed >> 1) & 1) + ((allowed >> 2) & 1); }
+
+static int outcome_counter(int outcome) {
+  return outcome == REJECT_TAKEN ? 13 : outcome == REJECT_LATE ? 14 : 15;
+}
+
+/* A REJECT counts once its outcome is the only one left */
+static void reject_set(int index, int allowed) {
+  mel_reject *r = &mel_exp.rejects[index];
+  if (outcome_count(r->allowed) == 1) mel_exp.global_count[outcome_counter(r->allowed)]--;
+  r->allowed = allowed;
+  if (outcome_count(allowed) == 1) mel_exp.global_count[outcome_counter(allowed)]++;
+}
+
+long long mel_model_reject_count(int outcome, int open) {
+  long long count = 0;
+  for (int i = 0; i < mel_exp.num_rejects; i++) {
+    int allowed = mel_exp.rejects[i].allowed;
+    if (open ? (allowed & outcome) && outcome_count(allowed) > 1 : allowed == outcome) count++;
+  }
+  return count;
+}
+
+/*
+ * What a MON_DATA_LO read in cycle n sees of counter 13, 14 or 15. An
+ * outcome stands in its counter from a + 3. Outcomes still open widen the
+ * reply by open.
+ */
+static long long reject_counted(int counter, int64_t n, int *open) {
+  int outcome = counter == 13 ? REJECT_TAKEN : counter == 14 ? REJECT_LATE : counter == 15 ? REJECT_UNMATCHED : 0;
+  long long count = 0;
+  if (open) *open = 0;
+  for (int i = 0; outcome && i < mel_exp.num_rejects; i++) {
+    const mel_reject *r = &mel_exp.rejects[i];
+    if (r->apply + 3 > n || !(r->allowed & outcome)) continue;
+    if (r->allowed == outcome)
+      count++;
+    else if (open)
+      (*open)++;
+  }
+  return count;
+}
+
+/* Ready tick of a slot as the model knows it by tick a, a + 1 when it is not complete yet */
+static int64_t ready_by(const mel_item *it, int64_t a) {
+  if (it->type != ITEM_EVENT) return it->placed_tick + 1;
+  if (it->reject_ready != NEVER) return it->reject_ready;
+  if (!it->final) return slot_complete(it, a) ? a : a + 1;
+  return it->ready_tick > it->placed_tick + 4 ? it->ready_tick : it->placed_tick + 4;
+}
+
+/*
+ * The builder starts slots in order and none before it is ready, so a slot
+ * cannot start before the latest ready tick of it and every older slot.
+ * Slots that the block may have refused are left out.
+ */
+static int64_t start_bound(int index, int64_t a) {
+  int64_t bound = ready_by(&mel_exp.items[index], a);
+  for (int i = index - 1; i >= 0; i--) {
+    const mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_REG) continue;
+    if (it->received) break;
+    if (!it->own_slot || it->may_refuse || it->gap_placed > 0) continue;
+    int64_t ready = ready_by(it, a);
+    if (ready > bound) bound = ready;
+  }
+  return bound;
+}
+
+static void truncations(const mel_item *it, int per_source[MEL_NUM_SRC]) {
+  memset(per_source, 0, sizeof(int) * MEL_NUM_SRC);
+  for (int i = MEL_HIT_CAP; i < it->num_hits; i++) per_source[it->hits[i].src]++;
+}
+
+/*
+ * A slot taken after it was complete may have been skipped, and then its
+ * hits that no other event holds expire. The model keeps them claimed, as
+ * for a drain, and counts them as slack on per-source counter 2. Its
+ * truncations are open as well until the stream shows the outcome.
+ */
+static void open_slot(mel_item *it) {
+  int index = (int)(it - mel_exp.items);
+  int trunc[MEL_NUM_SRC];
+  if (it->skip_hits || it->skipped) return;
+  it->skip_hits = calloc(MEL_NUM_SRC, sizeof(int));
+  if (!it->skip_hits) abort();
+  for (int h = 0; h < it->num_hits; h++) {
+    int held = 0;
+    for (int j = index - 64 > 0 ? index - 64 : 0; j < mel_exp.num_items && j <= index + 64 && !held; j++) {
+      const mel_item *other = &mel_exp.items[j];
+      if (j == index || other->type != ITEM_EVENT || other->skipped) continue;
+      for (int k = 0; k < other->num_hits && !held; k++)
+        held = other->hits[k].src == it->hits[h].src && other->hits[k].word == it->hits[h].word;
+    }
+    if (!held) it->skip_hits[it->hits[h].src]++;
+  }
+  truncations(it, trunc);
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    mel_exp.skip_slack[s] += it->skip_hits[s];
+    mel_exp.open_truncated[s] += trunc[s];
+  }
+}
+
+static void close_slot(mel_item *it, int keep_skip, int truncated) {
+  int trunc[MEL_NUM_SRC];
+  if (!it->skip_hits) return;
+  truncations(it, trunc);
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    if (!keep_skip) mel_exp.skip_slack[s] -= it->skip_hits[s];
+    mel_exp.open_truncated[s] -= trunc[s];
+    if (!truncated) m.src_count[s][3] -= trunc[s];
+  }
+  free(it->skip_hits);
+  it->skip_hits = NULL;
+  it->skipped = keep_skip;
+}
+
+/* Rejected before it was complete, so it is skipped and claims no hit */
+static void finalize_rejected(mel_item *it, int64_t a) {
+  it->reject_ready = a + 1;
+  it->ready_tick = a + 1;
+  it->skipped = 1;
+  it->final = 1;
+}
+
+static void reject_apply(int64_t a, int tag) {
+  mel_exp.rejects = grow(mel_exp.rejects, &mel_exp.cap_rejects, mel_exp.num_rejects + 1, sizeof(mel_reject));
+  int index = mel_exp.num_rejects++;
+  mel_reject *r = &mel_exp.rejects[index];
+  memset(r, 0, sizeof(*r));
+  r->apply = a;
+  r->tag = tag;
+  r->item = m.tag_item[tag & 63] - 1;
+  if (r->item < 0) {
+    reject_set(index, REJECT_UNMATCHED);
+    return;
+  }
+
+  mel_item *it = &mel_exp.items[r->item];
+  if (it->reject_last)
+    mel_exp.rejects[it->reject_last - 1].next = index + 1;
+  else
+    it->reject_first = index + 1;
+  it->reject_last = index + 1;
+  if (it->shown == SHOWN_REFUSED) {
+    reject_set(index, REJECT_UNMATCHED);
+    return;
+  }
+  if (it->shown != SHOWN_NONE) {
+    reject_set(index, REJECT_LATE);
+    return;
+  }
+
+  int allowed = it->may_refuse || it->gap_placed > 0 ? REJECT_UNMATCHED : 0;
+  if (a < start_bound(r->item, a)) {
+    allowed |= REJECT_TAKEN;
+    r->before_ready = 1;
+    if (!it->final) finalize_rejected(it, a);
+  } else {
+    allowed |= REJECT_TAKEN | REJECT_LATE;
+  }
+  if (it->final && !it->skipped) open_slot(it);
+  reject_set(index, allowed);
+}
+
+int64_t mel_model_reject_before_ready(const mel_item *it) {
+  for (int i = it->reject_first; i; i = mel_exp.rejects[i - 1].next) {
+    const mel_reject *r = &mel_exp.rejects[i - 1];
+    if (r->before_ready && !(r->allowed & REJECT_LATE)) return r->apply;
+  }
+  return -1;
+}
+
+/*
+ * The outcomes of a slot that arrived as a rejected run word are taken for
+ * a first stretch of its REJECTs and late after it, since a slot that has
+ * started stays started. A REJECT applied no more than two ticks before the
+ * word arrived is late.
+ */
+int mel_model_reject_shown(int index, int shown, char *why, size_t size) {
+  mel_item *it = &mel_exp.items[index];
+  int64_t now = mel_exp.now;
+  it->shown = shown;
+  if (shown == SHOWN_REFUSED || shown == SHOWN_EVENT) {
+    int outcome = shown == SHOWN_EVENT ? REJECT_LATE : REJECT_UNMATCHED;
+    for (int i = it->reject_first; i; i = mel_exp.rejects[i - 1].next) {
+      mel_reject *r = &mel_exp.rejects[i - 1];
+      if (!(r->allowed & outcome) && shown == SHOWN_EVENT) {
+        snprintf(why, size, "tag %d arrived as an event, but the REJECT applied at tick %lld took it before its slot could start",
+                 r->tag, (long long)r->apply);
+        return 1;
+      }
+      reject_set(i - 1, outcome);
+    }
+    close_slot(it, 0, 1);
+    return 0;
+  }
+
+  int count = 0;
+  for (int i = it->reject_first; i; i = mel_exp.rejects[i - 1].next) count++;
+  int *allow = calloc((size_t)count + 1, sizeof(int));
+  int *reject = calloc((size_t)count + 1, sizeof(int));
+  if (!allow || !reject) abort();
+  count = 0;
+  for (int i = it->reject_first; i; i = mel_exp.rejects[i - 1].next) {
+    const mel_reject *r = &mel_exp.rejects[i - 1];
+    allow[count] = r->allowed & (REJECT_TAKEN | REJECT_LATE);
+    if (!r->before_ready && r->apply + 2 >= now) allow[count] &= ~REJECT_TAKEN;
+    reject[count++] = i - 1;
+  }
+
+  /* Taken for the first split REJECTs, late for the rest */
+  int first_split = 0;
+  int last_split = 0;
+  for (int split = 1; split <= count; split++) {
+    int fits = 1;
+    for (int i = 0; i < count && fits; i++) fits = (allow[i] & (i < split ? REJECT_TAKEN : REJECT_LATE)) != 0;
+    if (!fits) continue;
+    if (!first_split) first_split = split;
+    last_split = split;
+  }
+  if (!first_split) {
+    if (count == 0)
+      snprintf(why, size, "rejected run word of tag %d, but no REJECT of that tag was applied to its slot", it->evt_num);
+    else
+      snprintf(why, size,
+               "rejected run word of tag %d at tick %lld, but its slot had started before every REJECT of it (the "
+               "latest applied at tick %lld)",
+               it->evt_num, (long long)now, (long long)mel_exp.rejects[reject[count - 1]].apply);
+    free(allow);
+    free(reject);
+    return 1;
+  }
+  for (int i = 0; i < count; i++)
+    reject_set(reject[i], i < first_split ? REJECT_TAKEN : i >= last_split ? REJECT_LATE : REJECT_TAKEN | REJECT_LATE);
+  free(allow);
+  free(reject);
+  close_slot(it, 1, 0);
+  return 0;
+}
+
+void mel_model_stand_in(int start_delay, int lag) {
+  stand_in.start_delay = start_delay;
+  stand_in.lag = lag;
+}
+
+/* The stand-in takes a REJECT that came before it started the slot and that the checker cannot see as late */
+static int stand_in_takes(const mel_item *it) {
+  for (int i = it->reject_first; i; i = mel_exp.rejects[i - 1].next) {
+    const mel_reject *r = &mel_exp.rejects[i - 1];
+    if (!(r->allowed & REJECT_TAKEN)) continue;
+    if (r->before_ready || r->apply + 3 <= mel_exp.now + stand_in.lag) return 1;
+  }
+  return 0;
+}
+
 /* Tick loop */
 static void run_actions(int64_t tick) {
   /*
@@ -1719,6 +2033,7 @@ static void run_actions(int64_t tick) {
         case ACT_LOCK: m.lock = 1; break;
         case ACT_UNLOCK: m.lock = 0; break;
         case ACT_VALREQ: validate_request(tick, act.a, act.line_tick); break;
+        case ACT_REJECT: reject_apply(tick, act.a); break;
         default: start_epoch(tick, act.a); break;
       }
       i = 0;
@@ -1839,7 +2154,7 @@ void mel_model_advance(long long tick) { advance_to(local_tick(tick)); }
 long long mel_model_counter(int index) {
   if (index >= 4 * MEL_NUM_SRC) {
     int global = index - 4 * MEL_NUM_SRC;
-    return global < 13 ? mel_exp.global_count[global] : 0;
+    return global < MEL_NUM_GLOBAL ? mel_exp.global_count[global] : 0;
   }
   if (index < 0 || !src_present(index / 4)) return 0;
   return m.src_count[index / 4][index % 4];
@@ -1855,6 +2170,9 @@ long long mel_model_counter_ahead(int index) {
   int src = index / 4;
   if (m.undecided.active && m.undecided.outcome == OUTCOME_UNSEEN && index == 4 * MEL_NUM_SRC + 10) return 1;
   if (index == 4 * MEL_NUM_SRC + 5) return gap.num_hits;
+  if (index >= 4 * MEL_NUM_SRC + 13 && index < 4 * MEL_NUM_SRC + MEL_NUM_GLOBAL)
+    return mel_model_reject_count(index == 4 * MEL_NUM_SRC + 13 ? REJECT_TAKEN : index == 4 * MEL_NUM_SRC + 14 ? REJECT_LATE : REJECT_UNMATCHED, 1);
+  if (index >= 0 && index < 4 * MEL_NUM_SRC && index % 4 == 2 && src_present(src)) return mel_exp.skip_slack[src];
   if (index == 4 * MEL_NUM_SRC + 11) {
     int pending = 0;
     for (int i = 0; i < gap.num_writes; i++) pending += gap.writes[i].state == WRITE_PENDING;
@@ -1914,8 +2232,19 @@ int mel_model_next_word(long long *word) {
   while (m.export_item < mel_exp.num_items) {
     mel_item *it = &mel_exp.items[m.export_item];
     if (!it->final) return 0;
+    if (it->type == ITEM_EVENT && m.export_word == 0 && !it->start_tick) {
+      int64_t ready = it->ready_tick > it->placed_tick + 4 ? it->ready_tick : it->placed_tick + 4;
+      if (it->reject_ready < ready) ready = it->reject_ready;
+      if (stand_in.start_delay && mel_exp.now < ready + stand_in.start_delay) return 0;
+      it->start_tick = mel_exp.now;
+      it->sent_rejected = stand_in_takes(it);
+    }
     uint64_t words[600];
-    int n = mel_model_item_words(it, words, 600);
+    int n = 1;
+    if (it->sent_rejected)
+      words[0] = (0x6ULL << 44) | (1ULL << 38) | ((uint64_t)it->evt_num << 16) | 1;
+    else
+      n = mel_model_item_words(it, words, 600);
     if (m.export_word < n && m.export_word < 600) {
       *word = (long long)words[m.export_word++];
       return 1;

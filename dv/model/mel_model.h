@@ -24,7 +24,7 @@ void mel_model_finish(void);
 /*
  * Monitor counter as the model counts it now: index 4 * source + counter for
  * the per-source counters (source numbers as in hit words), 288 + index for
- * the global counters
+ * the 16 global counters
  */
 long long mel_model_counter(int index);
 long long mel_model_counter_ahead(int index);
@@ -85,6 +85,9 @@ int mel_check_counter_bound_sums(long long built_by);
  * received hits outside their epoch's window or not expected in the event,
  * plus expected hits missing without a loss count. Lost validations are
  * VALIDATE tags that never arrived, neither as an event nor inside a run.
+ * REJECT outcomes count those that the stream settled, open ones were left
+ * taken or late by a slot that two or more REJECTs reached, and before ready
+ * counts the REJECTs applied before their slot could start.
  */
 enum mel_stat {
   MEL_STAT_WORDS = 0,
@@ -104,7 +107,12 @@ enum mel_stat {
   MEL_STAT_LATENCY_SAMPLES = 14,
   MEL_STAT_WRONG_EPOCH = 15,
   MEL_STAT_LOST_VALIDATIONS = 16,
-  MEL_STAT_COUNT = 17
+  MEL_STAT_REJECTS_TAKEN = 17,
+  MEL_STAT_REJECTS_LATE = 18,
+  MEL_STAT_REJECTS_UNMATCHED = 19,
+  MEL_STAT_REJECTS_OPEN = 20,
+  MEL_STAT_REJECTS_BEFORE_READY = 21,
+  MEL_STAT_COUNT = 22
 };
 
 #ifdef __cplusplus

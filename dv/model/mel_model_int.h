@@ -2,6 +2,7 @@
 #ifndef MEL_MODEL_INT_H
 #define MEL_MODEL_INT_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #include "mel_model.h"
@@ -17,11 +18,18 @@
 #define MEL_HIT_CAP 255
 #define MEL_NUM_SLOTS 16
 #define MEL_GAP_REPLIES 16
+#define MEL_NUM_GLOBAL 16
 
 enum { MODE_VALIDATED = 0, MODE_TRIGGERLESS = 1, MODE_SELF = 2, MODE_OFF = 3 };
 enum { KIND_VALIDATE = 0, KIND_SELF = 1, KIND_SLICE = 2 };
 enum { RUN_FULL = 1, RUN_LOST = 2, RUN_NO_EPOCH = 4 };
 enum { ITEM_EVENT, ITEM_RUN, ITEM_REG };
+
+/* Outcomes of a REJECT, as a set of the ones the ports still allow */
+enum { REJECT_TAKEN = 1, REJECT_LATE = 2, REJECT_UNMATCHED = 4 };
+
+/* How the checker received a VALIDATE slot */
+enum { SHOWN_NONE, SHOWN_EVENT, SHOWN_REJECTED, SHOWN_REFUSED };
 
 typedef struct {
   int latency;
@@ -102,7 +110,33 @@ typedef struct {
   int64_t read_tick;
   int64_t received_tick;
   int dropped;
+  int reply_span;
+
+  int64_t placed_tick;
+  int64_t hold_end;
+  int64_t reject_ready;
+  int reject_first;
+  int reject_last;
+  int shown;
+  int sent_rejected;
+  int64_t start_tick;
+  int *skip_hits;
+  int skipped;
 } mel_item;
+
+/*
+ * One REJECT applied in tick apply. item is the slot that the tag record
+ * names, or -1 for NONE, and allowed is the set of outcomes still open.
+ * before_ready is set when the REJECT came before the slot could start.
+ */
+typedef struct {
+  int64_t apply;
+  int tag;
+  int item;
+  int allowed;
+  int before_ready;
+  int next;
+} mel_reject;
 
 /* Expected stream, kept for the checker */
 typedef struct {
@@ -112,9 +146,14 @@ typedef struct {
   mel_epoch *epochs;
   int num_epochs;
   int64_t now;
-  long long global_count[13];
+  long long global_count[MEL_NUM_GLOBAL];
   int undecided_unseen;
   int gap_bound_unseen;
+  mel_reject *rejects;
+  int num_rejects;
+  int cap_rejects;
+  long long skip_slack[MEL_NUM_SRC];
+  long long open_truncated[MEL_NUM_SRC];
 } mel_expect;
 
 extern mel_expect mel_exp;
@@ -133,5 +172,26 @@ void mel_model_gap_narrow(int64_t lo, int64_t hi);
 /* Latest tick at which the block can find the slot complete, as far as the release tick is known */
 int64_t mel_model_ready_latest(const mel_item *item);
 long long mel_model_counter_behind(int index);
+
+/*
+ * The checker tells the model how a VALIDATE slot arrived, which settles the
+ * REJECTs of that slot. It returns 0, or 1 with the reason in why when no
+ * outcome fits what arrived.
+ */
+int mel_model_reject_shown(int index, int shown, char *why, size_t size);
+
+/* Tick of the REJECT that took the slot before it could start, or -1 */
+int64_t mel_model_reject_before_ready(const mel_item *item);
+
+/* Outcome counts in the REJECTs applied so far: exactly one outcome, or still open and allowing it */
+long long mel_model_reject_count(int outcome, int open);
+
+/*
+ * The self-test plays the block with the model's own stream. It starts a
+ * slot start_delay ticks after the slot is ready and delivers words lag
+ * ticks after it starts them, and it takes a REJECT when the slot has not
+ * started and the checker cannot see that it started.
+ */
+void mel_model_stand_in(int start_delay, int lag);
 
 #endif

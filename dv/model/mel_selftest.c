@@ -4,9 +4,11 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mel_crc.h"
 #include "mel_model_int.h"
 
 #define IDLE_FRAME 0x0BC9
+#define SYNC_FRAME 0x173D
 
 typedef struct {
   long tick;
@@ -60,6 +62,12 @@ static const corruption_t corruptions[] = {
     {"mode_before", "outside its window"},
     {"extra_reason", "but its numbers were refused for"},
     {"later_index", "outside its window"},
+    {"reject_hit", "after the rejected run word of tag"},
+    {"reject_tag", "rejected run word of tag 2 received, kind 0 number 1 expected"},
+    {"reject_count", "rejected run word of tag 1 with count 2"},
+    {"reject_missing", "so its rejected run word must stand in its place"},
+    {"reject_event", "arrived as an event, but the REJECT applied at tick"},
+    {"reject_counter", "global counter 14 reported"},
 };
 
 static const corruption_t *corruption;
@@ -143,6 +151,48 @@ static uint64_t corrupt(uint64_t w) {
   return w;
 }
 
+/* Slot that the stand-in sent as a rejected run word with this tag */
+static mel_item *rejected_item(int tag) {
+  for (int i = 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type == ITEM_EVENT && it->sent_rejected && !it->received && it->evt_num == tag) return it;
+  }
+  return NULL;
+}
+
+/*
+ * The reject corruptions change the rejected run word of tag 1, or add a
+ * hit of the slot after the first rejected run word of a slot with hits
+ */
+static int corrupt_words(uint64_t w, uint64_t *out) {
+  int reject = !corrupted && corruption && !strncmp(corruption->name, "reject_", 7);
+  if (!reject || get_field(w, 47, 44) != 6 || !get_field(w, 38, 38)) {
+    out[0] = corrupt(w);
+    return 1;
+  }
+  int tag = get_field(w, 31, 16);
+  mel_item *it = rejected_item(tag);
+  out[0] = w;
+  if (!strcmp(corruption->name, "reject_hit")) {
+    if (!it || !it->num_hits) return 1;
+    out[1] = it->hits[0].word;
+    corrupted = 1;
+    return 2;
+  }
+  if (tag != 1 || !strcmp(corruption->name, "reject_counter")) return 1;
+  corrupted = 1;
+  if (!strcmp(corruption->name, "reject_tag")) out[0] = set_field(w, 31, 16, 2);
+  if (!strcmp(corruption->name, "reject_count")) out[0] = set_field(w, 15, 0, 2);
+  if (!strcmp(corruption->name, "reject_missing")) return 0;
+  if (!strcmp(corruption->name, "reject_event") && it) {
+    uint64_t words[600];
+    int n = mel_model_item_words(it, words, 600);
+    for (int i = 0; i < n && i < 8; i++) out[i] = words[i];
+    return n < 8 ? n : 8;
+  }
+  return 1;
+}
+
 /* Words wait lag ticks before the checker sees them, as behind a slow lane */
 static long lag;
 static long long *queue_word;
@@ -168,16 +218,62 @@ static void deliver(long tick, int all) {
 static void drain_words(long tick) {
   long long word;
   while (mel_model_next_word(&word)) {
-    if (queue_num == queue_cap) {
-      queue_cap = queue_cap ? 2 * queue_cap : 4096;
-      queue_word = realloc(queue_word, sizeof(long long) * (size_t)queue_cap);
-      queue_tick = realloc(queue_tick, sizeof(long) * (size_t)queue_cap);
-      if (!queue_word || !queue_tick) abort();
+    uint64_t out[8];
+    int n = corrupt_words((uint64_t)word, out);
+    for (int i = 0; i < n; i++) {
+      if (queue_num == queue_cap) {
+        queue_cap = queue_cap ? 2 * queue_cap : 4096;
+        queue_word = realloc(queue_word, sizeof(long long) * (size_t)queue_cap);
+        queue_tick = realloc(queue_tick, sizeof(long) * (size_t)queue_cap);
+        if (!queue_word || !queue_tick) abort();
+      }
+      queue_word[queue_num] = (long long)out[i];
+      queue_tick[queue_num++] = tick;
     }
-    queue_word[queue_num] = (long long)corrupt((uint64_t)word);
-    queue_tick[queue_num++] = tick;
   }
   deliver(tick, 0);
+}
+
+/*
+ * Counters as the stand-in reports them. It takes a REJECT that came before
+ * it started the slot, unless the checker would see the start first, and
+ * every later one of that slot is late.
+ */
+static long long stand_in_outcome(int outcome) {
+  long long count = 0;
+  for (int i = 0; i < mel_exp.num_rejects; i++) {
+    const mel_reject *r = &mel_exp.rejects[i];
+    int result = REJECT_UNMATCHED;
+    if (r->item >= 0) {
+      const mel_item *it = &mel_exp.items[r->item];
+      int taken = it->sent_rejected && r->apply <= it->start_tick && (r->allowed & REJECT_TAKEN) &&
+                  (r->before_ready || r->apply + 3 <= it->start_tick + lag);
+      result = taken ? REJECT_TAKEN : REJECT_LATE;
+    }
+    count += result == outcome;
+  }
+  return count;
+}
+
+static int report_counters(void) {
+  int base = 4 * MEL_NUM_SRC;
+  mel_check_counter_snapshot();
+  for (int i = 0; i < base + MEL_NUM_GLOBAL; i++) mel_check_counter_sum(i, mel_model_counter(i));
+  mel_check_counter_sum(base + 13, stand_in_outcome(REJECT_TAKEN));
+  mel_check_counter_sum(base + 14, stand_in_outcome(REJECT_LATE));
+  mel_check_counter_sum(base + 15, stand_in_outcome(REJECT_UNMATCHED));
+  if (corruption && !strcmp(corruption->name, "reject_counter") && stand_in_outcome(REJECT_TAKEN) > 0) {
+    mel_check_counter_sum(base + 13, stand_in_outcome(REJECT_TAKEN) - 1);
+    mel_check_counter_sum(base + 14, stand_in_outcome(REJECT_LATE) + 1);
+    corrupted = 1;
+  }
+  if (!mel_check_counters(1)) return 0;
+  if (!first_error[0]) {
+    snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
+    first_error_after = corrupted;
+  }
+  if (!corruption) fprintf(stderr, "selftest: %s\n", mel_check_message());
+  return 1;
 }
 
 /* Result of a corruption run */
@@ -202,46 +298,33 @@ static int corruption_result(const char *stim) {
   return strcmp(verdict, "PASS") != 0;
 }
 
-int main(int argc, char **argv) {
-  int accept = 0;
-  long flip = -1;
-  if (argc < 2) {
-    fprintf(stderr, "usage: mel_selftest <stimulus> [-v] [--lag ticks] [--accept] [--flip tick] [--corrupt name]\n");
-    return 2;
+/* Stimulus records, from a file or from a built-in scenario */
+static record_t *recs;
+static long num_recs;
+static long cap_recs;
+
+static void add_record(long tick, int kind, int a, int b, int c, int d) {
+  if (num_recs == cap_recs) {
+    cap_recs = cap_recs ? cap_recs * 2 : 4096;
+    recs = realloc(recs, sizeof(record_t) * (size_t)cap_recs);
+    if (!recs) abort();
   }
-  for (int i = 2; i < argc; i++) {
-    if (!strcmp(argv[i], "-v")) {
-      verbose = 1;
-    } else if (!strcmp(argv[i], "--accept")) {
-      accept = 1;
-    } else if (!strcmp(argv[i], "--lag") && i + 1 < argc) {
-      lag = atol(argv[++i]);
-    } else if (!strcmp(argv[i], "--flip") && i + 1 < argc) {
-      flip = atol(argv[++i]);
-    } else if (!strcmp(argv[i], "--corrupt") && i + 1 < argc) {
-      i++;
-      for (size_t k = 0; k < sizeof(corruptions) / sizeof(corruptions[0]); k++)
-        if (!strcmp(argv[i], corruptions[k].name)) corruption = &corruptions[k];
-      if (!corruption) {
-        fprintf(stderr, "mel_selftest: no corruption named %s\n", argv[i]);
-        return 2;
-      }
-    } else {
-      fprintf(stderr, "mel_selftest: unknown option %s\n", argv[i]);
-      return 2;
-    }
-  }
-  FILE *in = fopen(argv[1], "r");
+  record_t *r = &recs[num_recs];
+  r->tick = tick;
+  r->kind = kind;
+  r->a = a;
+  r->b = b;
+  r->c = c;
+  r->d = d;
+  r->seq = num_recs++;
+}
+
+static int read_stimulus(const char *path, long *end, long *drain, int *exact) {
+  FILE *in = fopen(path, "r");
   if (!in) {
-    perror(argv[1]);
-    return 2;
+    perror(path);
+    return 1;
   }
-  record_t *recs = NULL;
-  long num = 0;
-  long cap = 0;
-  long end = 0;
-  long drain = 20000;
-  int exact = 1;
   char line[256];
   while (fgets(line, sizeof(line), in)) {
     record_t r;
@@ -250,11 +333,11 @@ int main(int argc, char **argv) {
     char value[32];
     if (line[0] == '#' || line[0] == '\n') continue;
     if (sscanf(line, "CFG %31s %31s", key, value) == 2) {
-      if (!strcmp(key, "drain")) drain = atol(value);
-      if (!strcmp(key, "exact")) exact = atoi(value);
+      if (!strcmp(key, "drain")) *drain = atol(value);
+      if (!strcmp(key, "exact")) *exact = atoi(value);
       continue;
     }
-    if (sscanf(line, "END %ld", &end) == 1) continue;
+    if (sscanf(line, "END %ld", end) == 1) continue;
     if (line[0] == 'P' || line[0] == 'S') {
       if (sscanf(line + 1, "%ld %d %d %d %d", &r.tick, &r.a, &r.b, &r.c, &r.d) < 4) continue;
       r.kind = line[0];
@@ -270,18 +353,211 @@ int main(int argc, char **argv) {
     } else {
       continue;
     }
-    if (num == cap) {
-      cap = cap ? cap * 2 : 4096;
-      recs = realloc(recs, sizeof(record_t) * (size_t)cap);
-      if (!recs) return 2;
-    }
-    r.seq = num;
-    recs[num++] = r;
+    add_record(r.tick, r.kind, r.a, r.b, r.c, r.d);
   }
   fclose(in);
+  return 0;
+}
+
+/* Command frames on the 16-tick grid from tick 0 */
+enum { OP_WRITE = 4, OP_READ = 5, OP_REJECT = 6, OP_DATA = 7 };
+enum { REG_L2_HOLD = 0x06, REG_MON_SEL = 0x0A, REG_MON_DATA_LO = 0x0B };
+
+static int frame_of(int upper) { return (upper << 4) | crc4(upper); }
+
+static long send(long tick, int frame) {
+  add_record(tick, 'F', frame, 0, 0, 0);
+  return tick + 16;
+}
+
+static long opcode(long tick, int op, int payload) { return send(tick, frame_of((op << 8) | (payload & 0xFF))); }
+
+static long write_reg(long tick, int addr, int data) {
+  tick = opcode(tick, OP_WRITE, addr);
+  tick = opcode(tick, OP_DATA, data >> 8);
+  return opcode(tick, OP_DATA, data);
+}
+
+/*
+ * A gamma VALIDATE with phase 0 at frame tick f has V = f, and at the reset
+ * latency and window it claims f - 4,427 to f - 4,095. Three pixels of double
+ * column dc lie inside that window.
+ */
+static long validate(long tick, int tag, int dc) {
+  for (int i = 0; i < 3; i++) add_record(tick - 4300 + 30 * i, 'P', dc, 16 * tag + i, 4, 0);
+  return send(tick, frame_of((1 << 11) | (tag & 63)));
+}
+
+static long sync_line(void) {
+  long tick = 0;
+  for (int i = 0; i < 24; i++) tick = send(tick, SYNC_FRAME);
+  return tick;
+}
+
+/* Outcome counts that a scenario must end with, for the stand-in without and with a start delay */
+typedef struct {
+  int taken;
+  int late;
+  int unmatched;
+  int open;
+  int before_ready;
+} outcomes_t;
+
+/*
+ * With L2_HOLD at 2,000 every slot below is ready 2,025 ticks after its
+ * frame. Tag 1 is taken inside its hold and carries the lost run of tag 2.
+ * Tag 3 is rejected 93 ticks after its hold end, which the stand-in takes
+ * when it starts slots 500 ticks after they are ready. Tags 0 and 4 are
+ * late, the REJECT of tag 4 breaks an open REG_WRITE, and tag 50 was never
+ * sent.
+ */
+static long scenario_reject(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_L2_HOLD, 2000);
+  opcode(tick, OP_READ, REG_L2_HOLD);
+
+  validate(6000, 0, 0);
+  validate(6400, 1, 1);
+  send(6800, frame_of((1 << 11) | 2) ^ 1);
+  validate(7200, 3, 3);
+  validate(7600, 4, 4);
+  validate(8000, 5, 5);
+
+  opcode(7408, OP_REJECT, 1);
+  opcode(9296, OP_REJECT, 3);
+  opcode(9600, OP_REJECT, 0);
+  opcode(9808, OP_REJECT, 50);
+  opcode(10000, OP_REJECT, 0x40 | 5);
+  opcode(10400, OP_WRITE, 0x04);
+  opcode(10416, OP_REJECT, 4);
+
+  tick = write_reg(10800, REG_MON_SEL, 0x200 | 13);
+  opcode(tick, OP_READ, REG_MON_DATA_LO);
+  *prompt = (outcomes_t){1, 3, 1, 0, 1};
+  *delayed = (outcomes_t){2, 2, 1, 0, 1};
+  return 11200;
+}
+
+/*
+ * Three REJECTs of one slot, the first inside the hold. With a start delay
+ * the stand-in takes the second too, which the stream cannot tell from late.
+ */
+static long scenario_reject_twice(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  write_reg(tick + 16, REG_L2_HOLD, 2000);
+  validate(6000, 0, 0);
+  validate(6400, 1, 1);
+  opcode(6416, OP_REJECT, 0);
+  opcode(6800, OP_REJECT, 0);
+  opcode(9008, OP_REJECT, 0);
+  *prompt = (outcomes_t){1, 2, 0, 0, 1};
+  *delayed = (outcomes_t){1, 1, 0, 1, 1};
+  return 9400;
+}
+
+/*
+ * L2_HOLD at 4,095 keeps 16 slots (tags 0 to 15) for the whole busy run of
+ * tags 16 to 63 and the second tag 0. The REJECTs of tag 0 and of tag 20
+ * are unmatched while the slot of the first tag 0 still waits. Once that
+ * slot has left, tag 5 comes again (tags 1 to 4 lost) and takes a slot while
+ * the first tag 5 still waits, and its REJECT takes the younger slot.
+ */
+static long scenario_reject_tags(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  write_reg(tick + 16, REG_L2_HOLD, 4095);
+  for (int tag = 0; tag <= 64; tag++)
+    if (tag < 16)
+      validate(6000 + 16 * tag, tag, tag % 8);
+    else
+      send(6000 + 16 * tag, frame_of((1 << 11) | (tag & 63)));
+  opcode(7040, OP_REJECT, 0);
+  opcode(7056, OP_REJECT, 20);
+  send(10112, frame_of((1 << 11) | 5));
+  opcode(10128, OP_REJECT, 5);
+  *prompt = (outcomes_t){1, 0, 2, 0, 1};
+  *delayed = *prompt;
+  return 10500;
+}
+
+static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
+  if (!strcmp(name, "reject"))
+    *end = scenario_reject(prompt, delayed);
+  else if (!strcmp(name, "reject_twice"))
+    *end = scenario_reject_twice(prompt, delayed);
+  else if (!strcmp(name, "reject_tags"))
+    *end = scenario_reject_tags(prompt, delayed);
+  else
+    return 1;
+  return 0;
+}
+
+static char outcome_error[200];
+
+static int check_outcomes(const outcomes_t *want) {
+  outcomes_t got = {mel_check_stat(MEL_STAT_REJECTS_TAKEN), mel_check_stat(MEL_STAT_REJECTS_LATE),
+                    mel_check_stat(MEL_STAT_REJECTS_UNMATCHED), mel_check_stat(MEL_STAT_REJECTS_OPEN),
+                    mel_check_stat(MEL_STAT_REJECTS_BEFORE_READY)};
+  if (!memcmp(&got, want, sizeof(got))) return 0;
+  snprintf(outcome_error, sizeof(outcome_error),
+           "REJECT outcomes taken %d late %d unmatched %d open %d before ready %d, expected %d %d %d %d %d", got.taken,
+           got.late, got.unmatched, got.open, got.before_ready, want->taken, want->late, want->unmatched, want->open,
+           want->before_ready);
+  return 1;
+}
+
+int main(int argc, char **argv) {
+  int accept = 0;
+  long flip = -1;
+  long start_delay = 0;
+  if (argc < 2) {
+    fprintf(stderr,
+            "usage: mel_selftest <stimulus | scenario:name> [-v] [--lag ticks] [--start-delay ticks] [--accept] "
+            "[--flip tick] [--corrupt name]\n");
+    return 2;
+  }
+  for (int i = 2; i < argc; i++) {
+    if (!strcmp(argv[i], "-v")) {
+      verbose = 1;
+    } else if (!strcmp(argv[i], "--accept")) {
+      accept = 1;
+    } else if (!strcmp(argv[i], "--lag") && i + 1 < argc) {
+      lag = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--start-delay") && i + 1 < argc) {
+      start_delay = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--flip") && i + 1 < argc) {
+      flip = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--corrupt") && i + 1 < argc) {
+      i++;
+      for (size_t k = 0; k < sizeof(corruptions) / sizeof(corruptions[0]); k++)
+        if (!strcmp(argv[i], corruptions[k].name)) corruption = &corruptions[k];
+      if (!corruption) {
+        fprintf(stderr, "mel_selftest: no corruption named %s\n", argv[i]);
+        return 2;
+      }
+    } else {
+      fprintf(stderr, "mel_selftest: unknown option %s\n", argv[i]);
+      return 2;
+    }
+  }
+  long end = 0;
+  long drain = 20000;
+  int exact = 1;
+  int scenario = !strncmp(argv[1], "scenario:", 9);
+  outcomes_t prompt;
+  outcomes_t delayed;
+  if (scenario) {
+    if (build_scenario(argv[1] + 9, &end, &prompt, &delayed)) {
+      fprintf(stderr, "mel_selftest: no scenario named %s\n", argv[1] + 9);
+      return 2;
+    }
+  } else if (read_stimulus(argv[1], &end, &drain, &exact)) {
+    return 2;
+  }
+  long num = num_recs;
   qsort(recs, (size_t)num, sizeof(record_t), by_tick);
 
   mel_check_config(exact);
+  mel_model_stand_in((int)start_delay, (int)lag);
   mel_model_reset(64, 8);
 
   offer_t *offers = calloc((size_t)num + 1, sizeof(offer_t));
@@ -397,6 +673,10 @@ int main(int argc, char **argv) {
   drain_words(last);
   deliver(last, 1);
   int errors = mel_check_end() + bus_errors;
+  if (scenario) errors += report_counters();
+
+  /* Behind a lag the stream leaves more outcomes open, so the counts are fixed only without one */
+  if (scenario && !corruption && !errors && !lag) errors += check_outcomes(start_delay ? &delayed : &prompt);
   if (errors && !first_error[0]) {
     snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
     first_error_after = corrupted;
@@ -411,11 +691,17 @@ int main(int argc, char **argv) {
   if (verbose)
     printf("epochs %d refused switches %lld refused writes %lld busy %lld lost %lld\n", mel_exp.num_epochs,
            mel_exp.global_count[10], mel_exp.global_count[11], mel_exp.global_count[1], mel_exp.global_count[2]);
+  char name[300];
+  if (scenario)
+    snprintf(name, sizeof(name), "%s start_delay %ld lag %ld", argv[1], start_delay, lag);
+  else
+    snprintf(name, sizeof(name), "%s", argv[1]);
   printf("%s selftest %s events %d hits %d runs %d reads %d wrong_epoch %d lost_validations %d missing %d/%d%s%s\n",
-         errors ? "FAIL" : "PASS", argv[1], mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS),
+         errors ? "FAIL" : "PASS", name, mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS),
          mel_check_stat(MEL_STAT_RUNS), mel_check_stat(MEL_STAT_REG_READS), mel_check_stat(MEL_STAT_WRONG_EPOCH),
          mel_check_stat(MEL_STAT_LOST_VALIDATIONS), mel_check_stat(MEL_STAT_MISSING_HITS),
-         mel_check_stat(MEL_STAT_EXPECTED_HITS), errors ? ": " : "", errors ? mel_check_message() : "");
+         mel_check_stat(MEL_STAT_EXPECTED_HITS), errors ? ": " : "",
+         !errors ? "" : outcome_error[0] ? outcome_error : mel_check_message());
   free(offers);
   free(recs);
   free(queue_word);
