@@ -102,6 +102,7 @@ static struct {
   int64_t origin;
   int origin_known;
   int64_t done;
+  int finished;
   int64_t pending_tick;
   long long seq;
 
@@ -217,6 +218,7 @@ static struct {
   int old;
   int64_t lo;
   int64_t hi;
+  int64_t seen_lo;
   int copied;
   mel_bank base;
   uint16_t base_mask[MEL_NUM_SRC][16];
@@ -683,6 +685,19 @@ static int release_due(int id, int64_t tick) {
  * threshold lies at or below lo finds the old epoch held, one above hi
  * finds it released, and one in between has both outcomes.
  */
+static int64_t gap_low(int old) {
+  mel_epoch *e = epoch_at(old);
+  int64_t lo = e->release_earliest;
+  int first = mel_check_last_event_item();
+  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
+    mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_EVENT) continue;
+    for (int c = 0; c < it->num_claims; c++)
+      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick && it->ready_tick > lo) lo = it->ready_tick;
+  }
+  return lo;
+}
+
 static void gap_track(int64_t tick) {
   int old = m.epoch_of_idx[!m.cur_idx];
   mel_epoch *e = epoch_at(old);
@@ -692,14 +707,7 @@ static void gap_track(int64_t tick) {
   } else if (!claims_pending(old)) {
     return;
   }
-  int64_t lo = e->release_earliest;
-  int first = mel_check_last_event_item();
-  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
-    mel_item *it = &mel_exp.items[i];
-    if (it->type != ITEM_EVENT) continue;
-    for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick && it->ready_tick > lo) lo = it->ready_tick;
-  }
+  int64_t lo = gap_low(old);
   if (!gap.open || gap.old != old) {
     memset(&gap, 0, sizeof(gap));
     gap.open = 1;
@@ -780,6 +788,7 @@ static void gap_resolve(int64_t tick) {
 
 void mel_model_gap_narrow(int64_t lo, int64_t hi) {
   if (!gap.open) return;
+  if (lo > gap.seen_lo) gap.seen_lo = lo;
   if (lo > gap.lo) gap.lo = lo;
   if (hi < gap.hi) gap.hi = hi;
   if (gap.hi < gap.lo) gap.hi = gap.lo;
@@ -1874,12 +1883,22 @@ static void close_slot(mel_item *it, int keep_skip, int truncated) {
   it->skipped = keep_skip;
 }
 
-/* Rejected before it was complete, so it is skipped and claims no hit */
+/*
+ * Rejected before it was complete, so it is skipped and claims no hit. A
+ * skip takes the slot out of the horizon, so a release gap that waited for
+ * its windows may now open from a + 1, which no request decided so far has
+ * crossed.
+ */
 static void finalize_rejected(mel_item *it, int64_t a) {
   it->reject_ready = a + 1;
   it->ready_tick = a + 1;
   it->skipped = 1;
   it->final = 1;
+  if (!gap.open || gap.copied) return;
+  int64_t lo = gap_low(gap.old);
+  if (lo < a + 1) lo = a + 1;
+  if (lo < gap.seen_lo) lo = gap.seen_lo;
+  if (lo < gap.lo) gap.lo = lo;
 }
 
 static void reject_apply(int64_t a, int tag) {
@@ -2211,6 +2230,13 @@ int mel_model_time_bus_if_accepted(long long tick) {
   return expected_bus(k, OUTCOME_ACCEPTED);
 }
 
+int mel_model_switch_outcome(long long tick) {
+  int64_t k = local_tick(tick);
+  advance_to(k - 1);
+  if (!m.undecided.active || m.undecided.decide != k || m.undecided.outcome == OUTCOME_UNSEEN) return -1;
+  return m.undecided.outcome == OUTCOME_ACCEPTED;
+}
+
 int mel_model_time_bus_seen(long long tick, int bus) {
   int64_t k = local_tick(tick);
   advance_to(k - 1);
@@ -2222,6 +2248,7 @@ int mel_model_time_bus_seen(long long tick, int bus) {
 }
 
 void mel_model_finish(void) {
+  m.finished = 1;
   for (int i = 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
     if (it->type == ITEM_EVENT && !it->final) finalize_event(it, mel_exp.now);
@@ -2235,7 +2262,7 @@ int mel_model_next_word(long long *word) {
     if (it->type == ITEM_EVENT && m.export_word == 0 && !it->start_tick) {
       int64_t ready = it->ready_tick > it->placed_tick + 4 ? it->ready_tick : it->placed_tick + 4;
       if (it->reject_ready < ready) ready = it->reject_ready;
-      if (stand_in.start_delay && mel_exp.now < ready + stand_in.start_delay) return 0;
+      if (stand_in.start_delay && !m.finished && mel_exp.now < ready + stand_in.start_delay) return 0;
       it->start_tick = mel_exp.now;
       it->sent_rejected = stand_in_takes(it);
     }

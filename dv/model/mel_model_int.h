@@ -194,4 +194,11 @@ long long mel_model_reject_count(int outcome, int open);
  */
 void mel_model_stand_in(int start_delay, int lag);
 
+/*
+ * Outcome of a switch or timestamp reset near a release that the model has
+ * already fixed, for the tick its epoch would start: 1 accepted, 0 refused,
+ * -1 when none is fixed
+ */
+int mel_model_switch_outcome(long long tick);
+
 #endif

@@ -594,7 +594,8 @@ int main(int argc, char **argv) {
      */
     int bus = in_reset ? 0 : mel_model_time_bus(tick);
     int taken = in_reset ? -1 : mel_model_time_bus_if_accepted(tick);
-    if (accept && taken >= 0) bus = taken;
+    int fixed = in_reset ? -1 : mel_model_switch_outcome(tick);
+    if (taken >= 0 && (fixed >= 0 ? fixed : accept)) bus = taken;
     if (tick == flip) bus ^= 1 << 16;
     if (!in_reset && mel_model_time_bus_seen(tick, bus) != bus) {
       fprintf(stderr, "selftest: time_bus %05x at tick %ld, model expects %05x\n", bus, tick,
@@ -673,7 +674,7 @@ int main(int argc, char **argv) {
   drain_words(last);
   deliver(last, 1);
   int errors = mel_check_end() + bus_errors;
-  if (scenario) errors += report_counters();
+  if (scenario || mel_exp.num_rejects) errors += report_counters();
 
   /* Behind a lag the stream leaves more outcomes open, so the counts are fixed only without one */
   if (scenario && !corruption && !errors && !lag) errors += check_outcomes(start_delay ? &delayed : &prompt);
@@ -691,11 +692,13 @@ int main(int argc, char **argv) {
   if (verbose)
     printf("epochs %d refused switches %lld refused writes %lld busy %lld lost %lld\n", mel_exp.num_epochs,
            mel_exp.global_count[10], mel_exp.global_count[11], mel_exp.global_count[1], mel_exp.global_count[2]);
-  char name[300];
-  if (scenario)
-    snprintf(name, sizeof(name), "%s start_delay %ld lag %ld", argv[1], start_delay, lag);
-  else
-    snprintf(name, sizeof(name), "%s", argv[1]);
+  char name[400];
+  int used = snprintf(name, sizeof(name), "%s", argv[1]);
+  if (scenario) used += snprintf(name + used, sizeof(name) - (size_t)used, " start_delay %ld lag %ld", start_delay, lag);
+  if (mel_exp.num_rejects)
+    snprintf(name + used, sizeof(name) - (size_t)used, " rejects taken %d late %d unmatched %d open %d",
+             mel_check_stat(MEL_STAT_REJECTS_TAKEN), mel_check_stat(MEL_STAT_REJECTS_LATE),
+             mel_check_stat(MEL_STAT_REJECTS_UNMATCHED), mel_check_stat(MEL_STAT_REJECTS_OPEN));
   printf("%s selftest %s events %d hits %d runs %d reads %d wrong_epoch %d lost_validations %d missing %d/%d%s%s\n",
          errors ? "FAIL" : "PASS", name, mel_check_stat(MEL_STAT_EVENTS), mel_check_stat(MEL_STAT_HITS),
          mel_check_stat(MEL_STAT_RUNS), mel_check_stat(MEL_STAT_REG_READS), mel_check_stat(MEL_STAT_WRONG_EPOCH),
