@@ -103,6 +103,8 @@ void mel_check_config(int exact) {
 
 const char *mel_check_message(void) { return c.message; }
 
+int mel_check_loss_covered(void) { return !c.exact; }
+
 void mel_check_on_reset(void) {
   c.item_cursor = 0;
   c.run_offset = 0;

@@ -1817,6 +1817,10 @@ static int64_t ready_by(const mel_item *it, int64_t a) {
   return it->ready_tick > it->placed_tick + 4 ? it->ready_tick : it->placed_tick + 4;
 }
 
+static int maybe_refused(const mel_item *it) {
+  return it->type == ITEM_EVENT && (it->may_refuse || it->gap_placed > 0 || mel_check_loss_covered());
+}
+
 /*
  * The builder starts slots in order and none before it is ready, so a slot
  * cannot start before the latest ready tick of it and every older slot.
@@ -1828,7 +1832,7 @@ static int64_t start_bound(int index, int64_t a) {
     const mel_item *it = &mel_exp.items[i];
     if (it->type == ITEM_REG) continue;
     if (it->received) break;
-    if (!it->own_slot || it->may_refuse || it->gap_placed > 0) continue;
+    if (!it->own_slot || maybe_refused(it)) continue;
     int64_t ready = ready_by(it, a);
     if (ready > bound) bound = ready;
   }
@@ -1914,6 +1918,11 @@ static void reject_apply(int64_t a, int tag) {
     return;
   }
 
+  for (int i = r->item - 1; i >= 0 && !mel_exp.items[i].received; i--) {
+    const mel_item *older = &mel_exp.items[i];
+    if (older->type == ITEM_EVENT && older->kind == KIND_VALIDATE && older->evt_num == tag) r->two_slots = 1;
+  }
+
   mel_item *it = &mel_exp.items[r->item];
   if (it->reject_last)
     mel_exp.rejects[it->reject_last - 1].next = index + 1;
@@ -1929,7 +1938,7 @@ static void reject_apply(int64_t a, int tag) {
     return;
   }
 
-  int allowed = it->may_refuse || it->gap_placed > 0 ? REJECT_UNMATCHED : 0;
+  int allowed = maybe_refused(it) ? REJECT_UNMATCHED : 0;
   if (a < start_bound(r->item, a)) {
     allowed |= REJECT_TAKEN;
     r->before_ready = 1;

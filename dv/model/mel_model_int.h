@@ -127,7 +127,8 @@ typedef struct {
 /*
  * One REJECT applied in tick apply. item is the slot that the tag record
  * names, or -1 for NONE, and allowed is the set of outcomes still open.
- * before_ready is set when the REJECT came before the slot could start.
+ * before_ready is set when the REJECT came before the slot could start, and
+ * two_slots when an older slot that has not left holds the same tag.
  */
 typedef struct {
   int64_t apply;
@@ -135,6 +136,7 @@ typedef struct {
   int item;
   int allowed;
   int before_ready;
+  int two_slots;
   int next;
 } mel_reject;
 
@@ -162,6 +164,9 @@ int mel_model_item_words(const mel_item *item, uint64_t *words, int max_words);
 void mel_check_on_reset(void);
 const mel_epoch *mel_model_epoch_by_num(int num);
 int mel_check_last_event_item(void);
+
+/* In loss-covered mode the block may refuse as full any validation that the model placed */
+int mel_check_loss_covered(void);
 
 /*
  * The release inside the gap as the ports show it: the release tick lies in

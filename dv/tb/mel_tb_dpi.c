@@ -61,3 +61,30 @@ int mel_tb_event_windows(void) {
   flags |= (it->num_claims & 3) << 4;
   return flags;
 }
+
+/*
+ * REJECT cases as the checker has resolved them so far. Bits 0 to 2: a
+ * REJECT taken, late, unmatched. Bit 3: one applied before its slot could
+ * start, bit 4: one applied later and taken, bit 5: one applied later and
+ * late. Bit 6: a rejected run word followed by its slot's own run words.
+ * Bit 7: a REJECT whose tag an older waiting slot also held.
+ */
+int mel_tb_reject_cases(void) {
+  int cases = 0;
+  for (int i = 0; i < mel_exp.num_rejects; i++) {
+    const mel_reject *r = &mel_exp.rejects[i];
+    if (r->allowed == REJECT_TAKEN) cases |= 1 | (r->before_ready ? 8 : 16);
+    if (r->allowed == REJECT_LATE) cases |= 2 | 32;
+    if (r->allowed == REJECT_UNMATCHED) cases |= 4;
+    if (r->two_slots) cases |= 128;
+  }
+  for (int i = 0; i + 1 < mel_exp.num_items; i++) {
+    if (mel_exp.items[i].shown != SHOWN_REJECTED) continue;
+    int next = i + 1;
+    while (next < mel_exp.num_items && mel_exp.items[next].type == ITEM_REG) next++;
+    if (next < mel_exp.num_items && mel_exp.items[next].type == ITEM_RUN && mel_exp.items[next].joined &&
+        mel_exp.items[next].received)
+      cases |= 64;
+  }
+  return cases;
+}
