@@ -54,7 +54,7 @@ release-gap: $(BUILD)/mel_selftest reject
 # a 5,000-tick lane lag, and every reject corruption must fail for its own
 # reason. make checker-test reaches these through release-gap.
 REJECT_SCENARIOS = reject reject_twice reject_tags
-REJECT_CORRUPTIONS = reject_hit reject_tag reject_count reject_missing reject_event reject_counter
+REJECT_CORRUPTIONS = reject_hit reject_tag reject_count reject_missing reject_event reject_counter reject_expired
 
 .PHONY: reject
 reject: $(BUILD)/mel_selftest

@@ -1850,17 +1850,35 @@ static void truncations(const mel_item *it, int per_source[MEL_NUM_SRC]) {
  * for a drain, and counts them as slack on per-source counter 2. Its
  * truncations are open as well until the stream shows the outcome.
  */
+static int claims_overlap(const mel_item *a, const mel_item *b) {
+  for (int i = 0; i < a->num_claims; i++)
+    for (int j = 0; j < b->num_claims; j++)
+      if (a->claim[i].epoch == b->claim[j].epoch && a->claim[i].start <= b->claim[j].start + b->claim[j].width &&
+          b->claim[j].start <= a->claim[i].start + a->claim[i].width)
+        return 1;
+  return 0;
+}
+
 static void open_slot(mel_item *it) {
   int index = (int)(it - mel_exp.items);
   int trunc[MEL_NUM_SRC];
   if (it->skip_hits || it->skipped) return;
   it->skip_hits = calloc(MEL_NUM_SRC, sizeof(int));
   if (!it->skip_hits) abort();
+
+  /* Slots that may be skipped themselves hold nothing for certain */
+  int holders[129];
+  int num_holders = 0;
+  for (int j = index - 64 > 0 ? index - 64 : 0; j < mel_exp.num_items && j <= index + 64; j++) {
+    const mel_item *other = &mel_exp.items[j];
+    if (j != index && other->type == ITEM_EVENT && other->num_hits && !other->skipped && !other->skip_hits &&
+        claims_overlap(it, other))
+      holders[num_holders++] = j;
+  }
   for (int h = 0; h < it->num_hits; h++) {
     int held = 0;
-    for (int j = index - 64 > 0 ? index - 64 : 0; j < mel_exp.num_items && j <= index + 64 && !held; j++) {
-      const mel_item *other = &mel_exp.items[j];
-      if (j == index || other->type != ITEM_EVENT || other->skipped) continue;
+    for (int j = 0; j < num_holders && !held; j++) {
+      const mel_item *other = &mel_exp.items[holders[j]];
       for (int k = 0; k < other->num_hits && !held; k++)
         held = other->hits[k].src == it->hits[h].src && other->hits[k].word == it->hits[h].word;
     }

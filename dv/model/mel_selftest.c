@@ -68,6 +68,7 @@ static const corruption_t corruptions[] = {
     {"reject_missing", "so its rejected run word must stand in its place"},
     {"reject_event", "arrived as an event, but the REJECT applied at tick"},
     {"reject_counter", "global counter 14 reported"},
+    {"reject_expired", "hits that only rejected slots claimed"},
 };
 
 static const corruption_t *corruption;
@@ -179,15 +180,24 @@ static int corrupt_words(uint64_t w, uint64_t *out) {
     corrupted = 1;
     return 2;
   }
-  if (tag != 1 || !strcmp(corruption->name, "reject_counter")) return 1;
-  corrupted = 1;
-  if (!strcmp(corruption->name, "reject_tag")) out[0] = set_field(w, 31, 16, 2);
-  if (!strcmp(corruption->name, "reject_count")) out[0] = set_field(w, 15, 0, 2);
-  if (!strcmp(corruption->name, "reject_missing")) return 0;
+  if (tag != 1) return 1;
+  if (!strcmp(corruption->name, "reject_tag")) {
+    out[0] = set_field(w, 31, 16, 2);
+    corrupted = 1;
+  }
+  if (!strcmp(corruption->name, "reject_count")) {
+    out[0] = set_field(w, 15, 0, 2);
+    corrupted = 1;
+  }
+  if (!strcmp(corruption->name, "reject_missing")) {
+    corrupted = 1;
+    return 0;
+  }
   if (!strcmp(corruption->name, "reject_event") && it) {
     uint64_t words[600];
     int n = mel_model_item_words(it, words, 600);
     for (int i = 0; i < n && i < 8; i++) out[i] = words[i];
+    corrupted = 1;
     return n < 8 ? n : 8;
   }
   return 1;
@@ -255,10 +265,22 @@ static long long stand_in_outcome(int outcome) {
   return count;
 }
 
+/*
+ * The stand-in skips every slot that it took after the slot was complete,
+ * so the hits that only such slots claimed count as expired
+ */
 static int report_counters(void) {
   int base = 4 * MEL_NUM_SRC;
   mel_check_counter_snapshot();
   for (int i = 0; i < base + MEL_NUM_GLOBAL; i++) mel_check_counter_sum(i, mel_model_counter(i));
+  for (int src = 0; src < MEL_NUM_SRC; src++) {
+    long long expired = mel_model_counter(4 * src + 2) + mel_exp.skip_slack[src];
+    if (corruption && !corrupted && !strcmp(corruption->name, "reject_expired") && mel_exp.skip_slack[src]) {
+      expired++;
+      corrupted = 1;
+    }
+    mel_check_counter_sum(4 * src + 2, expired);
+  }
   mel_check_counter_sum(base + 13, stand_in_outcome(REJECT_TAKEN));
   mel_check_counter_sum(base + 14, stand_in_outcome(REJECT_LATE));
   mel_check_counter_sum(base + 15, stand_in_outcome(REJECT_UNMATCHED));
