@@ -52,8 +52,11 @@ release-gap: $(BUILD)/mel_selftest reject
 # Second-level reject. Every scenario must pass with the stand-in starting
 # slots as soon as they are ready and 500 ticks later, each with and without
 # a 5,000-tick lane lag, and every reject corruption must fail for its own
-# reason. make checker-test reaches these through release-gap.
-REJECT_SCENARIOS = reject reject_twice reject_tags
+# reason. In reject_release the switch must pass taken and refused behind
+# the lag, since the skip lets the release come before it, and must fail
+# refused without the lag, since the run word has left by then. make
+# checker-test reaches these through release-gap.
+REJECT_SCENARIOS = reject reject_twice reject_tags reject_release
 REJECT_CORRUPTIONS = reject_hit reject_tag reject_count reject_missing reject_event reject_counter reject_expired
 
 .PHONY: reject
@@ -63,6 +66,12 @@ reject: $(BUILD)/mel_selftest
 	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
 	  done; \
 	done; \
+	$(BUILD)/mel_selftest scenario:reject_release --lag 5000 --accept || fail=1; \
+	if $(BUILD)/mel_selftest scenario:reject_release --flip 7300 > /dev/null 2>&1; then \
+	  echo "FAIL selftest reject_release passes with the switch at 7300 refused"; fail=1; \
+	else \
+	  echo "PASS selftest reject_release fails with the switch at 7300 refused"; \
+	fi; \
 	for c in $(REJECT_CORRUPTIONS); do \
 	  $(BUILD)/mel_selftest scenario:reject --start-delay 500 --corrupt $$c || fail=1; \
 	done; \

@@ -382,8 +382,8 @@ static int read_stimulus(const char *path, long *end, long *drain, int *exact) {
 }
 
 /* Command frames on the 16-tick grid from tick 0 */
-enum { OP_WRITE = 4, OP_READ = 5, OP_REJECT = 6, OP_DATA = 7 };
-enum { REG_L2_HOLD = 0x06, REG_MON_SEL = 0x0A, REG_MON_DATA_LO = 0x0B };
+enum { OP_SWITCH = 3, OP_WRITE = 4, OP_READ = 5, OP_REJECT = 6, OP_DATA = 7 };
+enum { REG_STATUS = 0x01, REG_COMP_FOCAL = 0x03, REG_L2_HOLD = 0x06, REG_MON_SEL = 0x0A, REG_MON_DATA_LO = 0x0B };
 
 static int frame_of(int upper) { return (upper << 4) | crc4(upper); }
 
@@ -501,6 +501,34 @@ static long scenario_reject_tags(outcomes_t *prompt, outcomes_t *delayed) {
   return 10500;
 }
 
+/*
+ * The slot that holds the release of epoch 0. A focal-plane VALIDATE with
+ * compensation 1,023 at frame 6,624 claims the old hits at 1,190 to 1,199,
+ * and L2_HOLD at 1,000 keeps it until 7,649, past the old epoch's own bound
+ * of 6,691. Its REJECT is applied at 6,822, so the slot is skipped, the old
+ * hits expire at the release, and the release may come from 6,823. The
+ * switch that reaches the unit at 7,012 is accepted once the run word has
+ * arrived, and either outcome passes while it is still on its way.
+ */
+static long scenario_reject_release(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_COMP_FOCAL, 1023);
+  tick = write_reg(tick, REG_L2_HOLD, 1000);
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 1200 >> 8);
+  opcode(tick, OP_DATA, 1200 & 0xFF);
+  for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
+  send(6624, frame_of((1 << 11) | (1 << 10)));
+  opcode(6800, OP_REJECT, 0);
+  tick = opcode(6960, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 7300 >> 8);
+  opcode(tick, OP_DATA, 7300 & 0xFF);
+  opcode(7600, OP_READ, REG_STATUS);
+  *prompt = (outcomes_t){1, 0, 0, 0, 1};
+  *delayed = *prompt;
+  return 8000;
+}
+
 static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
   if (!strcmp(name, "reject"))
     *end = scenario_reject(prompt, delayed);
@@ -508,6 +536,8 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_reject_twice(prompt, delayed);
   else if (!strcmp(name, "reject_tags"))
     *end = scenario_reject_tags(prompt, delayed);
+  else if (!strcmp(name, "reject_release"))
+    *end = scenario_reject_release(prompt, delayed);
   else
     return 1;
   return 0;
