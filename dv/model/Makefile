@@ -52,7 +52,9 @@ release-gap: $(BUILD)/mel_selftest reject
 # Second-level reject. Every scenario must pass with the stand-in starting
 # slots as soon as they are ready and 500 ticks later, each with and without
 # a 5,000-tick lane lag, and every reject corruption must fail for its own
-# reason. In reject_release the switch must pass taken and refused behind
+# reason. With a start delay of 93 ticks the stand-in starts the slot of tag
+# 3 in the tick its REJECT is applied, so a rejected run word in place of
+# its event must fail. In reject_release the switch must pass taken and refused behind
 # the lag, since the skip lets the release come before it, and must fail
 # refused without the lag, since the run word has left by then. make
 # checker-test reaches these through release-gap.
@@ -75,6 +77,7 @@ reject: $(BUILD)/mel_selftest
 	for c in $(REJECT_CORRUPTIONS); do \
 	  $(BUILD)/mel_selftest scenario:reject --start-delay 500 --corrupt $$c || fail=1; \
 	done; \
+	$(BUILD)/mel_selftest scenario:reject --start-delay 93 --corrupt reject_early || fail=1; \
 	exit $$fail
 
 $(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_model.h mel_model_int.h | $(BUILD)

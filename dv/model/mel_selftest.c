@@ -69,6 +69,7 @@ static const corruption_t corruptions[] = {
     {"reject_event", "arrived as an event, but the REJECT applied at tick"},
     {"reject_counter", "global counter 14 reported"},
     {"reject_expired", "hits that only rejected slots claimed"},
+    {"reject_early", "had started before every REJECT of it"},
 };
 
 static const corruption_t *corruption;
@@ -166,6 +167,20 @@ static mel_item *rejected_item(int tag) {
  * hit of the slot after the first rejected run word of a slot with hits
  */
 static int corrupt_words(uint64_t w, uint64_t *out) {
+  static int dropping;
+  if (dropping) {
+    dropping = get_field(w, 47, 44) != 5;
+    return 0;
+  }
+
+  /* The event of tag 3 replaced by its rejected run word */
+  if (!corrupted && corruption && !strcmp(corruption->name, "reject_early") && get_field(w, 47, 44) == 1 &&
+      get_field(w, 43, 42) == KIND_VALIDATE && get_field(w, 31, 16) == 3) {
+    out[0] = (0x6ULL << 44) | (1ULL << 38) | (3ULL << 16) | 1;
+    corrupted = 1;
+    dropping = 1;
+    return 1;
+  }
   int reject = !corrupted && corruption && !strncmp(corruption->name, "reject_", 7);
   if (!reject || get_field(w, 47, 44) != 6 || !get_field(w, 38, 38)) {
     out[0] = corrupt(w);
