@@ -935,11 +935,25 @@ static int64_t hold_until(int id, int64_t tx) {
   }
 }
 
+/* A VALIDATE slot that waits for its hold end keeps its windows in the horizon past the bound of future validations */
+static int held_by_hold(int id, int64_t tx) {
+  for (int i = m.first_open_item; i < mel_exp.num_items; i++) {
+    const mel_item *it = &mel_exp.items[i];
+    if (it->type != ITEM_EVENT || it->final || it->hold_end <= it->placed_tick) continue;
+    for (int c = 0; c < it->num_claims; c++)
+      if (it->claim[c].epoch == id && it->claim[c].start <= tx) return 1;
+  }
+  return 0;
+}
+
 static int certain_occupancy(int src, int64_t tick) {
   int count = 0;
   mel_entries *list = &m.entries[src];
-  for (int i = 0; i < list->num; i++)
-    if (list->list[i].hold >= tick && live_at(list->list[i].epoch, tick)) count++;
+  for (int i = 0; i < list->num; i++) {
+    const mel_entry *en = &list->list[i];
+    if (!live_at(en->epoch, tick)) continue;
+    if (en->hold >= tick || (!en->expired && held_by_hold(en->epoch, en->tx))) count++;
+  }
   return count;
 }
 
