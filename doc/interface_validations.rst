@@ -501,13 +501,17 @@ one outcome:
 
 A second REJECT of the same tag is judged in the same way. It is taken again,
 and counted again, while the slot has not started, and it is late after
-that. A rejected VALIDATE still counts in global counter 0, because it took
+that. The first one made the slot ready, so the second can be late even
+inside the hold. For example, with REJECTs of one tag applied at 11,000 and
+11,016 to a slot whose hold ends at 11,667 and no older slot waiting, the
+first is taken and the second may be taken or late. A rejected VALIDATE still counts in global counter 0, because it took
 a slot. Self-validation and slice numbers are not tags and are never
 matched, and a run-only slot holds no tag of its own.
 
 **When the outcome is certain.** Let ``r`` be the tick from which the slot
-would be ready without the reject (see Output lanes, Word sources and
-priority). The outcome of a REJECT whose record is PLACED depends on that
+is ready (see Output lanes, Word sources and priority). For a slot that an
+earlier REJECT has already taken, this is the ready tick that the earlier
+REJECT gave it. The outcome of a REJECT whose record is PLACED depends on that
 tick:
 
 - ``a < r``: the REJECT is taken, and the slot is skipped, since it cannot
