@@ -629,8 +629,8 @@ only the other.
      - REJECTs applied inside the hold of their slots, whose windows are
        complete long before the hold ends. Each must be taken and give its
        run word in place of the event, and the hits that only it claimed
-       must count as expired. A second REJECT of one tag before its slot
-       starts must be taken and counted again
+       must count as expired. A second REJECT of one tag, sent while an
+       older slot still waits, must be taken and counted again
    * - ``reject_drain_backed_up``
      - REJECTs applied after their slots were broadcast while stalled lanes
        hold the builder back, so a taken REJECT drains its slot. The hits
