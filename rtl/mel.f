@@ -24,6 +24,7 @@ rtl/mel_vt_self.sv
 rtl/mel_vt_horizon.sv
 rtl/mel_vt_slots.sv
 rtl/mel_vt_broadcast.sv
+rtl/mel_vt_reject.sv
 rtl/mel_validation_table.sv
 rtl/mel_event_builder.sv
 rtl/mel_framer_lane.sv

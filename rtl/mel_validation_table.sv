@@ -2,9 +2,10 @@
 //
 // VALIDATEs, strip-OR self-validations and triggerless slices are decided one
 // per tick and either take a slot or join a run of refused numbers. Slots are
-// broadcast strictly in slot order, each once its windows are complete and
-// every source has a match-queue credit, and the nonempty vector that comes
-// back tells the builder which sources to visit.
+// broadcast strictly in slot order, each once its windows are complete, its
+// hold has ended and every source has a match-queue credit, and the nonempty
+// vector that comes back tells the builder which sources to visit. A REJECT
+// marks the youngest slot holding its tag, which is then skipped or drained.
 module mel_validation_table
   import mel_pkg::*;
 #(
@@ -102,7 +103,7 @@ module mel_validation_table
 
   // Global fields serve other units, the horizon leaves out the compensations
   logic unused_glb;
-  assign unused_glb = ^cfg_i.glb ^ ^rej_i;
+  assign unused_glb = ^cfg_i.glb;
 
   for (genvar e = 0; e < 2; e++) begin : g_bank
     tsx_t self_age;
@@ -273,11 +274,13 @@ module mel_validation_table
   logic   [NUM_SLOTS-1:0]                  slot_run_only;
   logic   [NUM_SLOTS-1:0]                  slot_started;
   logic   [NUM_SLOTS-1:0]                  slot_ne_back;
+  logic   [NUM_SLOTS-1:0]                  slot_rejected;
   alloc_t [NUM_SLOTS-1:0]                  slot_info;
   logic   [NUM_SLOTS-1:0][            1:0] slot_lanes;
   logic   [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] slot_epoch_num;
   logic   [NUM_SLOTS-1:0][    NUM_SRC-1:0] slot_nonempty;
   run_t   [NUM_SLOTS-1:0][            2:0] slot_runs;
+  tsx_t   [NUM_SLOTS-1:0]                  slot_hold;
 
   ptr_t                                    head_ptr;
   ptr_t                                    tail_ptr;
@@ -418,6 +421,14 @@ module mel_validation_table
     endcase
   end
 
+  // Hold end
+  // Only a VALIDATE slot waits for the second-level decision. The others store
+  // their placement tick, which has always passed by the completeness check.
+  tsx_t alloc_hold;
+
+  assign alloc_hold = tinfo_q.now +
+                      ((decision == DEC_VALIDATE) ? tsx_t'(cfg_i.glb.l2_hold) : tsx_t'(0));
+
   // Event counters of self-validations and slices
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,6 +484,9 @@ module mel_validation_table
     assign slot_win[i].width = slot_info[i].win.width;
   end
 
+  logic              skip_valid;
+  logic [SLOT_W-1:0] skip_slot;
+
   mel_vt_broadcast #(
       .NUM_SRC      (NUM_SRC),
       .NUM_SLOTS    (NUM_SLOTS),
@@ -488,10 +502,57 @@ module mel_validation_table
       .head_i      (head_ptr),
       .tail_i      (tail_ptr),
       .run_only_i  (slot_run_only),
+      .rejected_i  (slot_rejected),
       .win_i       (slot_win),
+      .hold_i      (slot_hold),
       .credit_i    (credit_i),
       .bcast_o     (bcast_o),
+      .skip_valid_o(skip_valid),
+      .skip_slot_o (skip_slot),
       .slot_ready_o(slot_ready_o)
+  );
+
+  // ---------------------------------------------------------------------
+  // Second-level reject
+  // ---------------------------------------------------------------------
+
+  logic [NUM_SLOTS-1:0]            slot_holder;
+  logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic                            reject_valid;
+  logic                            reject_unmatched;
+  logic                            reject_placed;
+  logic [   SLOT_W-1:0]            reject_slot;
+  logic                            reject_taken;
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot_tag
+    assign slot_holder[i] = slot_used[i] && !slot_run_only[i] &&
+                            (slot_info[i].kind == KIND_VALIDATE);
+    assign slot_tag[i] = slot_info[i].evt_num[TAG_W-1:0];
+  end
+
+  mel_vt_reject #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SLOT_W   (SLOT_W)
+  ) u_reject (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rej_i             (rej_i),
+      .head_i            (head_ptr),
+      .tail_i            (tail_ptr),
+      .holder_i          (slot_holder),
+      .tag_i             (slot_tag),
+      .started_i         (slot_started),
+      .slot_start_i      (slot_start_i),
+      .val_valid_i       (decision == DEC_VALIDATE),
+      .val_placed_i      (do_alloc),
+      .val_tag_i         (val_tag_q),
+      .lost_valid_i      (decision == DEC_LOST),
+      .lost_first_i      (TAG_W'(val_tag_q - val_lost_q)),
+      .lost_count_i      (val_lost_q),
+      .reject_valid_o    (reject_valid),
+      .reject_unmatched_o(reject_unmatched),
+      .reject_placed_o   (reject_placed),
+      .reject_slot_o     (reject_slot)
   );
 
   // ---------------------------------------------------------------------
@@ -510,6 +571,7 @@ module mel_validation_table
       .alloc_info_i     (alloc),
       .alloc_lanes_i    (cfg_i.bank[alloc.idx].lanes_m1),
       .alloc_epoch_num_i(tinfo_q.epoch_num[alloc.idx]),
+      .alloc_hold_i     (alloc_hold),
       .run_valid_i      (do_run),
       .run_kind_i       (run_kind),
       .run_first_i      (run_first),
@@ -520,6 +582,11 @@ module mel_validation_table
       .ne_i             (ne_i),
       .slot_start_i     (slot_start_i),
       .slot_done_i      (slot_done_i),
+      .reject_valid_i   (reject_valid && reject_placed),
+      .reject_slot_i    (reject_slot),
+      .skip_valid_i     (skip_valid),
+      .skip_slot_i      (skip_slot),
+      .reject_taken_o   (reject_taken),
       .full_o           (full),
       .head_o           (head_ptr),
       .tail_o           (tail_ptr),
@@ -527,11 +594,13 @@ module mel_validation_table
       .run_only_o       (slot_run_only),
       .started_o        (slot_started),
       .ne_back_o        (slot_ne_back),
+      .rejected_o       (slot_rejected),
       .nonempty_o       (slot_nonempty),
       .runs_o           (slot_runs),
       .info_o           (slot_info),
       .lanes_o          (slot_lanes),
-      .epoch_num_o      (slot_epoch_num)
+      .epoch_num_o      (slot_epoch_num),
+      .hold_o           (slot_hold)
   );
 
   // ---------------------------------------------------------------------
@@ -579,6 +648,9 @@ module mel_validation_table
                           (slot_run_only[head_idx] || slot_ne_back[head_idx]) && !slot_done_i;
       slot_q.slot <= head_idx;
       slot_q.run_only <= slot_run_only[head_idx];
+      // A take at the head in this cycle is passed on too, so a start in the
+      // next cycle sees every reject applied before it
+      slot_q.rejected <= slot_rejected[head_idx] || (reject_taken && (reject_slot == head_idx));
       slot_q.kind <= slot_info[head_idx].kind;
       slot_q.vsrc <= slot_info[head_idx].vsrc;
       slot_q.epoch_num <= slot_epoch_num[head_idx];
@@ -596,9 +668,12 @@ module mel_validation_table
     if (!rst_n) begin
       glb_evt_o <= '0;
     end else begin
-      glb_evt_o.validation <= do_alloc;
-      glb_evt_o.busy       <= do_run && run_flags[RUN_FULL];
-      glb_evt_o.lost       <= (decision == DEC_LOST) ? val_lost_q : '0;
+      glb_evt_o.validation       <= do_alloc;
+      glb_evt_o.busy             <= do_run && run_flags[RUN_FULL];
+      glb_evt_o.lost             <= (decision == DEC_LOST) ? val_lost_q : '0;
+      glb_evt_o.reject_taken     <= reject_taken;
+      glb_evt_o.reject_late      <= reject_valid && !reject_unmatched && !reject_taken;
+      glb_evt_o.reject_unmatched <= reject_valid && reject_unmatched;
     end
   end
 
@@ -618,6 +693,13 @@ module mel_validation_table
         !slot_claim[i][e]);
     end
   end
+
+  // Frames are 16 ticks apart, so every VALIDATE is decided well clear of the
+  // lookup, which runs in the cycle before the reject is applied
+  a_reject_clear_of_validate :
+  assert property (@(posedge clk) disable iff (!rst_n) reject_valid |-> $past(
+      !val_pend_q && !val_in_q.valid
+  ));
 
   a_val_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) val_in_q.valid |-> !val_pend_q);

@@ -1,10 +1,11 @@
 // Broadcast of the validation table
 //
 // The slot at the broadcast pointer runs through a four-stage pipeline that
-// checks whether every window it claims is complete. It fires once it is
-// complete, the spacing since the last broadcast has run out and every source
-// held a credit in the cycle before, and run-only slots are stepped over.
-// Each source hands a credit back whenever a match vector leaves its queue.
+// checks whether every window it claims is complete and its hold has ended. It
+// fires once it is complete, the spacing since the last broadcast has run out
+// and every source held a credit in the cycle before. Run-only slots and
+// rejected slots are stepped over at once. Each source hands a credit back
+// whenever a match vector leaves its queue.
 module mel_vt_broadcast
   import mel_pkg::*;
 #(
@@ -24,9 +25,13 @@ module mel_vt_broadcast
     input  logic      [     SLOT_W:0]           head_i,
     input  logic      [     SLOT_W:0]           tail_i,
     input  logic      [NUM_SLOTS-1:0]           run_only_i,
+    input  logic      [NUM_SLOTS-1:0]           rejected_i,
     input  slot_win_t [NUM_SLOTS-1:0]           win_i,
+    input  tsx_t      [NUM_SLOTS-1:0]           hold_i,
     input  logic      [  NUM_SRC-1:0]           credit_i,
     output bcast_t                              bcast_o,
+    output logic                                skip_valid_o,
+    output logic      [   SLOT_W-1:0]           skip_slot_o,
     output logic                                slot_ready_o
 );
 
@@ -40,6 +45,7 @@ module mel_vt_broadcast
     logic              valid;
     logic [SLOT_W-1:0] slot;
     slot_win_t         win;
+    tsx_t              hold;
   } bc_stage_t;
 
   bc_stage_t                             stage_a_q;
@@ -59,16 +65,21 @@ module mel_vt_broadcast
   logic      [NUM_SRC-1:0]               credit_nonzero;
   logic                                  credit_ok_q;
   bcast_t                                bcast_q;
+  logic                                  skip_valid_q;
+  logic      [ SLOT_W-1:0]               skip_slot_q;
 
-  // Stage D's claim is left for the live one at the fire
+  // Stage D's claim is left for the live one at the fire, and its hold end
+  // was already checked in stage C
   logic                                  unused_stage_claim;
+  logic                                  unused_stage_hold;
   assign unused_stage_claim = ^stage_d_q.win.claim;
+  assign unused_stage_hold = ^stage_d_q.hold;
 
   assign bptr_idx = bptr_q[SLOT_W-1:0];
   assign bcast_pending = (bptr_q != tail_i);
-  assign bptr_skip = bcast_pending && run_only_i[bptr_idx];
+  assign bptr_skip = bcast_pending && (run_only_i[bptr_idx] || rejected_i[bptr_idx]);
   assign bcast_fire    = stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx) &&
-                         (gap_q == '0) && credit_ok_q;
+                         (gap_q == '0) && credit_ok_q && !rejected_i[bptr_idx];
 
   // Completeness pipeline of the oldest slot not yet broadcast
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,9 +92,10 @@ module mel_vt_broadcast
       due_c_q      <= '0;
       complete_d_q <= 1'b0;
     end else begin
-      stage_a_q.valid <= bcast_pending && !run_only_i[bptr_idx] && !bcast_fire;
+      stage_a_q.valid <= bcast_pending && !bptr_skip && !bcast_fire;
       stage_a_q.slot <= bptr_idx;
       stage_a_q.win <= win_i[bptr_idx];
+      stage_a_q.hold <= hold_i[bptr_idx];
 
       stage_b_q <= stage_a_q;
       stage_c_q <= stage_b_q;
@@ -96,9 +108,11 @@ module mel_vt_broadcast
           now_i, due_c_q[0]
       )) && (!stage_c_q.win.claim[1] || !tsx_before(
           now_i, due_c_q[1]
-      ));
+      )) && !tsx_before(
+          now_i, stage_c_q.hold
+      );
 
-      if (bcast_fire) begin
+      if (bcast_fire || bptr_skip) begin
         stage_b_q.valid <= 1'b0;
         stage_c_q.valid <= 1'b0;
         stage_d_q.valid <= 1'b0;
@@ -106,14 +120,17 @@ module mel_vt_broadcast
     end
   end
 
-  // Broadcast pointer, spacing and output register
+  // Broadcast pointer, spacing and output registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bptr_q  <= '0;
-      gap_q   <= '0;
-      bcast_q <= '0;
+      bptr_q       <= '0;
+      gap_q        <= '0;
+      bcast_q      <= '0;
+      skip_valid_q <= 1'b0;
+      skip_slot_q  <= '0;
     end else begin
       bcast_q.valid <= 1'b0;
+      skip_valid_q  <= 1'b0;
       if (gap_q != '0) begin
         gap_q <= gap_q - 1'b1;
       end
@@ -131,12 +148,16 @@ module mel_vt_broadcast
         bptr_q <= bptr_q + ptr_t'(1);
         gap_q  <= 2'(BCAST_GAP - 1);
       end else if (bptr_skip) begin
-        bptr_q <= bptr_q + ptr_t'(1);
+        bptr_q       <= bptr_q + ptr_t'(1);
+        skip_valid_q <= rejected_i[bptr_idx];
+        skip_slot_q  <= bptr_idx;
       end
     end
   end
 
-  assign bcast_o = bcast_q;
+  assign bcast_o      = bcast_q;
+  assign skip_valid_o = skip_valid_q;
+  assign skip_slot_o  = skip_slot_q;
 
   // Credits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +212,9 @@ module mel_vt_broadcast
       end
     end
   end
+
+  a_rejected_never_fired :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> !rejected_i[bptr_idx]);
 
   a_bcast_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n) bcast_fire |-> (&credit_nonzero));

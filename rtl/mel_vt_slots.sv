@@ -5,7 +5,8 @@
 // the run of its kind on the youngest slot, or opens a run-only slot when the
 // builder has already started that slot or the ring is empty. Each slot also
 // keeps its payload and the nonempty vector that the sources return
-// NE_LATENCY cycles after its broadcast.
+// NE_LATENCY cycles after its broadcast, or an empty one when the broadcast
+// skips it as rejected.
 module mel_vt_slots
   import mel_pkg::*;
 #(
@@ -22,6 +23,7 @@ module mel_vt_slots
     input  info_t                                    alloc_info_i,
     input  logic  [            1:0]                  alloc_lanes_i,
     input  logic  [EPOCH_NUM_W-1:0]                  alloc_epoch_num_i,
+    input  tsx_t                                     alloc_hold_i,
     input  logic                                     run_valid_i,
     input  kind_e                                    run_kind_i,
     input  logic  [  EVT_NUM_W-1:0]                  run_first_i,
@@ -32,6 +34,11 @@ module mel_vt_slots
     input  logic  [    NUM_SRC-1:0]                  ne_i,
     input  logic                                     slot_start_i,
     input  logic                                     slot_done_i,
+    input  logic                                     reject_valid_i,
+    input  logic  [     SLOT_W-1:0]                  reject_slot_i,
+    input  logic                                     skip_valid_i,
+    input  logic  [     SLOT_W-1:0]                  skip_slot_i,
+    output logic                                     reject_taken_o,
     output logic                                     full_o,
     output logic  [       SLOT_W:0]                  head_o,
     output logic  [       SLOT_W:0]                  tail_o,
@@ -39,11 +46,13 @@ module mel_vt_slots
     output logic  [  NUM_SLOTS-1:0]                  run_only_o,
     output logic  [  NUM_SLOTS-1:0]                  started_o,
     output logic  [  NUM_SLOTS-1:0]                  ne_back_o,
+    output logic  [  NUM_SLOTS-1:0]                  rejected_o,
     output logic  [  NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_o,
     output run_t  [  NUM_SLOTS-1:0][            2:0] runs_o,
     output info_t [  NUM_SLOTS-1:0]                  info_o,
     output logic  [  NUM_SLOTS-1:0][            1:0] lanes_o,
-    output logic  [  NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_o
+    output logic  [  NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_o,
+    output tsx_t  [  NUM_SLOTS-1:0]                  hold_o
 );
 
   localparam int unsigned PTR_W = SLOT_W + 1;
@@ -55,11 +64,13 @@ module mel_vt_slots
   logic  [NUM_SLOTS-1:0]                  run_only_q;
   logic  [NUM_SLOTS-1:0]                  started_q;
   logic  [NUM_SLOTS-1:0]                  ne_back_q;
+  logic  [NUM_SLOTS-1:0]                  rejected_q;
   info_t [NUM_SLOTS-1:0]                  info_q;
   logic  [NUM_SLOTS-1:0][            1:0] lanes_q;
   logic  [NUM_SLOTS-1:0][EPOCH_NUM_W-1:0] epoch_num_q;
   logic  [NUM_SLOTS-1:0][    NUM_SRC-1:0] nonempty_q;
   run_t  [NUM_SLOTS-1:0][            2:0] runs_q;
+  tsx_t  [NUM_SLOTS-1:0]                  hold_q;
 
   ptr_t                                   head_q;
   ptr_t                                   tail_q;
@@ -152,6 +163,13 @@ module mel_vt_slots
     end
   end
 
+  // Reject take
+  // A slot that the builder starts in this cycle is already late.
+  logic reject_taken;
+
+  assign reject_taken = reject_valid_i && !started_q[reject_slot_i] &&
+                        !(slot_start_i && (reject_slot_i == head_idx));
+
   // Slot control bits and runs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,11 +177,15 @@ module mel_vt_slots
       run_only_q <= '0;
       started_q  <= '0;
       ne_back_q  <= '0;
+      rejected_q <= '0;
       runs_q     <= '0;
       nonempty_q <= '0;
     end else begin
       if (slot_start_i) begin
         started_q[head_idx] <= 1'b1;
+      end
+      if (reject_taken) begin
+        rejected_q[reject_slot_i] <= 1'b1;
       end
       if (slot_done_i) begin
         used_q[head_idx] <= 1'b0;
@@ -172,11 +194,16 @@ module mel_vt_slots
         ne_back_q[ne_slot]  <= 1'b1;
         nonempty_q[ne_slot] <= ne_i;
       end
+      if (skip_valid_i) begin
+        ne_back_q[skip_slot_i]  <= 1'b1;
+        nonempty_q[skip_slot_i] <= '0;
+      end
       if (alloc_valid_i || run_new_slot) begin
         used_q[tail_idx]     <= 1'b1;
         run_only_q[tail_idx] <= run_new_slot;
         started_q[tail_idx]  <= 1'b0;
         ne_back_q[tail_idx]  <= 1'b0;
+        rejected_q[tail_idx] <= 1'b0;
         runs_q[tail_idx]     <= '0;
       end
       if (run_valid_i) begin
@@ -202,21 +229,25 @@ module mel_vt_slots
       info_q[tail_idx]      <= alloc_info_i;
       lanes_q[tail_idx]     <= alloc_lanes_i;
       epoch_num_q[tail_idx] <= alloc_epoch_num_i;
+      hold_q[tail_idx]      <= alloc_hold_i;
     end
   end
 
-  assign full_o      = full;
-  assign head_o      = head_q;
-  assign tail_o      = tail_q;
-  assign used_o      = used_q;
-  assign run_only_o  = run_only_q;
-  assign started_o   = started_q;
-  assign ne_back_o   = ne_back_q;
-  assign nonempty_o  = nonempty_q;
-  assign runs_o      = runs_q;
-  assign info_o      = info_q;
-  assign lanes_o     = lanes_q;
-  assign epoch_num_o = epoch_num_q;
+  assign full_o         = full;
+  assign head_o         = head_q;
+  assign tail_o         = tail_q;
+  assign used_o         = used_q;
+  assign run_only_o     = run_only_q;
+  assign started_o      = started_q;
+  assign ne_back_o      = ne_back_q;
+  assign rejected_o     = rejected_q;
+  assign nonempty_o     = nonempty_q;
+  assign runs_o         = runs_q;
+  assign info_o         = info_q;
+  assign lanes_o        = lanes_q;
+  assign epoch_num_o    = epoch_num_q;
+  assign hold_o         = hold_q;
+  assign reject_taken_o = reject_taken;
 
 `ifndef SYNTHESIS
   a_count_range :
@@ -232,20 +263,48 @@ module mel_vt_slots
   assert property (@(posedge clk) disable iff (!rst_n)
     ne_capture |-> (used_q[ne_slot] && !ne_back_q[ne_slot] && !run_only_q[ne_slot]));
 
-  // Broadcasts since each slot was placed
+  // Broadcasts and skips since each slot was placed
   logic [NUM_SLOTS-1:0] sent_q;
+  logic [NUM_SLOTS-1:0] skipped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_q <= '0;
+      sent_q    <= '0;
+      skipped_q <= '0;
     end else begin
       if (alloc_valid_i) begin
-        sent_q[tail_idx] <= 1'b0;
+        sent_q[tail_idx]    <= 1'b0;
+        skipped_q[tail_idx] <= 1'b0;
       end
       if (bcast_valid_i) begin
         sent_q[bcast_slot_i] <= 1'b1;
       end
+      if (skip_valid_i) begin
+        skipped_q[skip_slot_i] <= 1'b1;
+      end
     end
+  end
+
+  a_skipped_never_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_valid_i |-> !skipped_q[bcast_slot_i]);
+
+  a_skip_unsent_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skip_valid_i |-> (used_q[skip_slot_i] && !run_only_q[skip_slot_i] && rejected_q[skip_slot_i] &&
+                      !ne_back_q[skip_slot_i] && !sent_q[skip_slot_i] && !started_q[skip_slot_i]));
+
+  a_reject_on_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reject_valid_i |-> (used_q[reject_slot_i] || started_q[reject_slot_i]) &&
+                       !run_only_q[reject_slot_i]);
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_reject_assert
+    a_started_never_rejected :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        rejected_q[i]
+    ) |-> $past(
+        !started_q[i] && !(slot_start_i && (head_idx == SLOT_W'(i)))
+    ));
   end
 
   // A broadcast never passes an older slot that still needs one. It arrives
