@@ -111,8 +111,10 @@ module mel_vt_reject
   end
 
   // Tag records
-  // A refusal or loss in the same cycle as a start belongs to a later VALIDATE
-  // of the tag, so it is written last and wins.
+  // A start only moves a placed tag on, so a tag whose latest VALIDATE was
+  // refused or lost stays unmatched when an older holder starts. A refusal or
+  // loss in the same cycle as a start belongs to that later VALIDATE, so it is
+  // written last and wins.
   tag_state_e [NUM_TAGS-1:0] record_q;
   logic       [NUM_TAGS-1:0] lost_tag;
 
