@@ -8,12 +8,12 @@ import sys
 from mel_crc import with_crc
 
 FRAME = 16
-OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_RESERVED, OP_DATA = range(8)
+OP_IDLE, OP_SYNC, OP_TS_RESET, OP_SWITCH, OP_WRITE, OP_READ, OP_REJECT, OP_DATA = range(8)
 SYNC_PAYLOAD, IDLE_PAYLOAD = 0x73, 0xBC
 LOCK_SYNCS, DECODE_DELAY, TS_RESET_DELAY, MIN_SWITCH_LEAD = 4, 5, 8, 64
 
 # Register addresses
-ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER = range(6)
+ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER, L2_HOLD = range(7)
 MASK_ADDR, MASK_DATA, MON_SEL, MON_DATA_LO, MON_DATA_HI = 0x08, 0x09, 0x0A, 0x0B, 0x0C
 LATENCY, WINDOW, MODE, LANES, DFE, SLICE_LEN, SELF_DELAY, SELF_HOLDOFF = range(0x10, 0x18)
 ACTIVE = 0x08
@@ -24,9 +24,10 @@ EPOCH_CFG_W = 70
 LATENCY_LSB = 58
 WINDOW_LSB = 48
 GLOBAL_LSB = 2 * EPOCH_CFG_W
-CFG_W = GLOBAL_LSB + 52
-COMP_FOCAL_LSB = GLOBAL_LSB + 32
-COMP_GAMMA_LSB = GLOBAL_LSB + 42
+CFG_W = GLOBAL_LSB + 64
+SVC_INTERVAL_LSB = GLOBAL_LSB + 28
+COMP_FOCAL_LSB = GLOBAL_LSB + 44
+COMP_GAMMA_LSB = GLOBAL_LSB + 54
 
 
 def opcode_frame(opcode, payload=0):
@@ -180,7 +181,7 @@ def scenario_tmr(stim):
     stim.read_counter(11000, GLOBAL | 12)
     stim.upset(13000, 1, EPOCH_CFG_W + WINDOW_LSB)
     stim.upset(17000, 0, 10)
-    stim.upset(17000, 1, GLOBAL_LSB + 20)
+    stim.upset(17000, 1, SVC_INTERVAL_LSB + 4)
     stim.read_counter(20000, GLOBAL | 12)
     stim.read(21000, LATENCY + ACTIVE)
     stim.read(21100, COMP_GAMMA)
@@ -201,7 +202,7 @@ def scenario_tmr(stim):
     for index, position in enumerate(positions):
         stim.upset(32008 + 96 * index, index % 3, position)
     stim.read_counter(32008 + 96 * CFG_W + 500, GLOBAL | 12)
-    for addr in [COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER] + list(range(0x10, 0x20)):
+    for addr in [COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER, L2_HOLD] + list(range(0x10, 0x20)):
         stim.read(32008 + 96 * CFG_W + 700, addr)
 
 
@@ -241,7 +242,7 @@ def scenario_monitor(stim):
 
     # Command errors while the line stays locked
     stim.command(12000, [SYNC ^ 0x0010])
-    stim.command(16000, [opcode_frame(OP_RESERVED)])
+    stim.command(16000, [opcode_frame(OP_REJECT, 0xC0)])
     stim.command(20000, [opcode_frame(OP_DATA, 0x12)])
     stim.command(24000, [opcode_frame(OP_WRITE, COMP_GAMMA), opcode_frame(OP_DATA, 0), 0x0000])
     stim.command(28000, [opcode_frame(OP_SYNC, 0x00)])
@@ -252,7 +253,7 @@ def scenario_monitor(stim):
     for source in stim.sources():
         for counter in range(4):
             tick = stim.read_counter(tick, source << 2 | counter)
-    for counter in range(13):
+    for counter in range(16):
         tick = stim.read_counter(tick, GLOBAL | counter)
     return 30000
 
@@ -269,8 +270,8 @@ def scenario_registers(stim):
     # Every writable register with three patterns
     # SLICE_LEN is left to the clamp values below, because the patterns set
     # bits above its field.
-    writable = [COMP_GAMMA, COMP_FOCAL, SVC_MAX_DEFER, MASK_ADDR, MON_SEL, LATENCY, WINDOW, MODE,
-                LANES, DFE, SELF_DELAY, SELF_HOLDOFF]
+    writable = [COMP_GAMMA, COMP_FOCAL, SVC_MAX_DEFER, L2_HOLD, MASK_ADDR, MON_SEL, LATENCY, WINDOW,
+                MODE, LANES, DFE, SELF_DELAY, SELF_HOLDOFF]
     for pattern in (0xFFFF, 0x5A5A, 0xA5A5):
         for addr in writable:
             tick = stim.write(tick, addr, pattern)
@@ -287,16 +288,16 @@ def scenario_registers(stim):
         tick = stim.read(tick, SLICE_LEN)
 
     # Shadow settings for the next epoch, after the patterns
-    for addr, value in ((COMP_GAMMA, 0), (COMP_FOCAL, 0), (SVC_MAX_DEFER, 0x1000), (LATENCY, 2000),
-                        (WINDOW, 300), (MODE, 0), (LANES, 0), (DFE, 320), (SELF_DELAY, 4200),
-                        (SELF_HOLDOFF, 64)):
+    for addr, value in ((COMP_GAMMA, 0), (COMP_FOCAL, 0), (SVC_MAX_DEFER, 0x1000), (L2_HOLD, 0),
+                        (LATENCY, 2000), (WINDOW, 300), (MODE, 0), (LANES, 0), (DFE, 320),
+                        (SELF_DELAY, 4200), (SELF_HOLDOFF, 64)):
         tick = stim.write(tick, addr, value)
 
     # Read-only and unmapped writes are refused
-    for addr in (ID, STATUS, MON_DATA_LO, MON_DATA_HI, 0x18, 0x1B, 0x1F, 0x06, 0x07, 0x0D, 0x0E,
-                 0x0F, 0x20, 0x80, 0xFF):
+    for addr in (ID, STATUS, MON_DATA_LO, MON_DATA_HI, 0x18, 0x1B, 0x1F, 0x07, 0x0D, 0x0E, 0x0F,
+                 0x20, 0x80, 0xFF):
         tick = stim.write(tick, addr, 0x0F0F)
-    for addr in (ID, STATUS, 0x18, 0x1B, 0x1F, 0x06):
+    for addr in (ID, STATUS, 0x18, 0x1B, 0x1F, 0x07):
         tick = stim.read(tick, addr)
 
     # Mask words of a double column and a strip group, both banks
@@ -404,7 +405,7 @@ def scenario_cmd_errors(stim):
         if step == 14:
             stamp = stim.command(stamp + 100, [opcode_frame(OP_DATA, 0x55)])
         if step == 18:
-            stamp = stim.command(stamp + 100, [opcode_frame(OP_RESERVED, 0x3C)])
+            stamp = stim.command(stamp + 100, [opcode_frame(OP_REJECT, 0xFC)])
         if step == 22:
             # Four CRC errors, one of them a VALIDATE, lose lock
             frames = [0xFFFF, validate_frame(stim.tag % 64) ^ 0x0002, 0xFFFF, 0xFFFF]
@@ -1373,13 +1374,13 @@ def scenario_mode_off(stim):
     return 20000
 
 
-# Global counter selects past the last counter read back as zero
+# Every global counter select, with a bad opcode and a CRC error to count
 def scenario_counter_select(stim):
     stim.settings.append('reg_track 1')
     tick = stim.sync(0)
     stim.traffic(500, 12000, 0.02, 0.004)
     stim.validations(500, 12000, 700)
-    stim.command(3000, [opcode_frame(OP_RESERVED)])
+    stim.command(3000, [opcode_frame(OP_REJECT, 0x80)])
     stim.command(5000, [SYNC ^ 0x0010])
     tick = 16000
     for counter in range(16):

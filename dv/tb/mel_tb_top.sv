@@ -121,7 +121,9 @@ module mel_tb_top
 
   // Register replies and monitor accounting
   localparam int GlobalCounterBase = NUM_SRC_MAX * 4;
-  localparam int NumCounters = GlobalCounterBase + 13;
+  localparam int NumGlobalCounters = 16;
+  localparam int GlobalFrameWords = (NumGlobalCounters * CNT_W + 43) / 44;
+  localparam int NumCounters = GlobalCounterBase + NumGlobalCounters;
   localparam int TmrCounter = GlobalCounterBase + 12;
   localparam int CfgW = $bits(cfg_t);
   localparam int GlobalFieldBase = 2 * $bits(epoch_cfg_t);
@@ -572,19 +574,23 @@ module mel_tb_top
       // Two copies of one bit in one cycle, counted once
       if (upset_copies(i) != 2) continue;
 
-      // Global fields from the low end: SVC_MAX_DEFER, SVC_INTERVAL, COMP_FOCAL, COMP_GAMMA
+      // Global fields from the low end: L2_HOLD, SVC_MAX_DEFER, SVC_INTERVAL,
+      // COMP_FOCAL, COMP_GAMMA
       field_bit = upsets[i].position - GlobalFieldBase;
-      if (field_bit < 16) begin
+      if (field_bit < L2_HOLD_W) begin
+        field_addr = 'h06;
+      end else if (field_bit < L2_HOLD_W + 16) begin
         field_addr = 'h05;
-      end else if (field_bit < 32) begin
+        field_bit -= L2_HOLD_W;
+      end else if (field_bit < L2_HOLD_W + 32) begin
         field_addr = 'h04;
-        field_bit -= 16;
-      end else if (field_bit < 32 + COMP_W) begin
+        field_bit -= L2_HOLD_W + 16;
+      end else if (field_bit < L2_HOLD_W + 32 + COMP_W) begin
         field_addr = 'h03;
-        field_bit -= 32;
+        field_bit -= L2_HOLD_W + 32;
       end else begin
         field_addr = 'h02;
-        field_bit -= 32 + COMP_W;
+        field_bit -= L2_HOLD_W + 32 + COMP_W;
       end
       if (field_addr != addr) continue;
 
@@ -803,7 +809,7 @@ module mel_tb_top
 
   function automatic int counter_of(int mon_sel);
     int source;
-    if (mon_sel[9]) return mon_sel[3:0] < 13 ? GlobalCounterBase + int'(mon_sel[3:0]) : -1;
+    if (mon_sel[9]) return GlobalCounterBase + int'(mon_sel[3:0]);
     source = (mon_sel >> 2) & 'h7f;
     if (source >= int'(NUM_SRC_MAX)) return -1;
     return source * 4 + (mon_sel & 3);
@@ -823,7 +829,7 @@ module mel_tb_top
       if (svc_group != svc_next_group)
         fail($sformatf("service frame of group %0d, expected group %0d", svc_group, svc_next_group
              ));
-      if (svc_group == 15) expected_words = 8;
+      if (svc_group == 15) expected_words = GlobalFrameWords;
       else begin
         sources = int'(NUM_DC + NUM_SG) - svc_group * 8;
         if (sources > 8) sources = 8;
@@ -853,7 +859,7 @@ module mel_tb_top
     for (int index = 0; index < 32; index++)
     svc_received[svc_received.size()-1].values[index] = longint'(svc_bits[24*index+:24]);
     if (svc_group == 15) begin
-      for (int index = 0; index < 13; index++)
+      for (int index = 0; index < NumGlobalCounters; index++)
       svc_sum[GlobalCounterBase+index] += longint'(svc_bits[24*index+:24]);
     end else begin
       for (int position = 0; position < 8; position++) begin
