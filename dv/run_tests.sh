@@ -37,6 +37,11 @@ register_ignored_accesses old_claim_released
 gap_switch gap_switch_backlog gap_ts_reset gap_ts_reset_backlog gap_window_write gap_window_write_backlog gap_mask_write
 gap_mask_write_backlog gap_validate_old_only gap_validate_old_only_backlog gap_status_read gap_status_read_backlog gap_request_before gap_request_after
 self_claim_released validate_release_edge
+reject_in_hold reject_drain_backed_up reject_sweep_fire reject_sweep_start reject_busy_run_tag
+reject_lost_tag reject_sent_tag reject_tag_twice reject_refused_tag reject_self_number
+reject_truncated reject_loss_words reject_with_runs reject_epoch_switch reject_release
+reject_switch_end_of_epoch reject_ts_reset reject_table_full reject_service_frame
+reject_crc_error reject_bad_bits l2_hold_write
 "
 
 size_of() {
@@ -227,6 +232,28 @@ scripted gap_request_before gap_request_before 1
 scripted gap_request_after gap_request_after 1
 scripted self_claim_released self_claim_released 1
 scripted validate_release_edge validate_release_edge 1
+scripted reject_in_hold reject_in_hold 1
+scripted reject_drain_backed_up reject_drain_backed_up 1
+scripted reject_sweep_fire reject_sweep_fire 1
+scripted reject_sweep_start reject_sweep_start 1
+scripted reject_busy_run_tag reject_busy_run_tag 1
+scripted reject_lost_tag reject_lost_tag 1
+scripted reject_sent_tag reject_sent_tag 1
+scripted reject_tag_twice reject_tag_twice 1
+scripted reject_refused_tag reject_refused_tag 1
+scripted reject_self_number reject_self_number 1
+scripted reject_truncated reject_truncated 1
+scripted reject_loss_words reject_loss_words 1
+scripted reject_with_runs reject_with_runs 1
+scripted reject_epoch_switch reject_epoch_switch 1
+scripted reject_release reject_release 1
+scripted reject_switch_end_of_epoch reject_switch_end_of_epoch 1
+scripted reject_ts_reset reject_ts_reset 1
+scripted reject_table_full reject_table_full 1
+scripted reject_service_frame reject_service_frame 1
+scripted reject_crc_error reject_crc_error 1
+scripted reject_bad_bits reject_bad_bits 1
+scripted l2_hold_write l2_hold_write 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -38,6 +38,11 @@ def validate_frame(tag, source=0, phase=0):
     return with_crc(1 << 11 | source << 10 | phase << 6 | tag)
 
 
+# Payload bits 7:6 must be zero, other values make a bad opcode
+def reject_frame(tag, high=0):
+    return opcode_frame(OP_REJECT, high << 6 | tag % 64)
+
+
 SYNC = opcode_frame(OP_SYNC, SYNC_PAYLOAD)
 IDLE = opcode_frame(OP_IDLE, IDLE_PAYLOAD)
 
@@ -103,6 +108,28 @@ class Stimulus:
         end = self.command(tick, [validate_frame(self.tag % 64, source, phase)])
         self.tag += 1
         return end
+
+    # A VALIDATE with a CRC error, whose tag is lost
+    def broken_validate(self, tick):
+        end = self.command(tick, [validate_frame(self.tag % 64) ^ 0x0001])
+        self.tag += 1
+        return end
+
+    def reject(self, tick, tag, high=0):
+        return self.command(tick, [reject_frame(tag, high)])
+
+    # REJECT in exactly the frame at tick, so its apply tick is known
+    def reject_at(self, tick, tag):
+        end = self.reject(tick, tag)
+        if end != tick + FRAME:
+            raise ValueError('frame at %d is taken, the REJECT went to %d' % (tick, end - FRAME))
+        return end
+
+    # Reject outcomes the testbench checks at the end, a count or (least, most)
+    def expect(self, **counts):
+        for name, value in sorted(counts.items()):
+            text = '%d:%d' % value if isinstance(value, tuple) else '%d' % value
+            self.settings.append('expect_%s %s' % (name, text))
 
     # A VALIDATE from either source with any phase
     def any_validate(self, tick):
@@ -2492,6 +2519,716 @@ def scenario_validate_release_edge(stim):
 
 
 SCENARIOS['validate_release_edge'] = scenario_validate_release_edge
+
+
+# Second-level reject
+# The epoch after reset has latency 4,095 and window 332, so a VALIDATE
+# framed at s with phase 0 claims the hits stamped from s - 4,427 to
+# s - 4,095 and is complete when it is placed, at s + 25. A REJECT framed at
+# s is applied at s + 22. A slot held for H ticks is therefore ready at
+# s + 25 + H, and a REJECT applied before that is taken.
+RESET_LATENCY, RESET_WINDOW = 4095, 332
+PLACE_DELAY = FRAME - 1 + 8 + 2
+APPLY_DELAY = FRAME - 1 + 7
+
+
+# Pixels in the window of a VALIDATE framed at `sent` with phase 0
+def window_pixels(stim, sent, columns, per_column, first=20, last=300):
+    start = sent - RESET_LATENCY - RESET_WINDOW
+    step = (last - first) // max(per_column - 1, 1)
+    for dc in columns:
+        for index in range(per_column):
+            stim.pixel(start + first + step * index + dc % 4, dc % stim.num_dc,
+                       (37 * index + 11 * dc) % 256, 8)
+
+
+# VALIDATE at the first free frame from tick, with pixels in its window.
+# Returns the frame tick and the tag.
+def validate_with_hits(stim, tick, columns=(0, 1), per_column=2, source=0):
+    sent = stim.slot(tick)
+    window_pixels(stim, sent, columns, per_column)
+    tag = stim.tag % 64
+    stim.validate(sent, source)
+    return sent, tag
+
+
+# Drives four VALIDATEs under a 1,998-tick hold, each rejected from one
+# frame after it up to the tick before its ready tick, one more rejected
+# twice, and kept VALIDATEs between them, with service frames running.
+# Checks that every REJECT is taken and counted (twice for the doubled one),
+# that each rejected slot gives one rejected Run word in place of its event,
+# that the kept events leave whole behind the hold and that the hits of the
+# skipped slots expire.
+def scenario_reject_in_hold(stim):
+    stim.settings.append('reg_track 1')
+    hold = 1998
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(L2_HOLD, hold), (SVC_INTERVAL, 700)])
+    stim.read(tick, L2_HOLD)
+
+    # The REJECT 125 frames on is applied at s + 2,022, one tick before
+    # the slot is ready
+    start = 5000
+    for index, frames in enumerate((1, 20, 80, 125)):
+        sent, tag = validate_with_hits(stim, start, columns=(index, index + 4))
+        validate_with_hits(stim, sent + 400, columns=(index + 1, index + 5))
+        stim.reject_at(sent + FRAME * frames, tag)
+        start += 3000
+
+    sent, tag = validate_with_hits(stim, start, columns=(2, 6), per_column=3)
+    stim.reject_at(sent + 10 * FRAME, tag)
+    stim.reject_at(sent + 40 * FRAME, tag)
+    stim.expect(taken=6, late=0, unmatched=0, rejected_runs=5)
+    return 10000
+
+
+# Big events on one stalled lane, with windows that overlap so that the
+# rejected slot shares hits with the slots before and after it
+def backed_up_round(stim, start, rejected):
+    first = stim.slot(start)
+    sents = [first, first + 13 * FRAME, first + 26 * FRAME]
+    base = first - RESET_LATENCY - RESET_WINDOW
+    for dc in range(stim.num_dc):
+        for index in range(14):
+            stim.pixel(base + 4 + 14 * index + dc % 2, dc, 8 * index + dc, 10)
+        for index in range(5):
+            stim.pixel(base + 212 + 24 * index + dc % 2, dc, 120 + 8 * index + dc % 8, 10)
+        for index in range(3):
+            stim.pixel(base + 420 + 36 * index + dc % 2, dc, 170 + 8 * index + dc % 8, 10)
+        for index in range(2):
+            stim.pixel(base + 560 + 90 * index + dc % 2, dc, 200 + 8 * index + dc % 8, 10)
+
+    # Hits that only the middle slot claims
+    for dc in (6, 7):
+        stim.pixel(base + 350, dc % stim.num_dc, 240, 10)
+        stim.pixel(base + 390, dc % stim.num_dc, 241, 10)
+    tags = []
+    for sent in sents:
+        tags.append(stim.tag % 64)
+        stim.validate(sent)
+    stim.reject_at(sents[rejected] + 20 * FRAME, tags[rejected])
+
+
+# Drives a first event of 152 hits on one lane with stalled strobes and two
+# VALIDATEs behind it that share its hits. The second slot is rejected
+# 300 ticks after it is placed, when it is broadcast but waits for the
+# builder, so the block may drain it. A second round rejects the third slot,
+# whose broadcast the match-queue credits still hold back, so the block may
+# skip it. Checks that each REJECT is decided as taken or late, that a
+# taken slot leaves no hit or loss word and that the events around it keep
+# exactly their own hits, with the counters against the model.
+def scenario_reject_drain_backed_up(stim):
+    stim.settings.append('lanes_stall 40')
+    stim.sync(0)
+    backed_up_round(stim, 5500, 1)
+    backed_up_round(stim, 13500, 2)
+    stim.expect(applied=2, unmatched=0)
+    return 20000
+
+
+# One slot per offset, each with its own hold, so that its REJECT 20 frames
+# later is applied `offset` ticks after the hold ends
+def reject_sweep(stim, offsets):
+    stim.sync(0)
+    frames = 20
+    start = 5000
+    for index, offset in enumerate(offsets):
+        hold = FRAME * frames + APPLY_DELAY - PLACE_DELAY - offset
+        tick = stim.write(start, L2_HOLD, hold)
+        sent, tag = validate_with_hits(stim, tick, columns=(index, index + 3))
+        stim.reject_at(sent + FRAME * frames, tag)
+        start += 1200
+
+
+# Drives twenty slots whose REJECTs land from 4 ticks before to 15 ticks
+# after their hold ends, across the ticks in which the broadcast fires.
+# Checks that the four before the end are taken, that every REJECT is taken
+# or late, and that a slot is either skipped, drained or sent whole, never
+# broadcast and dropped (the events and expiry counts against the model).
+def scenario_reject_sweep_fire(stim):
+    reject_sweep(stim, range(-4, 16))
+    stim.expect(applied=20, unmatched=0, taken=(4, 20))
+    return 10000
+
+
+# Drives eighty slots whose REJECTs land from the end of their hold to 79
+# ticks after it, across the builder's start of the slot and the header's
+# strobe. Checks that every REJECT is taken or late and that the stream and
+# the counters agree on which: a rejected Run word for each taken one and a
+# whole event for each late one.
+def scenario_reject_sweep_start(stim):
+    reject_sweep(stim, range(0, 80))
+    stim.expect(applied=80, unmatched=0)
+    return 10000
+
+
+# Sixteen held VALIDATEs from `start`, one frame apart, that fill the table
+def fill_table(stim, start, count=16):
+    tags = []
+    tick = start
+    for index in range(count):
+        sent, tag = validate_with_hits(stim, tick, columns=(index,), per_column=1)
+        tags.append(tag)
+        tick = sent + FRAME
+    return tick, tags
+
+
+# Drives sixteen VALIDATEs held for 4,000 ticks, three more refused into a
+# busy run, and REJECTs of a refused tag, of a tag never sent and of a held
+# tag, then the refused and the rejected tags again once every event has
+# left. Checks that the refused and unknown tags are unmatched, the held one
+# taken, and the rejected tag late after its Run word has gone.
+def scenario_reject_busy_run_tag(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 4000)
+    start = 5000
+    tick, _ = fill_table(stim, start)
+    for _ in range(3):
+        tick = stim.validate(tick)
+    tick = stim.reject(tick + 100, 17)
+    tick = stim.reject(tick, 40)
+    stim.reject(tick, 3)
+    tick = stim.reject(start + 7000, 17)
+    stim.reject(tick, 3)
+    stim.expect(taken=1, late=1, unmatched=3)
+    return 10000
+
+
+# Drives held VALIDATEs around tags lost on the line: a CRC error, a jump
+# of the host's numbers over 62 tags, and a CRC error on a tag whose
+# previous number still holds a slot. Checks that every lost tag is
+# unmatched, that the lost tag leaves the older slot with the same tag
+# alone, and that a rejected slot sends its Run word ahead of the lost run
+# it carries.
+def scenario_reject_lost_tag(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 2500)
+    start = 5000
+    sent, _ = validate_with_hits(stim, start)
+    tick = stim.broken_validate(sent + FRAME)
+    sent, _ = validate_with_hits(stim, tick, columns=(2, 3))
+    tick = stim.reject(sent + FRAME, 1)
+    tick = stim.reject(tick, 0)
+
+    # Tag 1 again reports tags 3 to 63 and 0 lost, then tag 2 is lost once more
+    stim.tag = 64 + 1
+    sent, _ = validate_with_hits(stim, tick, columns=(4, 5))
+    tick = stim.reject(sent + FRAME, 5)
+    tick = stim.broken_validate(tick)
+    sent, _ = validate_with_hits(stim, tick, columns=(6, 7))
+    tick = stim.reject(sent + FRAME, 2)
+    stim.reject(tick, 3)
+    stim.expect(taken=2, late=0, unmatched=3, rejected_runs=2)
+    return 10000
+
+
+# Drives REJECTs of tags whose events have left: one frame ten frames
+# after the VALIDATE, one 3,000 ticks later when the slot is long free, and
+# after a lost run that skips the tag, then the tag placed again under a
+# hold. Checks that a sent tag is late however long ago it left, and that
+# placing the tag again makes it taken.
+def scenario_reject_sent_tag(stim):
+    tick = stim.sync(0)
+    start = 5000
+    sent, _ = validate_with_hits(stim, start)
+    stim.reject_at(sent + 10 * FRAME, 0)
+    stim.reject(sent + 3000, 0)
+    sent, _ = validate_with_hits(stim, start + 4000, columns=(2, 3))
+    stim.reject_at(sent + 10 * FRAME, 1)
+
+    # Tag 0 again, with tags 2 to 63 lost on the line
+    tick = stim.write(start + 5000, L2_HOLD, 2000)
+    stim.tag = 64
+    sent, _ = validate_with_hits(stim, tick, columns=(4, 5))
+    tick = stim.reject(sent + FRAME, 0)
+    stim.reject(tick, 1)
+    stim.expect(taken=1, late=4, unmatched=0)
+    return 10000
+
+
+# Drives sixteen VALIDATEs held for 4,095 ticks after a first one held for
+# 1,300, which leaves first and frees one slot. Tags 16 to 68 are refused
+# meanwhile, so tag 69 (5 modulo 64) takes the free slot while tag 5 still
+# waits, and a REJECT of tag 5 follows. Checks that the youngest slot with
+# tag 5 is taken and the older event of tag 5 leaves whole.
+def scenario_reject_tag_twice(stim):
+    tick = stim.sync(0)
+    start = 5000
+    tick = stim.write(start - 3 * FRAME, L2_HOLD, 1300)
+    sent, _ = validate_with_hits(stim, tick, columns=(0,), per_column=3)
+    tick = stim.write(sent + FRAME, L2_HOLD, 4095)
+    tick, _ = fill_table(stim, tick, 15)
+
+    # Tags 16 to 68 while the table is full, and tag 69 once the first
+    # slot has left at about start + 1,450
+    for _ in range(16, 69):
+        tick = stim.validate(tick)
+    sent, _ = validate_with_hits(stim, start + 1700, columns=(5,), per_column=2)
+    stim.reject(sent + 100, 5)
+    stim.expect(taken=1, late=0, unmatched=0, rejected_runs=1)
+    return 10000
+
+
+# Drives sixteen VALIDATEs held for 4,095 ticks, then tags 16 to 69 refused
+# because the table is full, then REJECTs of tags 5 and 6. Tag 69 is 5
+# modulo 64 and its refusal clears the record of tag 5. Checks that the
+# REJECT of tag 5 is unmatched while the older slot of tag 5 still waits,
+# so its event leaves whole, and that tag 6 is taken.
+def scenario_reject_refused_tag(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 4095)
+    start = 5000
+    tick, _ = fill_table(stim, start)
+    for _ in range(16, 70):
+        tick = stim.validate(tick)
+    tick = stim.reject(tick + 50, 5)
+    stim.reject(tick, 6)
+    stim.expect(taken=1, late=0, unmatched=1, rejected_runs=1)
+    return 10000
+
+
+# Drives VALIDATEs of tags 0 to 2, held for 3,000 ticks in the validated
+# epoch 0, and strip pulses in the self-validation epoch after the switch
+# that give self-validations 0 to 3, younger and still waiting for their
+# windows. REJECTs of tags 0 to 3 follow. Then the same with slices: a
+# validated epoch at latency 300 and a triggerless one after it, VALIDATEs
+# of tags 0 to 2 again (tags 3 to 63 lost on the line) and slices 0 to 3
+# waiting behind them. Checks that the VALIDATE slots are taken while the
+# self-validation and slice events with the same numbers leave whole, and
+# that tag 3, which only a self-validation or a slice carries, is unmatched.
+def scenario_reject_self_number(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, 2), (LATENCY, 300), (WINDOW, 100), (SELF_DELAY, 1500),
+                              (SELF_HOLDOFF, 200)])
+    stim.switch(tick, 1500)
+    stim.write(2000, L2_HOLD, 3000)
+
+    # VALIDATE windows from 173 to 537, before the switch
+    tick = 4600
+    for index in range(3):
+        sent, _ = validate_with_hits(stim, tick, columns=(index, index + 3))
+        tick = sent + FRAME
+
+    # Self-validation windows from t + 1,100 to t + 1,200
+    for index, pulse in enumerate(range(4700, 5500, 250)):
+        stim.strip(pulse, index % stim.num_sg, 3 + index, 10)
+        stim.pixel(pulse + 1150, (index + 6) % stim.num_dc, 50 + index, 10)
+        stim.strip(pulse + 1160, (index + 1) % stim.num_sg, 20 + index, 10)
+    tick = 5300
+    for tag in range(3):
+        tick = stim.reject(tick, tag)
+    stim.reject(5500, 3)
+
+    # Epoch 0 is released at about 6,991 and epoch 1 at about 8,417. Epoch
+    # 2 is validated at latency 300 and window 100, epoch 3 triggerless with
+    # 256-tick slices, placed at 9,812 + 256 n.
+    tick = stim.write(7200, MODE, 0)
+    stim.switch(tick, 8000)
+    tick = stim.writes(8600, [(MODE, 1), (SLICE_LEN, 256), (DFE, 40)])
+    triggerless_at = 9500
+    stim.switch(tick, triggerless_at)
+    for index in range(12):
+        stim.pixel(triggerless_at + 100 + 200 * index, index % stim.num_dc, 90 + index, 10)
+    stim.tag = 64
+    tick = 9700
+    for index in range(3):
+        sent = stim.slot(tick)
+        stim.pixel(sent - 350, (index + 4) % stim.num_dc, 70 + index, 10)
+        tick = stim.validate(sent)
+
+    # Slice 2 is placed at 10,324, so slices 0 to 2 wait behind the held
+    # VALIDATE slots when the REJECTs come
+    tick = 10400
+    for tag in (2, 1, 0):
+        tick = stim.reject(tick, tag)
+    stim.reject(10600, 3)
+
+    # Back to validated mode, which ends the slices
+    tick = stim.write(11200, MODE, 0)
+    stim.switch(tick, 12000)
+    stim.expect(taken=6, late=0, unmatched=2, rejected_runs=6)
+    return 10000
+
+
+# One event past the 255-hit cap, claimed by three VALIDATEs one frame
+# apart: 30 pixels on each double column and 15 clusters on each strip group
+def capped_round(stim, start, reject_after):
+    first = stim.slot(start)
+    base = first - RESET_LATENCY - RESET_WINDOW
+    for dc in range(stim.num_dc):
+        for index in range(30):
+            stim.pixel(base + 40 + 9 * index + dc % 8, dc, (7 * index + dc) % 256, 10)
+    for group in range(stim.num_sg):
+        for index in range(15):
+            stim.strip(base + 45 + 18 * index + group, group, 5 * index % 32, 10)
+    tags = []
+    for index in range(3):
+        tags.append(stim.tag % 64)
+        stim.validate(first + FRAME * index)
+    stim.reject_at(first + FRAME + reject_after, tags[1])
+
+
+# Drives an event past the 255-hit cap, claimed by three VALIDATEs of
+# which the middle one is rejected, first under a 1,500-tick hold (the slot
+# is skipped before its broadcast) and then without a hold while the first
+# event still leaves (the slot is broadcast and may be drained). Checks
+# that the rejected slot sends no hit or loss word and adds no truncated
+# count, while both events around it are truncated exactly as the model
+# expects.
+def scenario_reject_truncated(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 1500)
+    capped_round(stim, 5500, 10 * FRAME)
+    stim.write(8000, L2_HOLD, 0)
+    capped_round(stim, 19000, 12 * FRAME)
+    stim.expect(applied=2, unmatched=0, taken=(1, 2))
+    return 20000
+
+
+# Forty pixels in 80 ticks on double column 3 overflow its buffer, and a
+# few pixels on the others, all claimed by two or three VALIDATEs
+def overflow_round(stim, start, extra_per_column, count):
+    first = stim.slot(start)
+    base = first - RESET_LATENCY - RESET_WINDOW
+    full_dc = 3 % stim.num_dc
+    for index in range(40):
+        stim.pixel(base + 60 + 2 * index, full_dc, index, 8)
+    for dc in range(stim.num_dc):
+        if dc == full_dc:
+            continue
+        for index in range(extra_per_column):
+            stim.pixel(base + 40 + 11 * index + dc, dc, 3 * index + dc, 10)
+    tags = []
+    for index in range(count):
+        tags.append(stim.tag % 64)
+        stim.validate(first + FRAME * index)
+    return first, tags
+
+
+# Drives a window in which double column 3 drops eight of forty hits,
+# claimed by a VALIDATE rejected under a 1,500-tick hold and a kept one,
+# then a round without hold in which a big event is ahead and the second of
+# three VALIDATEs is rejected after its broadcast. Checks that no rejected
+# slot sends a loss word or sets the trailer's overflow flag, while the kept
+# events carry the overflow count of the same drop records.
+def scenario_reject_loss_words(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 1500)
+    first, tags = overflow_round(stim, 5500, 3, 2)
+    stim.reject_at(first + 8 * FRAME, tags[0])
+    stim.write(8000, L2_HOLD, 0)
+    first, tags = overflow_round(stim, 13500, 20, 3)
+    stim.reject_at(first + 15 * FRAME, tags[1])
+    stim.expect(applied=2, unmatched=0, taken=(1, 2))
+    return 20000
+
+
+# Drives sixteen VALIDATEs held for 3,000 ticks that fill the table and
+# claim only an old validated epoch at latency 0, whose release drops those
+# claims. Refused, lost and, after the release, no-epoch tags then join one
+# VALIDATE run on the youngest slot, and two strip pulses of the current
+# self-validation epoch are refused into its self-validation run. That slot
+# and the one before it are rejected, and so are a refused and a no-epoch
+# tag. Checks that the rejected youngest slot sends its Run word and then
+# its VALIDATE run (full, lost and no-epoch reasons) and self-validation run
+# in kind order, and that the refused tags are unmatched.
+def scenario_reject_with_runs(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 20), (DFE, 1023)])
+    stim.switch(tick, 800)
+
+    # Epoch 0 (L 4,095, W 332) is released at about 6,291 and epoch 1 at 8,084
+    tick = stim.writes(6400, [(MODE, 2), (SELF_DELAY, 100), (SELF_HOLDOFF, 10)])
+    stim.switch(tick, 7000)
+    stim.write(tick, L2_HOLD, 3000)
+    tick, tags = fill_table(stim, 7100)
+    tick = stim.validate(tick)
+    tick = stim.validate(tick)
+    tick = stim.broken_validate(tick)
+    stim.validate(tick)
+    for index in range(2):
+        stim.strip(7500 + 100 * index, index % stim.num_sg, 7 + index, 10)
+    tick = stim.validate(8200)
+    last = stim.tag - 1
+    stim.validate(tick)
+    tick = stim.reject(8400, tags[15])
+    tick = stim.reject(tick, tags[14])
+    tick = stim.reject(tick, 17)
+    stim.reject(tick, last + 1)
+    stim.expect(taken=2, late=0, unmatched=2, rejected_runs=2)
+    return 10000
+
+
+# Drives a switch at 6,000 to an epoch with latency 1,000, window 300 and
+# two lanes under a 1,500-tick hold. A VALIDATE placed before the switch is
+# rejected after it, and of two VALIDATEs that claim old-epoch and new-epoch
+# hits the first is rejected. Checks that both REJECTs are taken, that the
+# lanes change only at the kept event's header and not at the Run word
+# before it, that the kept event carries the hits of both epochs, and that
+# the old-epoch hits that only the rejected slot claimed expire with the
+# release of the old epoch.
+def scenario_reject_epoch_switch(stim):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300), (LANES, 1)])
+    x = 6000
+    stim.switch(tick, x)
+    stim.write(2000, L2_HOLD, 1500)
+
+    sent, tag = validate_with_hits(stim, 5000, columns=(0, 1), per_column=3)
+    stim.reject(x + 200, tag)
+
+    # Old windows [V - 4,427, V - 4,095] and new ones [V - 1,300, V - 1,000]
+    first = stim.slot(10000)
+    second = stim.slot(first + 100)
+    for dc, t in ((2, first - 4400), (2, first - 4350), (3, second - 4400), (3, first - 4200),
+                  (3, first - 4110), (4, second - 4120), (4, x - 1)):
+        stim.pixel(t, dc % stim.num_dc, 10 + dc, 10)
+    for dc, t in ((5, first - 1280), (5, first - 1220), (6, second - 1280), (6, first - 1010),
+                  (7, second - 1010)):
+        stim.pixel(t, dc % stim.num_dc, 20 + dc, 10)
+    stim.strip(first - 4300, 0, 4, 10)
+    stim.strip(second - 1150, 1, 9, 10)
+    tag = stim.tag % 64
+    stim.validate(first)
+    stim.validate(second)
+    stim.reject(second + 20 * FRAME, tag)
+    stim.expect(taken=2, late=0, unmatched=0, rejected_runs=2)
+    return 10000
+
+
+# The release gap setup of the 8 + 2 build under a 3,000-tick hold: epoch 0
+# (L 4,095, W 332) ends at the switch to X = 1,201, forty old-epoch pixels
+# stamped in its last ten ticks are claimed by a focal-plane VALIDATE with
+# compensation 1,023 framed at 6,624, and that slot alone holds the old
+# epoch until its hold ends at 9,649. The old epoch's own bounds allow the
+# release from 6,692. Returns the frame of the REJECT, applied at 6,742.
+REJECT_GAP_FRAME = 6720
+
+
+def reject_gap_setup(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.write(tick, COMP_FOCAL, 1023)
+    tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)])
+    stim.switch(tick, GAP_X)
+    stim.write(2000, L2_HOLD, 3000)
+    for index in range(40):
+        stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
+    tag = stim.tag % 64
+    stim.validate(6624, source=1)
+    return tag
+
+
+# Drives the slot that alone holds the old epoch, rejected inside its hold,
+# STATUS reads in the two frames after the REJECT, inside the release gap
+# that the skip opens, then STATUS reads, a switch and a VALIDATE of
+# new-epoch hits well after its Run word. Checks that the skipped slot lets
+# the old epoch go at once: the reads in the gap show it held or released,
+# the later ones released, the switch is taken, the forty old-epoch hits
+# are counted as expired and the next epoch judges the new hits.
+def scenario_reject_release(stim):
+    tag = reject_gap_setup(stim)
+    tick = stim.reject_at(REJECT_GAP_FRAME, tag)
+    tick = stim.read(tick, STATUS)
+    stim.read(tick, STATUS)
+    stim.read(7200, STATUS)
+    stim.read(7400, STATUS)
+    stim.switch(7500, 8500)
+    gap_check_after(stim, 8700)
+    stim.expect(taken=1, late=0, unmatched=0, rejected_runs=1)
+    return 6000
+
+
+# Drives the slot that alone holds the old epoch, rejected inside its hold,
+# with service frames every 100 cycles and three switch requests: one in
+# the frames right before the REJECT, which reaches the reconfiguration
+# unit 18 ticks before the REJECT is applied, one in the frames right after
+# it (46 ticks after), near the strobe that takes the Run word, and one 800
+# ticks later. Checks that the first is refused, that time_bus, STATUS,
+# counter 10 and the headers follow whichever outcome the second had, that
+# the third is taken or refused by the lock accordingly, and that the Run
+# word and the service frames keep the waiting rule.
+def scenario_reject_switch_end_of_epoch(stim):
+    tag = reject_gap_setup(stim)
+    stim.write(REJECT_GAP_FRAME - 600, SVC_INTERVAL, 100)
+    stim.switch(REJECT_GAP_FRAME - 3 * FRAME, 7700)
+    stim.reject_at(REJECT_GAP_FRAME, tag)
+    stim.switch(REJECT_GAP_FRAME + FRAME, 8000)
+    stim.write(REJECT_GAP_FRAME + 1000, SVC_INTERVAL, 0)
+    stim.switch(REJECT_GAP_FRAME + 800, 9000)
+    gap_check_after(stim, 9300)
+    stim.expect(taken=1, late=0, unmatched=0, rejected_runs=1)
+    return 6000
+
+
+# Drives held VALIDATEs on both sides of a timestamp reset: one before it,
+# one framed right after the TS_RESET frame, whose V lies in the old
+# timeline, and two in the new timeline, of which the last is kept. Checks
+# that all three REJECTs are taken across the restart, that the hold keeps
+# running on the internal timeline, and that the kept event claims the
+# old-epoch hits with the old timeline's offset.
+def scenario_reject_ts_reset(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 2000)
+    sent, first_tag = validate_with_hits(stim, 5000)
+    reset_at = stim.slot(5200, 2)
+    stim.command(reset_at, [opcode_frame(OP_TS_RESET)])
+    window_pixels(stim, reset_at + FRAME, (2, 3), 2)
+    crossing_tag = stim.tag % 64
+    stim.validate(reset_at + FRAME)
+    _, late_tag = validate_with_hits(stim, 5400, columns=(4, 5))
+    validate_with_hits(stim, 5500, columns=(6, 7), per_column=3)
+    tick = stim.reject(5600, first_tag)
+    tick = stim.reject(tick, crossing_tag)
+    stim.reject(tick, late_tag)
+    stim.expect(taken=3, late=0, unmatched=0, rejected_runs=3)
+    return 10000
+
+
+# Drives sixteen VALIDATEs held for 3,000 ticks and a refused one, then a
+# REJECT of the oldest slot, a VALIDATE once its Run word has left, one more
+# refused, and REJECTs of a middle slot, of the youngest slot and of both
+# refused tags. Checks that the rejected oldest slot leaves at once and
+# frees its slot for the next VALIDATE, that the middle slot is taken and
+# its Run word waits for the older events, that the youngest slot sends the
+# busy run it collected after its Run word, and that the refused tags are
+# unmatched.
+def scenario_reject_table_full(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 3000)
+    start = stim.slot(5000)
+    tick, tags = fill_table(stim, start)
+    tick = stim.validate(tick)
+    stim.reject_at(start + 20 * FRAME, tags[0])
+    tick = stim.validate(start + 40 * FRAME)
+    tick = stim.validate(tick)
+    tick = stim.reject(tick, tags[8])
+    tick = stim.reject(tick, 17)
+    tick = stim.reject(tick, 16)
+    stim.reject(tick, 18)
+    stim.expect(taken=3, late=0, unmatched=2, rejected_runs=3)
+    return 10000
+
+
+# Drives eleven held slots, each rejected after a write that turns service
+# frames on, with the interval chosen so that the frame is offered from 6
+# ticks before to 4 ticks after the slot starts to wait (three ticks after
+# the REJECT is applied). Checks that a frame offered before the slot waits
+# goes ahead of its Run word and one offered after it yields, on an idle
+# output, and that the REJECTs are taken.
+def scenario_reject_service_frame(stim):
+    stim.settings.append('reg_track 1')
+    stim.settings.append('frame_first 1')
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 3000)
+    frames = 10
+    start = 5000
+    offsets = range(-6, 5)
+    for offset in offsets:
+        sent, tag = validate_with_hits(stim, start, per_column=1)
+        write_at = stim.slot(sent + 10 * FRAME, 5 + frames)
+        reject_at = write_at + 3 * FRAME + FRAME * frames
+        waits = reject_at + APPLY_DELAY + 3
+        offered = write_at + 3 * FRAME - 1 + DECODE_DELAY + 2
+        stim.write(write_at, SVC_INTERVAL, waits + offset - offered)
+        stim.reject_at(reject_at, tag)
+        stim.write(reject_at + FRAME, SVC_INTERVAL, 0)
+        start += 2000
+    stim.expect(taken=len(offsets), late=0, unmatched=0)
+    return 10000
+
+
+# Drives held VALIDATEs and REJECTs with a CRC error, a good REJECT that
+# breaks an open REG_WRITE, and a REJECT with a CRC error that breaks one,
+# followed by a good REJECT of the same tag. Checks that the CRC errors
+# discard their REJECTs, so the first event leaves whole, that the broken
+# writes change nothing, and that the good REJECTs are taken, with the CRC
+# and broken counters against the model.
+def scenario_reject_crc_error(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 2000)
+    start = 5000
+    sent, tag = validate_with_hits(stim, start)
+    stim.command(sent + 5 * FRAME, [reject_frame(tag) ^ 0x0001])
+
+    sent, tag = validate_with_hits(stim, start + 3000, columns=(2, 3))
+    stim.command(sent + 5 * FRAME, [opcode_frame(OP_WRITE, COMP_GAMMA), opcode_frame(OP_DATA, 0),
+                                    reject_frame(tag)])
+
+    sent, tag = validate_with_hits(stim, start + 6000, columns=(4, 5))
+    tick = stim.command(sent + 5 * FRAME, [opcode_frame(OP_WRITE, COMP_GAMMA),
+                                           reject_frame(tag) ^ 0x0002])
+    stim.reject(tick + 5 * FRAME, tag)
+    stim.read(start + 9000, COMP_GAMMA)
+    stim.expect(taken=2, late=0, unmatched=0, rejected_runs=2)
+    return 10000
+
+
+# Drives held VALIDATEs and REJECT frames with payload bits 7:6 at 1, 2 and
+# 3, one of them inside an open REG_WRITE, and a good REJECT after a bad
+# one. Checks that every frame with those bits set is a bad opcode and
+# rejects nothing, so those events leave whole, and that the good REJECT is
+# taken.
+def scenario_reject_bad_bits(stim):
+    tick = stim.sync(0)
+    stim.write(tick, L2_HOLD, 2000)
+    start = 5000
+    sent, tag = validate_with_hits(stim, start)
+    tick = sent + 5 * FRAME
+    for high in (1, 2, 3):
+        tick = stim.reject(tick, tag, high)
+
+    sent, tag = validate_with_hits(stim, start + 3000, columns=(2, 3))
+    tick = stim.reject(sent + 5 * FRAME, tag, 2)
+    stim.reject(tick, tag)
+
+    sent, tag = validate_with_hits(stim, start + 6000, columns=(4, 5))
+    stim.command(sent + 5 * FRAME, [opcode_frame(OP_WRITE, COMP_GAMMA), reject_frame(tag, 1)])
+    stim.expect(taken=1, late=0, unmatched=0, rejected_runs=1)
+    return 10000
+
+
+# Drives a VALIDATE in the frame before an L2_HOLD write of 0xF7D0 and one
+# in the frame after it, while a switch keeps the shadow locked, then, once
+# both have gone, a VALIDATE right before a write of 0 and one right after
+# it, with readbacks of L2_HOLD and REJECTs 400 to 700 ticks after each
+# pair. Checks that the lock refuses no L2_HOLD write, that the write keeps
+# bits 11:0, that each VALIDATE is held by the value in force when it was
+# placed (so the first and the last are late and the two held ones taken),
+# and that a later write does not shorten a hold already running.
+def scenario_l2_hold_write(stim):
+    stim.settings.append('reg_track 1')
+    tick = stim.sync(0)
+    tick = stim.read(tick, L2_HOLD)
+    tick = stim.write(tick, LATENCY, 4000)
+    stim.switch(tick, 2000)
+    start = 5000
+    sent, before = validate_with_hits(stim, start)
+    tick = stim.write(sent + FRAME, L2_HOLD, 0xF7D0)
+    sent, after = validate_with_hits(stim, tick, columns=(2, 3))
+    stim.read(sent + FRAME, L2_HOLD)
+    tick = stim.reject(start + 400, before)
+    stim.reject(tick, after)
+
+    start += 3000
+    sent, before = validate_with_hits(stim, start, columns=(4, 5))
+    tick = stim.write(sent + FRAME, L2_HOLD, 0)
+    sent, after = validate_with_hits(stim, tick, columns=(6, 7))
+    stim.read(sent + FRAME, L2_HOLD)
+    stim.reject(start + 200, before)
+    stim.reject(start + 700, after)
+    stim.expect(taken=2, late=2, unmatched=0, rejected_runs=2)
+    return 10000
+
+
+for name in ('in_hold', 'drain_backed_up', 'sweep_fire', 'sweep_start', 'busy_run_tag', 'lost_tag',
+             'sent_tag', 'tag_twice', 'refused_tag', 'self_number', 'truncated', 'loss_words',
+             'with_runs', 'epoch_switch', 'release', 'switch_end_of_epoch', 'ts_reset',
+             'table_full', 'service_frame', 'crc_error', 'bad_bits'):
+    SCENARIOS['reject_' + name] = globals()['scenario_reject_' + name]
+SCENARIOS['l2_hold_write'] = scenario_l2_hold_write
+
 
 if __name__ == '__main__':
     main()

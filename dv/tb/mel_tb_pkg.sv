@@ -76,6 +76,10 @@ package mel_tb_pkg;
   localparam int STAT_RUNS = 7;
   localparam int STAT_ERRORS = 10;
   localparam int STAT_LATENCY_P99 = 12;
+  localparam int STAT_REJECTS_TAKEN = 17;
+  localparam int STAT_REJECTS_LATE = 18;
+  localparam int STAT_REJECTS_UNMATCHED = 19;
+  localparam int STAT_REJECTS_BEFORE_READY = 21;
 
   // Stimulus records
   typedef struct {

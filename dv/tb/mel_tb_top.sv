@@ -67,6 +67,7 @@ module mel_tb_top
   int                                          loss_limit_ppm = -1;
   int                                          latency_limit = -1;
   int                                          svc_after_events = 0;
+  bit                                          frame_first = 0;
 
   // Stimulus
   particle_t                                   pixels                  [        $];
@@ -144,6 +145,7 @@ module mel_tb_top
   svc_frame_t            svc_received          [          $];
   word_t                 replies               [          $];
   localparam longint DecodeDelay = 5;
+  localparam longint RejectApplyDelay = longint'(FRAME_W) - 1 + 7;
 
   // Service frames against events
   localparam int DeferNever = 'hffff;
@@ -180,6 +182,10 @@ module mel_tb_top
   int                    cov_run_reasons = 0;
   int                    cov_switch_refused = 0;
   int                    cov_access_refused = 0;
+  int                    cov_reject_outcome = -1;
+  int                    cov_reject_when = -1;
+  int                    cov_rejected_runs = 0;
+  int                    cov_two_slots = 0;
 
   covergroup cg_event;
     cp_mode: coverpoint cov_kind {
@@ -210,6 +216,7 @@ module mel_tb_top
     cp_run_full: coverpoint cov_run_reasons[0] {bins table_full = {1};}
     cp_run_lost: coverpoint cov_run_reasons[1] {bins lost_on_line = {1};}
     cp_run_no_epoch: coverpoint cov_run_reasons[2] {bins no_epoch = {1};}
+    cp_run_rejected: coverpoint cov_run_reasons[3] {bins rejected = {1};}
   endgroup
 
   covergroup cg_counters;
@@ -217,9 +224,52 @@ module mel_tb_top
     cp_access_refused: coverpoint cov_access_refused {bins refused_access = {1};}
   endgroup
 
+  // Outcomes and their timing as the checker resolved them, the rest from
+  // the stream
+  covergroup cg_reject;
+    cp_outcome: coverpoint cov_reject_outcome {
+      bins taken = {0};
+      bins late = {1};
+      bins unmatched = {2};
+    }
+    cp_when: coverpoint cov_reject_when {
+      bins before_ready = {0};
+      bins taken_after_ready = {1};
+      bins late_after_ready = {2};
+    }
+    cp_runs: coverpoint cov_rejected_runs {bins rejected_then_own_runs = {1};}
+    cp_two_slots: coverpoint cov_two_slots {bins tag_in_two_slots = {1};}
+  endgroup
+
   cg_event               event_cov = new;
   cg_refusal             refusal_cov = new;
   cg_counters            counter_cov = new;
+  cg_reject              reject_cov = new;
+
+  // Reject outcomes that the stimulus expects, each checked against the
+  // service frames at the end: taken, late, unmatched (global counters 13
+  // to 15), their sum, and the rejected Run words in the stream
+  localparam int RejectTaken = 0;
+  localparam int RejectLate = 1;
+  localparam int RejectUnmatched = 2;
+  localparam int RejectApplied = 3;
+  localparam int RejectedRuns = 4;
+  localparam int RejectChecks = 5;
+  longint                reject_least          [RejectChecks] = '{default: -1};
+  longint                reject_most           [RejectChecks] = '{default: -1};
+  longint                rejected_runs = 0;
+  word_t                 last_word = '0;
+  longint                last_take = -1;
+
+  // REJECT frames with their apply tick, and the VALIDATE frames of each
+  // tag, for the cover point of a tag held by two slots
+  typedef struct {
+    longint frame;
+    int     tag;
+    int     slots;
+  } reject_rec_t;
+  reject_rec_t           reject_frames         [          $];
+  longint                validate_frames       [int]         [$];
 
   // Hang watchdog
   longint                units_expected = 0;
@@ -258,7 +308,10 @@ module mel_tb_top
     if (frame[FRAME_W-1] && frame_crc_ok(frame)) begin
       validate_ends.push_back(tick + longint'(FRAME_W) - 1);
       validate_tags.push_back(int'(frame[9:4]));
+      validate_frames[int'(frame[9:4])].push_back(tick);
     end
+    if (!frame[FRAME_W-1] && frame[14:12] == OP_REJECT && frame[11:10] == 2'b00 && frame_crc_ok(frame))
+      reject_frames.push_back('{frame: tick, tag: int'(frame[9:4]), slots: 0});
   endfunction
 
   function automatic void split(string line, ref string tokens[$]);
@@ -282,6 +335,34 @@ module mel_tb_top
     longint value;
     if ($sscanf(token, "%d", value) != 1) fail($sformatf("%s: bad number %s", stim_file, token));
     return value;
+  endfunction
+
+  function automatic string reject_name(int check);
+    case (check)
+      RejectTaken: return "taken";
+      RejectLate: return "late";
+      RejectUnmatched: return "unmatched";
+      RejectApplied: return "applied";
+      default: return "rejected_runs";
+    endcase
+  endfunction
+
+  // expect_<name> N or expect_<name> least:most
+  function automatic bit expected_rejects(string name, string value);
+    longint least;
+    longint most;
+    for (int i = 0; i < RejectChecks; i++) begin
+      if (name != {"expect_", reject_name(i)}) continue;
+      if ($sscanf(value, "%d:%d", least, most) == 2) begin
+        reject_least[i] = least;
+        reject_most[i]  = most;
+      end else begin
+        reject_least[i] = number(value);
+        reject_most[i]  = reject_least[i];
+      end
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void read_stimulus();
@@ -323,7 +404,10 @@ module mel_tb_top
               "loss_limit_ppm": loss_limit_ppm = int'(number(tokens[2]));
               "latency_limit": latency_limit = int'(number(tokens[2]));
               "svc_after_events": svc_after_events = int'(number(tokens[2]));
-              default: fail($sformatf("%s line %0d: unknown setting %s", stim_file, line_number, tokens[1]));
+              "frame_first": frame_first = number(tokens[2]) != 0;
+              default:
+              if (!expected_rejects(tokens[1], tokens[2]))
+                fail($sformatf("%s line %0d: unknown setting %s", stim_file, line_number, tokens[1]));
             endcase
         end
         "P", "S": begin
@@ -654,6 +738,9 @@ module mel_tb_top
       rx.reset();
       col_accepted = '0;
       in_event = 0;
+      rejected_runs = 0;
+      last_word = '0;
+      last_take = -1;
       foreach (svc_sum[i]) svc_sum[i] = 0;
       svc_received.delete();
       while (reg_reads.size() > 0 && reg_reads[0].tick < k) void'(reg_reads.pop_front());
@@ -898,6 +985,23 @@ module mel_tb_top
            ));
   endfunction
 
+  // Reject outcomes against what the stimulus expects
+  function automatic void check_rejects();
+    longint seen[RejectChecks];
+    seen[RejectTaken] = svc_sum[GlobalCounterBase+13];
+    seen[RejectLate] = svc_sum[GlobalCounterBase+14];
+    seen[RejectUnmatched] = svc_sum[GlobalCounterBase+15];
+    seen[RejectApplied] = seen[RejectTaken] + seen[RejectLate] + seen[RejectUnmatched];
+    seen[RejectedRuns] = rejected_runs;
+    if (rejected_runs > seen[RejectTaken])
+      fail($sformatf("%0d rejected Run words, but only %0d REJECTs taken in global counter 13",
+                     rejected_runs, seen[RejectTaken]));
+    for (int i = 0; i < RejectChecks && !finished; i++)
+    if (reject_least[i] >= 0 && (seen[i] < reject_least[i] || seen[i] > reject_most[i]))
+      fail($sformatf("REJECTs %s: %0d, the stimulus expects %0d to %0d", reject_name(i), seen[i],
+                     reject_least[i], reject_most[i]));
+  endfunction
+
   // Counter readout
   // After the drain every counter is read out by service frames: SYNC frames
   // on the grid of the stimulus line, a write of SVC_INTERVAL, and one full
@@ -948,9 +1052,12 @@ module mel_tb_top
     if (complete) begin
       check_counters(1);
       if (finished) return;
+      check_rejects();
+      if (finished) return;
       cov_switch_refused = int'(svc_sum[GlobalCounterBase+10] > 0);
       cov_access_refused = int'(svc_sum[GlobalCounterBase+11] > 0);
       counter_cov.sample();
+      sample_reject_outcomes();
       counter_result = " counters=compared";
       finish_run();
     end else if (k > dump_snapshot + DumpLimit) begin
@@ -1320,6 +1427,7 @@ module mel_tb_top
     word_type_e word_type;
     int status;
     int lanes;
+    word_t previous;
 
     word_type = word_type_e'(item.word[WORD_W-1-:4]);
     last_word_cycle = k;
@@ -1342,6 +1450,11 @@ module mel_tb_top
     end
 
     if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
+    if (word_type == WT_RUN && item.word[38]) rejected_run(item);
+    previous = last_word;
+    last_word = item.word;
+    last_take = item.take_last;
+    if (finished) return;
     if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item);
     if (word_type == WT_REG_READ) begin
       replies.push_back(item.word);
@@ -1368,7 +1481,10 @@ module mel_tb_top
         cov_lanes = item.lanes;
         cov_hit_epochs = 0;
         cov_overflow = 0;
-        if (item.word[43:42] == KIND_VALIDATE) event_start = match_validate(int'(item.word[21:16]));
+        if (item.word[43:42] == KIND_VALIDATE) begin
+          event_start = match_validate(int'(item.word[21:16]));
+          count_tag_holders(int'(item.word[21:16]), item.take_first);
+        end
         slice_start = -1;
         if (item.word[43:42] == KIND_SLICE) begin
           longint placed;
@@ -1399,11 +1515,87 @@ module mel_tb_top
         event_cov.sample();
       end
       WT_RUN: begin
-        cov_run_reasons = int'(item.word[41:39]);
+        cov_run_reasons = int'({item.word[38], item.word[41:39]});
         refusal_cov.sample();
+        if (!item.word[38] && previous[WORD_W-1-:4] == WT_RUN && previous[38])
+          sample_reject(-1, -1, 1, 0);
       end
       default: ;
     endcase
+  endfunction
+
+  // A slot that holds tag t and whose first word the framer took after a
+  // REJECT of t was applied held t then, when no VALIDATE of t came between
+  // the REJECT frame and that word. Two such slots for one REJECT mean that
+  // the tag was held twice.
+  function automatic void count_tag_holders(int tag, longint taken_from);
+    if (taken_from < 0) return;
+    foreach (reject_frames[i]) begin
+      bit placed_after;
+      if (reject_frames[i].tag != tag || reject_frames[i].frame + RejectApplyDelay >= taken_from)
+        continue;
+      placed_after = 0;
+      if (validate_frames.exists(tag))
+        foreach (validate_frames[tag][j])
+        if (validate_frames[tag][j] > reject_frames[i].frame && validate_frames[tag][j] <= taken_from)
+          placed_after = 1;
+      if (placed_after) continue;
+      reject_frames[i].slots++;
+      if (reject_frames[i].slots == 2) sample_reject(-1, -1, 0, 1);
+    end
+  endfunction
+
+  function automatic void sample_reject(int outcome, int when, int runs, int two_slots);
+    cov_reject_outcome = outcome;
+    cov_reject_when = when;
+    cov_rejected_runs = runs;
+    cov_two_slots = two_slots;
+    reject_cov.sample();
+  endfunction
+
+  function automatic void sample_reject_outcomes();
+    int taken;
+    int before_ready;
+    taken = mel_check_stat(STAT_REJECTS_TAKEN);
+    before_ready = mel_check_stat(STAT_REJECTS_BEFORE_READY);
+    if (taken > 0) sample_reject(0, -1, 0, 0);
+    if (mel_check_stat(STAT_REJECTS_LATE) > 0) sample_reject(1, 2, 0, 0);
+    if (mel_check_stat(STAT_REJECTS_UNMATCHED) > 0) sample_reject(2, -1, 0, 0);
+    if (before_ready > 0) sample_reject(-1, 0, 0, 0);
+    if (taken > before_ready) sample_reject(-1, 1, 0, 0);
+  endfunction
+
+  // A rejected Run word stands for one VALIDATE, and it opens its slot
+  // A service frame that the framer could take before the slot waited must
+  // have gone first. The frame was offered by one cycle after its latest
+  // build cycle, and the framer was at a boundary from the cycle after it
+  // took the word before.
+  function automatic void rejected_run(rx_word_t item);
+    longint offered;
+    longint boundary;
+    longint waits;
+    if (item.word[43:42] != KIND_VALIDATE || item.word[41:39] != '0 || item.word[15:0] != 16'd1 ||
+        item.word[31:TAG_W] != '0)
+      fail($sformatf("rejected Run word %h is not kind VALIDATE, no reason, one tag", item.word));
+    rejected_runs++;
+    count_tag_holders(int'(item.word[16+:TAG_W]), item.take_first);
+    if (!frame_first || !reg_track || exact == 0 || lanes_stall > 0 || svc_build_limit < 0 ||
+        svc_limit_frame != svc_received.size())
+      return;
+    waits = mel_check_next_wait();
+    if (waits < 0) return;
+    waits += seg_origin;
+    offered = svc_build_limit + 1;
+    boundary = last_take < 0 ? offered : last_take + 1;
+    if (boundary < offered) boundary = offered;
+    if (boundary < waits)
+      fail($sformatf(
+           "rejected Run word %h went ahead of service frame %0d, which was offered and at a boundary by cycle %0d, before the slot waited from cycle %0d",
+           item.word,
+           svc_limit_frame,
+           boundary - seg_origin,
+           waits - seg_origin
+           ));
   endfunction
 
   // Last bit of the oldest VALIDATE frame with this tag; older frames became runs
