@@ -2554,11 +2554,12 @@ def validate_with_hits(stim, tick, columns=(0, 1), per_column=2, source=0):
 
 # Drives four VALIDATEs under a 1,998-tick hold, each rejected from one
 # frame after it up to the tick before its ready tick, one more rejected
-# twice, and kept VALIDATEs between them, with service frames running.
-# Checks that every REJECT is taken and counted (twice for the doubled one),
-# that each rejected slot gives one rejected Run word in place of its event,
-# that the kept events leave whole behind the hold and that the hits of the
-# skipped slots expire.
+# twice while an older held slot keeps it from starting, and kept
+# VALIDATEs between them, with service frames running. Checks that every
+# REJECT is taken and counted (twice for the doubled one), that each
+# rejected slot gives one rejected Run word in place of its event, that the
+# kept events leave whole behind the hold and that the hits of the skipped
+# slots expire.
 def scenario_reject_in_hold(stim):
     stim.settings.append('reg_track 1')
     hold = 1998
@@ -2575,7 +2576,10 @@ def scenario_reject_in_hold(stim):
         stim.reject_at(sent + FRAME * frames, tag)
         start += 3000
 
-    sent, tag = validate_with_hits(stim, start, columns=(2, 6), per_column=3)
+    # A rejected slot is ready at once, so the second REJECT finds it not
+    # started only behind an older slot that still waits
+    sent, _ = validate_with_hits(stim, start, columns=(1, 5), per_column=3)
+    sent, tag = validate_with_hits(stim, sent + FRAME, columns=(2, 6), per_column=3)
     stim.reject_at(sent + 10 * FRAME, tag)
     stim.reject_at(sent + 40 * FRAME, tag)
     stim.expect(taken=6, late=0, unmatched=0, rejected_runs=5)
@@ -2629,6 +2633,7 @@ def scenario_reject_drain_backed_up(stim):
 # One slot per offset, each with its own hold, so that its REJECT 20 frames
 # later is applied `offset` ticks after the hold ends
 def reject_sweep(stim, offsets):
+    stim.settings.append('reg_track 1')
     stim.sync(0)
     frames = 20
     start = 5000
@@ -2651,14 +2656,17 @@ def scenario_reject_sweep_fire(stim):
     return 10000
 
 
-# Drives eighty slots whose REJECTs land from the end of their hold to 79
-# ticks after it, across the builder's start of the slot and the header's
-# strobe. Checks that every REJECT is taken or late and that the stream and
-# the counters agree on which: a rejected Run word for each taken one and a
-# whole event for each late one.
+# Drives 48 slots whose REJECTs land from the end of their hold to 47 ticks
+# after it, across the builder's start of the slot and the strobe that
+# takes the header, with the strobes of the lanes delayed at random so that
+# the header's strobe moves against the REJECT. Checks that every REJECT is
+# taken or late, that it is late once that strobe came by the apply tick
+# plus two, and that the stream and the counters agree on which: a rejected
+# Run word for each taken one and a whole event for each late one.
 def scenario_reject_sweep_start(stim):
-    reject_sweep(stim, range(0, 80))
-    stim.expect(applied=80, unmatched=0)
+    stim.settings.append('lanes_stall 6')
+    reject_sweep(stim, range(0, 48))
+    stim.expect(applied=48, unmatched=0)
     return 10000
 
 

@@ -65,6 +65,9 @@ package mel_tb_pkg;
   // Windows of the event the checker matched last, flag bits as in mel_tb_dpi.c
   import "DPI-C" function int mel_tb_event_windows();
 
+  // REJECT cases the checker has resolved, bits as in mel_tb_dpi.c
+  import "DPI-C" function int mel_tb_reject_cases();
+
   // Checker counters, as numbered in the model header
   localparam int STAT_WORDS = 0;
   localparam int STAT_EVENTS = 1;
@@ -76,10 +79,6 @@ package mel_tb_pkg;
   localparam int STAT_RUNS = 7;
   localparam int STAT_ERRORS = 10;
   localparam int STAT_LATENCY_P99 = 12;
-  localparam int STAT_REJECTS_TAKEN = 17;
-  localparam int STAT_REJECTS_LATE = 18;
-  localparam int STAT_REJECTS_UNMATCHED = 19;
-  localparam int STAT_REJECTS_BEFORE_READY = 21;
 
   // Stimulus records
   typedef struct {

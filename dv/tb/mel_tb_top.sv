@@ -145,7 +145,6 @@ module mel_tb_top
   svc_frame_t            svc_received          [          $];
   word_t                 replies               [          $];
   localparam longint DecodeDelay = 5;
-  localparam longint RejectApplyDelay = longint'(FRAME_W) - 1 + 7;
 
   // Service frames against events
   localparam int DeferNever = 'hffff;
@@ -224,8 +223,7 @@ module mel_tb_top
     cp_access_refused: coverpoint cov_access_refused {bins refused_access = {1};}
   endgroup
 
-  // Outcomes and their timing as the checker resolved them, the rest from
-  // the stream
+  // Outcomes, their timing, runs and doubled tags as the checker resolved them
   covergroup cg_reject;
     cp_outcome: coverpoint cov_reject_outcome {
       bins taken = {0};
@@ -258,18 +256,7 @@ module mel_tb_top
   longint                reject_least          [RejectChecks] = '{default: -1};
   longint                reject_most           [RejectChecks] = '{default: -1};
   longint                rejected_runs = 0;
-  word_t                 last_word = '0;
   longint                last_take = -1;
-
-  // REJECT frames with their apply tick, and the VALIDATE frames of each
-  // tag, for the cover point of a tag held by two slots
-  typedef struct {
-    longint frame;
-    int     tag;
-    int     slots;
-  } reject_rec_t;
-  reject_rec_t           reject_frames         [          $];
-  longint                validate_frames       [int]         [$];
 
   // Hang watchdog
   longint                units_expected = 0;
@@ -308,10 +295,7 @@ module mel_tb_top
     if (frame[FRAME_W-1] && frame_crc_ok(frame)) begin
       validate_ends.push_back(tick + longint'(FRAME_W) - 1);
       validate_tags.push_back(int'(frame[9:4]));
-      validate_frames[int'(frame[9:4])].push_back(tick);
     end
-    if (!frame[FRAME_W-1] && frame[14:12] == OP_REJECT && frame[11:10] == 2'b00 && frame_crc_ok(frame))
-      reject_frames.push_back('{frame: tick, tag: int'(frame[9:4]), slots: 0});
   endfunction
 
   function automatic void split(string line, ref string tokens[$]);
@@ -739,7 +723,6 @@ module mel_tb_top
       col_accepted = '0;
       in_event = 0;
       rejected_runs = 0;
-      last_word = '0;
       last_take = -1;
       foreach (svc_sum[i]) svc_sum[i] = 0;
       svc_received.delete();
@@ -1233,11 +1216,14 @@ module mel_tb_top
   // one cycle after its due time, and the next slot still to arrive waits
   // from next_wait, so the frame must not have been taken from then on
   // unless it was overdue.
+  // With frame_first the frame counts as taken no earlier than it was
+  // offered, one cycle after its earliest build cycle.
   function automatic void check_frame_yields(rx_word_t item);
     longint due;
     longint built;
     longint next_wait;
     longint overdue;
+    longint taken_from;
     int least;
     int most;
     if (!reg_track || exact == 0 || item.take_first < 0) return;
@@ -1248,11 +1234,13 @@ module mel_tb_top
     built = due + 1;
     defer_limits(built, item.take_last, least, most);
     overdue = overdue_from(built, least);
-    if (item.take_first >= next_wait && item.take_last < overdue)
+    taken_from = item.take_first;
+    if (frame_first && taken_from < built + 1) taken_from = built + 1;
+    if (taken_from >= next_wait && item.take_last < overdue)
       fail($sformatf(
            "service frame %0d was taken between cycles %0d and %0d, ahead of an event waiting from cycle %0d, and is not overdue before cycle %0d",
            svc_received.size(),
-           item.take_first - seg_origin,
+           taken_from - seg_origin,
            item.take_last - seg_origin,
            next_wait - seg_origin,
            overdue == Never ? -1 : overdue - seg_origin
@@ -1427,7 +1415,6 @@ module mel_tb_top
     word_type_e word_type;
     int status;
     int lanes;
-    word_t previous;
 
     word_type = word_type_e'(item.word[WORD_W-1-:4]);
     last_word_cycle = k;
@@ -1451,8 +1438,6 @@ module mel_tb_top
 
     if (verbose > 0) $display("rx %0d %h", item.strobe_tick - seg_origin, item.word);
     if (word_type == WT_RUN && item.word[38]) rejected_run(item);
-    previous = last_word;
-    last_word = item.word;
     last_take = item.take_last;
     if (finished) return;
     if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item);
@@ -1481,10 +1466,7 @@ module mel_tb_top
         cov_lanes = item.lanes;
         cov_hit_epochs = 0;
         cov_overflow = 0;
-        if (item.word[43:42] == KIND_VALIDATE) begin
-          event_start = match_validate(int'(item.word[21:16]));
-          count_tag_holders(int'(item.word[21:16]), item.take_first);
-        end
+        if (item.word[43:42] == KIND_VALIDATE) event_start = match_validate(int'(item.word[21:16]));
         slice_start = -1;
         if (item.word[43:42] == KIND_SLICE) begin
           longint placed;
@@ -1517,32 +1499,9 @@ module mel_tb_top
       WT_RUN: begin
         cov_run_reasons = int'({item.word[38], item.word[41:39]});
         refusal_cov.sample();
-        if (!item.word[38] && previous[WORD_W-1-:4] == WT_RUN && previous[38])
-          sample_reject(-1, -1, 1, 0);
       end
       default: ;
     endcase
-  endfunction
-
-  // A slot that holds tag t and whose first word the framer took after a
-  // REJECT of t was applied held t then, when no VALIDATE of t came between
-  // the REJECT frame and that word. Two such slots for one REJECT mean that
-  // the tag was held twice.
-  function automatic void count_tag_holders(int tag, longint taken_from);
-    if (taken_from < 0) return;
-    foreach (reject_frames[i]) begin
-      bit placed_after;
-      if (reject_frames[i].tag != tag || reject_frames[i].frame + RejectApplyDelay >= taken_from)
-        continue;
-      placed_after = 0;
-      if (validate_frames.exists(tag))
-        foreach (validate_frames[tag][j])
-        if (validate_frames[tag][j] > reject_frames[i].frame && validate_frames[tag][j] <= taken_from)
-          placed_after = 1;
-      if (placed_after) continue;
-      reject_frames[i].slots++;
-      if (reject_frames[i].slots == 2) sample_reject(-1, -1, 0, 1);
-    end
   endfunction
 
   function automatic void sample_reject(int outcome, int when, int runs, int two_slots);
@@ -1553,16 +1512,15 @@ module mel_tb_top
     reject_cov.sample();
   endfunction
 
+  // Cases as the checker resolved them, bits as in mel_tb_dpi.c
   function automatic void sample_reject_outcomes();
-    int taken;
-    int before_ready;
-    taken = mel_check_stat(STAT_REJECTS_TAKEN);
-    before_ready = mel_check_stat(STAT_REJECTS_BEFORE_READY);
-    if (taken > 0) sample_reject(0, -1, 0, 0);
-    if (mel_check_stat(STAT_REJECTS_LATE) > 0) sample_reject(1, 2, 0, 0);
-    if (mel_check_stat(STAT_REJECTS_UNMATCHED) > 0) sample_reject(2, -1, 0, 0);
-    if (before_ready > 0) sample_reject(-1, 0, 0, 0);
-    if (taken > before_ready) sample_reject(-1, 1, 0, 0);
+    int cases;
+    cases = mel_tb_reject_cases();
+    for (int outcome = 0; outcome < 3; outcome++)
+    if (cases[outcome]) sample_reject(outcome, -1, 0, 0);
+    for (int when = 0; when < 3; when++) if (cases[3+when]) sample_reject(-1, when, 0, 0);
+    if (cases[6]) sample_reject(-1, -1, 1, 0);
+    if (cases[7]) sample_reject(-1, -1, 0, 1);
   endfunction
 
   // A rejected Run word stands for one VALIDATE, and it opens its slot
@@ -1575,10 +1533,9 @@ module mel_tb_top
     longint boundary;
     longint waits;
     if (item.word[43:42] != KIND_VALIDATE || item.word[41:39] != '0 || item.word[15:0] != 16'd1 ||
-        item.word[31:TAG_W] != '0)
+        item.word[31:16+TAG_W] != '0)
       fail($sformatf("rejected Run word %h is not kind VALIDATE, no reason, one tag", item.word));
     rejected_runs++;
-    count_tag_holders(int'(item.word[16+:TAG_W]), item.take_first);
     if (!frame_first || !reg_track || exact == 0 || lanes_stall > 0 || svc_build_limit < 0 ||
         svc_limit_frame != svc_received.size())
       return;
