@@ -24,6 +24,7 @@ enum {
   REG_COMP_GAMMA = 0x02,
   REG_COMP_FOCAL = 0x03,
   REG_SVC_INTERVAL = 0x04,
+  REG_L2_HOLD = 0x06,
   REG_MASK_ADDR = 0x08,
   REG_MASK_DATA = 0x09,
   REG_MON_SEL = 0x0A,
@@ -40,13 +41,16 @@ enum {
 };
 
 static uint64_t rng_state;
+static uint64_t reject_rng_state;
 
-static uint64_t rng(void) {
-  rng_state ^= rng_state << 13;
-  rng_state ^= rng_state >> 7;
-  rng_state ^= rng_state << 17;
-  return rng_state;
+static uint64_t xorshift(uint64_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 7;
+  *state ^= *state << 17;
+  return *state;
 }
+
+static uint64_t rng(void) { return xorshift(&rng_state); }
 
 static double uniform(void) { return (double)(rng() >> 11) / 9007199254740992.0; }
 
@@ -75,6 +79,9 @@ typedef struct {
   int switches;
   int slice_len;
   int min_validations;
+  int l2_hold;
+  int reject_percent;
+  int reject_delay_max;
 } knobs_t;
 
 /*
@@ -210,6 +217,55 @@ static void slip(void) {
   for (int i = 0; i < SLIP_IDLE_FRAMES; i++) put_frame(below(2) ? SYNC_FRAME : IDLE_FRAME);
 }
 
+/*
+ * A REJECT waits here until its delay has passed and then takes the next
+ * frame that would otherwise be IDLE. VALIDATEs, reads and slips therefore
+ * keep the ticks they have without rejects.
+ */
+typedef struct {
+  long due;
+  long validate_tick;
+  int tag;
+} pending_reject_t;
+
+#define MAX_PENDING_REJECTS 1024
+
+static pending_reject_t pending_rejects[MAX_PENDING_REJECTS];
+static int pending_count;
+static int validates_sent;
+static int rejects_sent;
+static int rejects_in_hold;
+
+/* Rejects draw from their own generator to leave the rest of the traffic as it is without them */
+static void plan_reject(const knobs_t *k, long validate_tick, int validate_tag) {
+  validates_sent++;
+  if (k->reject_percent <= 0) return;
+  if ((int)(xorshift(&reject_rng_state) % 100) >= k->reject_percent) return;
+  if (pending_count == MAX_PENDING_REJECTS) {
+    fprintf(stderr, "mel_gen: more than %d REJECTs waiting\n", MAX_PENDING_REJECTS);
+    exit(2);
+  }
+  long delay = (long)(xorshift(&reject_rng_state) % (uint64_t)(k->reject_delay_max + 1));
+  pending_rejects[pending_count++] = (pending_reject_t){validate_tick + delay, validate_tick, validate_tag};
+}
+
+/* Index of the earliest REJECT due by the current frame, or -1 */
+static int due_reject(void) {
+  int first = -1;
+  for (int i = 0; i < pending_count; i++)
+    if (pending_rejects[i].due <= line_tick && (first < 0 || pending_rejects[i].due < pending_rejects[first].due))
+      first = i;
+  return first;
+}
+
+static void put_reject(const knobs_t *k, int index, double error_rate) {
+  pending_reject_t item = pending_rejects[index];
+  pending_rejects[index] = pending_rejects[--pending_count];
+  rejects_sent++;
+  if (line_tick - item.validate_tick < k->l2_hold) rejects_in_hold++;
+  put_checked(frame(0x600 | item.tag), error_rate);
+}
+
 static void commands(const knobs_t *k, long start, long end) {
   static const int read_addrs[] = {0x00, 0x01, 0x02, 0x10, 0x11, 0x14, 0x18, 0x19, 0x1A, 0x07, 0x20};
   double rate = k->validate_khz * 3e-6;
@@ -231,6 +287,7 @@ static void commands(const knobs_t *k, long start, long end) {
       /* REG_WRITE cut short by the next VALIDATE, which is still carried out */
       put_frame(frame(0x400 | REG_WINDOW));
       put_frame(frame(0x700 | 0x01));
+      plan_reject(k, line_tick, tag);
       put_frame(validate_frame(below(2), below(16)));
       next_broken += broken_gap;
       continue;
@@ -241,13 +298,30 @@ static void commands(const knobs_t *k, long start, long end) {
       continue;
     }
     if (line_tick >= next) {
+      plan_reject(k, line_tick, tag);
       put_checked(validate_frame(below(2), below(16)), 4 * k->error_rate);
       next += exponential(1.0 / rate);
       if (next < line_tick) next = line_tick;
       continue;
     }
-    put_checked(IDLE_FRAME, k->error_rate);
+    int reject = due_reject();
+    if (reject >= 0)
+      put_reject(k, reject, k->error_rate);
+    else
+      put_checked(IDLE_FRAME, k->error_rate);
   }
+
+  /* REJECTs still waiting when the traffic ends */
+  while (pending_count > 0) {
+    int reject = due_reject();
+    if (reject >= 0)
+      put_reject(k, reject, 0.0);
+    else
+      put_frame(IDLE_FRAME);
+  }
+  if (k->reject_percent > 0)
+    printf("# %d REJECTs for %d VALIDATEs, %d of them less than L2_HOLD after their VALIDATE\n", rejects_sent,
+           validates_sent, rejects_in_hold);
 }
 
 /* Shadow writes and a switch before traffic, when a knob leaves the defaults; returns the switch tick or -1 */
@@ -361,7 +435,7 @@ static void corner_wrap(void) {
  * cycle after release, and an older hit waits through the reset and is late.
  */
 static void corner_reset(void) {
-  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 512, 0};
+  knobs_t k = {"lossfree", 0, 0, 2.0, 10.0, 100.0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 512, 0, -1, 0, -1};
   long start = line_tick;
   long reset_at = start + 12000;
   particles(&k, start, reset_at + 200);
@@ -873,8 +947,18 @@ static void stated_load(knobs_t *k) {
   k->validate_khz = 100.0;
 }
 
+static int finish(const knobs_t *k) {
+  if (k->reject_percent > 0 && validates_sent == 0) {
+    fprintf(stderr, "mel_gen: profile %s sends no VALIDATE that a REJECT could follow\n", k->profile);
+    return 2;
+  }
+  printf("END %ld\n", line_tick);
+  return 0;
+}
+
 int main(int argc, char **argv) {
-  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0};
+  knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
+               -1, 0, -1};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -894,31 +978,48 @@ int main(int argc, char **argv) {
       k.min_validations = atoi(value);
     else if (!strcmp(key, "--switches")) k.switches = atoi(value);
     else if (!strcmp(key, "--slice")) k.slice_len = atoi(value);
+    else if (!strcmp(key, "--l2-hold")) k.l2_hold = atoi(value);
+    else if (!strcmp(key, "--reject-percent")) k.reject_percent = atoi(value);
+    else if (!strcmp(key, "--reject-delay-max")) k.reject_delay_max = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
     }
   }
+  if (k.l2_hold > 4095 || k.reject_percent < 0 || k.reject_percent > 100) {
+    fprintf(stderr, "mel_gen: L2_HOLD is 0 to 4095 and the reject share 0 to 100 percent\n");
+    return 2;
+  }
+  if (k.reject_delay_max < 0) k.reject_delay_max = k.l2_hold > 0 ? 2 * k.l2_hold : 1024;
   rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)k.seed * 0x100000001B3ULL);
   if (!rng_state) rng_state = 1;
+  reject_rng_state = 0xD1B54A32D192ED03ULL ^ ((uint64_t)k.seed * 0x9E3779B97F4A7C15ULL);
+  if (!reject_rng_state) reject_rng_state = 1;
   memset(pixel_busy, 0xFF, sizeof(pixel_busy));
   memset(strip_busy, 0xFF, sizeof(strip_busy));
 
   if (!strcmp(k.profile, "reconfig"))
-    printf("# Generated by mel_gen --profile %s --seed %u --switches %d\n", k.profile, k.seed, k.switches);
+    printf("# Generated by mel_gen --profile %s --seed %u --switches %d", k.profile, k.seed, k.switches);
   else if (!strcmp(k.profile, "triggerless"))
-    printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld --slice %d\n", k.profile, k.seed, k.ticks,
+    printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld --slice %d", k.profile, k.seed, k.ticks,
            k.slice_len);
   else
-    printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld\n", k.profile, k.seed, k.ticks);
+    printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld", k.profile, k.seed, k.ticks);
+  if (k.l2_hold >= 0) printf(" --l2-hold %d", k.l2_hold);
+  if (k.reject_percent > 0) printf(" --reject-percent %d --reject-delay-max %d", k.reject_percent, k.reject_delay_max);
+  printf("\n");
   if (!strcmp(k.profile, "fullload")) {
     stated_load(&k);
     if (!lanes_given) k.lanes = 2;
     printf("CFG exact 0\n");
 
-    /* Loss below 0.2% at this load, and the latency target on two lanes (2 us is 666.7 cycles) */
+    /*
+     * Loss below 0.2% at this load, and the latency target on two lanes (2 us
+     * is 666.7 cycles). The target holds with L2_HOLD at 0, so a run with the
+     * hold on only reports its latency.
+     */
     printf("CFG loss_limit_ppm 2000\n");
-    if (k.lanes == 2) printf("CFG latency_limit 667\n");
+    if (k.lanes == 2 && k.l2_hold <= 0) printf("CFG latency_limit 667\n");
   } else if (!strcmp(k.profile, "cmderr")) {
     k.error_rate = 0.02;
     k.slips = 2;
@@ -946,6 +1047,7 @@ int main(int argc, char **argv) {
   if (k.min_validations) printf("CFG min_validations %d\n", k.min_validations);
 
   preamble();
+  if (k.l2_hold >= 0) reg_write(REG_L2_HOLD, k.l2_hold);
   static const struct {
     const char *name;
     void (*run)(void);
@@ -970,8 +1072,7 @@ int main(int argc, char **argv) {
   for (size_t i = 0; i < sizeof(corners) / sizeof(corners[0]); i++) {
     if (strcmp(k.profile, corners[i].name)) continue;
     corners[i].run();
-    printf("END %ld\n", line_tick);
-    return 0;
+    return finish(&k);
   }
   if (!strcmp(k.profile, "self")) {
     profile_self(&k);
@@ -994,6 +1095,5 @@ int main(int argc, char **argv) {
     fprintf(stderr, "mel_gen: unknown profile %s\n", k.profile);
     return 2;
   }
-  printf("END %ld\n", line_tick);
-  return 0;
+  return finish(&k);
 }
