@@ -145,6 +145,11 @@ while read -r name profile seed options; do
   generated "$name" "$profile" "$seed" "" $options
 done < "$seed_list"
 
+# Stated load with a 5 us L2_HOLD and 30 % of the VALIDATEs rejected. The
+# pool reports the latency of the kept events with the hold and checks their loss.
+pooled fullload_reject 150 4000
+generated fullload_reject_1 fullload 31 "" --ticks 800000 --l2-hold 1667 --reject-percent 30
+
 # Loss-free traffic at a higher validation rate
 generated lossfree_dense_21 lossfree 21 "" --validate-khz 100 --ticks 100000
 
