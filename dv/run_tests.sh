@@ -147,7 +147,7 @@ done < "$seed_list"
 
 # Stated load with a 5 us L2_HOLD and 30 % of the VALIDATEs rejected. The
 # pool reports the latency of the kept events with the hold and checks their loss.
-pooled fullload_reject 150 4000
+pooled fullload_reject 170 5400
 generated fullload_reject_1 fullload 31 "" --ticks 800000 --l2-hold 1667 --reject-percent 30
 
 # Loss-free traffic at a higher validation rate
