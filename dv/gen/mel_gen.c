@@ -319,9 +319,12 @@ static void commands(const knobs_t *k, long start, long end) {
     else
       put_frame(IDLE_FRAME);
   }
-  if (k->reject_percent > 0)
-    printf("# %d REJECTs for %d VALIDATEs, %d of them less than L2_HOLD after their VALIDATE\n", rejects_sent,
-           validates_sent, rejects_in_hold);
+  if (k->reject_percent <= 0) return;
+  printf("# %d REJECTs for %d VALIDATEs, %d of them less than L2_HOLD after their VALIDATE\n", rejects_sent,
+         validates_sent, rejects_in_hold);
+
+  /* On a clean line every REJECT reaches the table and counts in one of the global counters 13 to 15 */
+  if (k->error_rate == 0 && k->slips == 0) printf("CFG expect_applied %d\n", rejects_sent);
 }
 
 /* Shadow writes and a switch before traffic, when a knob leaves the defaults; returns the switch tick or -1 */
