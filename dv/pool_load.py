@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Loss and latency of several load runs taken together, from the latency
-files that the testbench writes with +latency_file."""
+files that the testbench writes with +latency_file and the stimulus beside
+each of them."""
 import argparse
 import os
 import sys
