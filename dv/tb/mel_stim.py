@@ -2859,16 +2859,17 @@ def scenario_reject_self_number(stim):
 
 
 # One event past the 255-hit cap, claimed by three VALIDATEs one frame
-# apart: 30 pixels on each double column and 15 clusters on each strip group
+# apart: 31 pixels on each double column and 7 clusters on each strip
+# group, which keeps the eight-entry cluster table from overflowing
 def capped_round(stim, start, reject_after):
     first = stim.slot(start)
     base = first - RESET_LATENCY - RESET_WINDOW
     for dc in range(stim.num_dc):
-        for index in range(30):
+        for index in range(31):
             stim.pixel(base + 40 + 9 * index + dc % 8, dc, (7 * index + dc) % 256, 10)
     for group in range(stim.num_sg):
-        for index in range(15):
-            stim.strip(base + 45 + 18 * index + group, group, 5 * index % 32, 10)
+        for index in range(7):
+            stim.strip(base + 45 + 40 * index + group, group, 5 * index % 32, 10)
     tags = []
     for index in range(3):
         tags.append(stim.tag % 64)
