@@ -2730,16 +2730,17 @@ def scenario_reject_lost_tag(stim):
     return 10000
 
 
-# Drives REJECTs of tags whose events have left: one frame ten frames
-# after the VALIDATE, one 3,000 ticks later when the slot is long free, and
-# after a lost run that skips the tag, then the tag placed again under a
-# hold. Checks that a sent tag is late however long ago it left, and that
-# placing the tag again makes it taken.
+# Drives REJECTs of tags whose headers have left: one while the 40 hits of
+# the event still leave the lane, so its slot is still in use, one 3,000
+# ticks later when the slot is long free, one of a second tag, and one
+# after a lost run that skips that tag, with the first tag placed again
+# under a hold. Checks that a sent tag is late however long ago it left,
+# and that placing the tag again makes it taken.
 def scenario_reject_sent_tag(stim):
     tick = stim.sync(0)
     start = 5000
-    sent, _ = validate_with_hits(stim, start)
-    stim.reject_at(sent + 10 * FRAME, 0)
+    sent, _ = validate_with_hits(stim, start, columns=range(8), per_column=5)
+    stim.reject_at(sent + 12 * FRAME, 0)
     stim.reject(sent + 3000, 0)
     sent, _ = validate_with_hits(stim, start + 4000, columns=(2, 3))
     stim.reject_at(sent + 10 * FRAME, 1)
