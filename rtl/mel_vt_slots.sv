@@ -309,11 +309,12 @@ module mel_vt_slots
 
   // A broadcast never passes an older slot that still needs one. It arrives
   // here one cycle after it fired, and the head cannot pass the slot in that
-  // cycle, because the slot has not been started.
+  // cycle, because the slot has not been started. A skipped slot needs none.
   a_bcast_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bcast_valid_i && (bcast_slot_i != head_idx)) |->
-    (run_only_q[bcast_slot_i-1'b1] || sent_q[bcast_slot_i-1'b1]));
+    (run_only_q[bcast_slot_i-1'b1] || sent_q[bcast_slot_i-1'b1] ||
+     skipped_q[bcast_slot_i-1'b1]));
 
   a_bcast_slot_live :
   assert property (@(posedge clk) disable iff (!rst_n)
