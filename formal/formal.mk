@@ -4,9 +4,10 @@ FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_MB_SBY := formal/match_buffer/match_buffer.sby
 FORMAL_SIM_VFLAGS := --binary --timing --assert -j 2 -Wall $(VLT)
 
-FORMAL_VT_RTL := rtl/mel_pkg.sv rtl/prim/mel_delay_line.sv rtl/mel_timebase.sv rtl/mel_reconfig.sv \
-                 rtl/mel_vt_horizon.sv rtl/mel_vt_slots.sv rtl/mel_vt_broadcast.sv rtl/mel_vt_self.sv \
-                 rtl/mel_vt_slicer.sv rtl/mel_validation_table.sv
+FORMAL_VT_RTL := rtl/mel_pkg.sv rtl/prim/mel_delay_line.sv rtl/prim/mel_prio_enc.sv \
+                 rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_vt_horizon.sv rtl/mel_vt_slots.sv \
+                 rtl/mel_vt_broadcast.sv rtl/mel_vt_self.sv rtl/mel_vt_slicer.sv rtl/mel_vt_reject.sv \
+                 rtl/mel_validation_table.sv
 FORMAL_MB_RTL := rtl/mel_pkg.sv rtl/prim/mel_prio_enc.sv rtl/mel_match_buffer.sv
 FORMAL_MB_DEFS := +define+CHECK_INVARIANTS +define+CHECK_QUEUE +define+CHECK_HOLD \
                   +define+CHECK_PENDING +define+CHECK_COPY +define+CHECK_EXPIRE

@@ -50,5 +50,17 @@ bind mel_validation_table mel_vt_props #(
     .bcast_gap_i       (u_bcast.gap_q),
     .credit_ok_i       (u_bcast.credit_ok_q),
     .slice_next_valid_i(slice_next_valid),
-    .slice_next_start_i(slice_next_start)
+    .slice_next_start_i(slice_next_start),
+    .rej_i             (rej_i),
+    .lookup_i          (u_reject.rej_q),
+    .apply_valid_i     (reject_valid),
+    .apply_unmatched_i (reject_unmatched),
+    .apply_placed_i    (reject_placed),
+    .apply_slot_i      (reject_slot),
+    .rejected_i        (slot_rejected),
+    .skip_valid_i      (skip_valid),
+    .skip_slot_i       (skip_slot),
+    .hz_valid_i        (hz_valid),
+    .record_i          (u_reject.record_q),
+    .glb_evt_i         (glb_evt_o)
 );

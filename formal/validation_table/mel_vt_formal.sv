@@ -12,6 +12,7 @@ module mel_vt_formal
     input cfg_t                     cfg_i,
     input cmd_epoch_t               cmd_epoch_i,
     input cmd_val_t                 cmd_val_i,
+    input cmd_rej_t                 rej_i,
     input logic       [ NUM_SG-1:0] prompt_i,
     input logic       [NUM_SRC-1:0] credit_i,
     input logic       [NUM_SRC-1:0] ne_i,
@@ -169,7 +170,7 @@ module mel_vt_formal
       .cfg_i       (cfg_i),
       .time_info_i (time_info),
       .val_req_i   (val_req),
-      .rej_i       ('0),
+      .rej_i       (rej_i),
       .prompt_i    (prompt_i),
       .bcast_o     (bcast),
       .credit_i    (credit_i),
@@ -193,6 +194,7 @@ module mel_vt_formal
   logic [      4:0] request_age_q;
   logic [TAG_W-1:0] tag_expected_q;
   logic [      4:0] since_reset_q;
+  logic [      4:0] rej_gap_q;
 
   // A bank changes by a register write, which is a command of its own, or
   // by the copy in the cycle after a release
@@ -210,6 +212,7 @@ module mel_vt_formal
       cmd_gap_q      <= 5'(FRAME_CYCLES);
       since_reset_q  <= '0;
       tag_expected_q <= '0;
+      rej_gap_q      <= 5'(FRAME_CYCLES);
     end else begin
       if (since_reset_q != '1) begin
         since_reset_q <= since_reset_q + 1'b1;
@@ -228,6 +231,12 @@ module mel_vt_formal
         val_gap_q <= val_gap_q + 1'b1;
       end
 
+      if (rej_i.valid) begin
+        rej_gap_q <= 5'd1;
+      end else if (rej_gap_q != 5'(FRAME_CYCLES)) begin
+        rej_gap_q <= rej_gap_q + 1'b1;
+      end
+
       if (dut.val_in_q.valid) begin
         request_age_q <= 5'd1;
       end else if (request_age_q != 5'(VAL_AGE_MAX)) begin
@@ -241,7 +250,8 @@ module mel_vt_formal
     // Nothing moves in reset
     if (!rst_n) begin
       assume (!cmd_epoch_i.switch_valid && !cmd_epoch_i.ts_reset);
-      assume (!cmd_val_i.valid && !slot_start_i && !slot_done_i && (credit_i == '0));
+      assume (!cmd_val_i.valid && !rej_i.valid && !slot_start_i && !slot_done_i &&
+              (credit_i == '0));
     end
 
     // Configuration: global fields fixed, a bank only written while its
@@ -288,6 +298,15 @@ module mel_vt_formal
       assume (val_gap_q >= 5'(VAL_SPACING));
       assume (cmd_val_i.stamp == time_info.now - tsx_t'(STAMP_AGE));
       assume (cmd_val_i.tag == tag_expected_q + cmd_val_i.lost_cnt);
+    end
+
+    // REJECTs come at most once per command frame, and the lookup cycle
+    // meets no VALIDATE pending or decided. Any tag may come.
+    if (rej_i.valid) begin
+      assume (rej_gap_q == 5'(FRAME_CYCLES));
+    end
+    if (dut.u_reject.rej_q.valid) begin
+      assume (!dut.val_pend_q);
     end
 
 `ifdef MEL_VT_RUN_BOUND

@@ -10,6 +10,7 @@ module mel_vt_props
     parameter int unsigned MATCH_Q_DEPTH = mel_pkg::MATCH_Q_DEPTH,
     // verilator lint_on VARHIDDEN
     parameter int unsigned CREDIT_W      = $clog2(MATCH_Q_DEPTH + 1),
+    parameter int unsigned NUM_TAGS      = 2 ** TAG_W,
     parameter int unsigned INFO_W        = 4 + EVT_NUM_W + TS_W + 2 * (1 + TSX_W + WIN_W)
 ) (
     input logic                                      clk,
@@ -73,7 +74,24 @@ module mel_vt_props
     input logic                                      credit_ok_i,
     // Next slice start of each index, a horizon candidate
     input logic       [           1:0]               slice_next_valid_i,
-    input tsx_t       [           1:0]               slice_next_start_i
+    input tsx_t       [           1:0]               slice_next_start_i,
+    // Second-level reject: the port, the lookup register, the result as the
+    // ring applies it, the ring's rejected bits, skips and the tag records
+    input cmd_rej_t                                  rej_i,
+    input cmd_rej_t                                  lookup_i,
+    input logic                                      apply_valid_i,
+    input logic                                      apply_unmatched_i,
+    input logic                                      apply_placed_i,
+    input logic       [    SLOT_W-1:0]               apply_slot_i,
+    input logic       [ NUM_SLOTS-1:0]               rejected_i,
+    input logic                                      skip_valid_i,
+    input logic       [    SLOT_W-1:0]               skip_slot_i,
+    input logic       [ NUM_SLOTS-1:0][         1:0] hz_valid_i,
+    input logic       [  NUM_TAGS-1:0][         1:0] record_i,
+    // Only the outcome pulses are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input glb_evt_t                                  glb_evt_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned STAMP_W = SLOT_W + 1;
@@ -141,6 +159,13 @@ module mel_vt_props
 
       if (bcast_i.valid) begin
         to_send_q[bcast_slot] <= 1'b0;
+      end
+
+      // A skip stands for the broadcast and its empty ne vector
+      if (skip_valid_i) begin
+        to_send_q[skip_slot_i] <= 1'b0;
+        ne_wait_q[skip_slot_i] <= 1'b0;
+        ne_q[skip_slot_i]      <= '0;
       end
 
       if (ne_capture) begin
@@ -324,9 +349,10 @@ module mel_vt_props
 
   always_comb begin
     after_event = next_num_q;
-    event_ok    = 1'b1;
+    // Only a VALIDATE event can be rejected, and it leaves with its own tag
+    event_ok    = !slot_i.rejected || (!slot_i.run_only && (slot_i.kind == KIND_VALIDATE));
     if (!slot_i.run_only) begin
-      event_ok = (slot_i.kind != KIND_NONE) &&
+      event_ok = event_ok && (slot_i.kind != KIND_NONE) &&
           same_number(slot_i.kind, next_num_q[slot_i.kind], slot_i.evt_num);
       after_event[slot_i.kind] = next_num_q[slot_i.kind] + 1'b1;
     end
@@ -387,9 +413,11 @@ module mel_vt_props
   end
 
   // Broadcast order and content
+  // A skip takes the place of a broadcast in the slot order
   a_bcast_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!bcast_i.valid || (to_send_q[bcast_slot] && !older_to_send[bcast_slot])));
+    ((!bcast_i.valid || (to_send_q[bcast_slot] && !older_to_send[bcast_slot])) &&
+     (!skip_valid_i || (to_send_q[skip_slot_i] && !older_to_send[skip_slot_i]))));
 
   a_slot_field_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -469,6 +497,209 @@ module mel_vt_props
     assert property (@(posedge clk) disable iff (!rst_n) (!slot_done_i || run_ok[k]));
   end
 
+  // Second-level reject
+  // We keep our own record of every tag. A slot holds the latest VALIDATE of
+  // its tag until a younger VALIDATE of that tag enters, placed, refused or
+  // lost. The tag then reads placed while its latest VALIDATE waits unstarted
+  // in a slot, started from the start of that slot on, and none when the
+  // latest VALIDATE was refused or lost or never came.
+  localparam logic [1:0] TAG_NONE = 2'd0;
+  localparam logic [1:0] TAG_PLACED = 2'd1;
+  localparam logic [1:0] TAG_STARTED = 2'd2;
+
+  logic     [NUM_SLOTS-1:0][ TAG_W-1:0] tag_q;
+  logic     [NUM_SLOTS-1:0]             validate_q;
+  logic     [NUM_SLOTS-1:0]             latest_q;
+  logic     [ NUM_TAGS-1:0]             placed_q;
+  logic     [NUM_SLOTS-1:0]             started;
+  logic     [NUM_SLOTS-1:0]             latest_held;
+  logic     [ NUM_TAGS-1:0][       1:0] tag_state;
+  logic     [ NUM_TAGS-1:0][       1:0] tag_state_prev_q;
+  logic     [ NUM_TAGS-1:0][SLOT_W-1:0] latest_slot;
+  logic                                 alloc_validate;
+  logic                                 validate_run;
+  logic     [TAG_W-1:0]                 alloc_tag;
+
+  assign alloc_validate = alloc_event && (alloc_kind_i == KIND_VALIDATE);
+  assign validate_run   = run_valid_i && (run_kind_i == KIND_VALIDATE);
+  assign alloc_tag      = alloc_num_i[TAG_W-1:0];
+
+  // Tags a refused or lost VALIDATE run covers
+  function automatic logic in_run(logic [TAG_W-1:0] tag);
+    return RUN_CNT_W'(TAG_W'(tag - run_first_i[TAG_W-1:0])) < run_count_i;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      started[i]     = building_q && (built_q == SLOT_W'(i));
+      latest_held[i] = held_q[i] && validate_q[i] && latest_q[i];
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      tag_state[t]   = placed_q[t] ? TAG_STARTED : TAG_NONE;
+      latest_slot[t] = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (latest_held[i] && (tag_q[i] == TAG_W'(t))) begin
+          latest_slot[t] = SLOT_W'(i);
+          if (!started[i]) begin
+            tag_state[t] = TAG_PLACED;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q            <= '0;
+      validate_q       <= '0;
+      latest_q         <= '0;
+      placed_q         <= '0;
+      tag_state_prev_q <= '0;
+    end else begin
+      tag_state_prev_q <= tag_state;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if ((alloc_validate && (tag_q[i] == alloc_tag)) || (validate_run && in_run(tag_q[i]))) begin
+          latest_q[i] <= 1'b0;
+        end
+      end
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (validate_run && in_run(TAG_W'(t))) begin
+          placed_q[t] <= 1'b0;
+        end
+      end
+      if (alloc_validate) begin
+        placed_q[alloc_tag] <= 1'b1;
+      end
+      if (alloc_valid_i) begin
+        tag_q[alloc_slot_i]      <= alloc_tag;
+        validate_q[alloc_slot_i] <= alloc_validate;
+        latest_q[alloc_slot_i]   <= alloc_validate;
+      end
+    end
+  end
+
+  // Outcome of each REJECT
+  // The tag is looked up one cycle after the port and the result applied in
+  // the next. A slot that the builder has started by then, or starts in the
+  // cycle of the apply, makes the REJECT late.
+  cmd_rej_t                    lookup_q;
+  logic                        expect_valid_q;
+  logic     [           1:0]   expect_state_q;
+  logic     [    SLOT_W-1:0]   expect_slot_q;
+  logic                        expect_taken;
+  logic     [           2:0]   outcome_q;
+  logic     [ NUM_SLOTS-1:0]   rejected_q;
+  logic     [ NUM_SLOTS-1:0]   rejected_prev_q;
+  logic                        skip_prev_q;
+  logic     [    SLOT_W-1:0]   skip_slot_prev_q;
+
+  assign expect_taken = expect_valid_q && (expect_state_q == TAG_PLACED) &&
+      !started[expect_slot_q] && !(slot_start_i && (offer_slot == expect_slot_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q         <= '0;
+      expect_valid_q   <= 1'b0;
+      expect_state_q   <= TAG_NONE;
+      expect_slot_q    <= '0;
+      outcome_q        <= '0;
+      rejected_q       <= '0;
+      rejected_prev_q  <= '0;
+      skip_prev_q      <= 1'b0;
+      skip_slot_prev_q <= '0;
+    end else begin
+      lookup_q         <= rej_i;
+      expect_valid_q   <= lookup_q.valid;
+      expect_state_q   <= tag_state[lookup_q.tag];
+      expect_slot_q    <= latest_slot[lookup_q.tag];
+      outcome_q        <= {
+        expect_taken,
+        expect_valid_q && (expect_state_q != TAG_NONE) && !expect_taken,
+        expect_valid_q && (expect_state_q == TAG_NONE)
+      };
+      rejected_prev_q  <= rejected_i;
+      skip_prev_q      <= skip_valid_i;
+      skip_slot_prev_q <= skip_slot_i;
+      if (expect_taken) begin
+        rejected_q[expect_slot_q] <= 1'b1;
+      end
+      if (alloc_valid_i) begin
+        rejected_q[alloc_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  // The ring's view of each tag in the previous cycle, which the records
+  // trail by one cycle: whether its youngest holder waits unstarted, and
+  // whether any holder does
+  logic [NUM_SLOTS-1:0]            ring_holder;
+  logic [NUM_SLOTS-1:0][TAG_W-1:0] ring_tag;
+  logic [ NUM_TAGS-1:0]            youngest_waits;
+  logic [ NUM_TAGS-1:0]            any_waits;
+  logic [ NUM_TAGS-1:0]            youngest_waits_q;
+  logic [ NUM_TAGS-1:0]            any_waits_q;
+  logic [ NUM_TAGS-1:0]            record_agrees;
+
+  always_comb begin
+    logic [SLOT_W-1:0] index;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      ring_holder[i] = used_i[i] && !run_only_i[i] && (info_i[i][INFO_W-1-:2] == KIND_VALIDATE);
+      ring_tag[i]    = info_i[i][INFO_W-4-EVT_NUM_W+TAG_W-:TAG_W];
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      youngest_waits[t] = 1'b0;
+      any_waits[t]      = 1'b0;
+      for (int p = 0; p < NUM_SLOTS; p++) begin
+        index = head_i[SLOT_W-1:0] + SLOT_W'(p);
+        if ((STAMP_W'(p) < STAMP_W'(tail_i - head_i)) && ring_holder[index] &&
+            (ring_tag[index] == TAG_W'(t))) begin
+          youngest_waits[t] = !started_i[index];
+          any_waits[t]      = any_waits[t] || !started_i[index];
+        end
+      end
+      record_agrees[t] = (record_i[t] != 2'd3) &&
+          ((record_i[t] != TAG_PLACED) || youngest_waits_q[t]) &&
+          ((record_i[t] != TAG_STARTED) || !any_waits_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      youngest_waits_q <= '0;
+      any_waits_q      <= '0;
+    end else begin
+      youngest_waits_q <= youngest_waits;
+      any_waits_q      <= any_waits;
+    end
+  end
+
+  // Every REJECT has exactly the outcome that the record gives
+  a_reject_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ({glb_evt_i.reject_taken, glb_evt_i.reject_late, glb_evt_i.reject_unmatched} == outcome_q));
+
+  a_tag_record_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) (&record_agrees));
+
+  a_rejected_never_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!bcast_i.valid || !rejected_prev_q[bcast_slot]));
+
+  a_skip_only_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!skip_valid_i || rejected_prev_q[skip_slot_i]));
+
+  a_skip_empties_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!skip_prev_q || (ne_back_i[skip_slot_prev_q] && (nonempty_i[skip_slot_prev_q] == '0) &&
+                      (hz_valid_i[skip_slot_prev_q] == '0))));
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_reject_slot
+    a_started_never_rejected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(rejected_i[i] && !rejected_prev_q[i]) || !started_i[i]));
+  end
+
   // Helper invariants for induction
   // A slot's position is its offset from the head, and the props stamp of a
   // held slot is exactly the table pointer that allocated it.
@@ -497,7 +728,8 @@ module mel_vt_props
       ring_used[i] = (position[i] < count);
       ring_to_send[i] = ring_used[i] && !run_only_i[i] &&
           ((position[i] >= STAMP_W'(bcast_ptr_i - head_i)) ||
-           (bcast_i.valid && (bcast_slot == SLOT_W'(i))));
+           (bcast_i.valid && (bcast_slot == SLOT_W'(i))) ||
+           (skip_valid_i && (skip_slot_i == SLOT_W'(i))));
     end
   end
 
@@ -556,6 +788,75 @@ module mel_vt_props
   a_inv_bcast_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!bcast_i.valid || (bcast_gap_i == 2'(BCAST_GAP - 1))));
+
+  // A skip leaves the slot just behind the broadcast pointer, never in the
+  // cycle of a broadcast
+  a_inv_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!skip_valid_i || (!bcast_i.valid && (skip_slot_i == SLOT_W'(bcast_ptr_i - 1'b1)) &&
+                       (STAMP_W'(bcast_ptr_i - head_i) != '0))));
+
+  // A reject only lands on a VALIDATE slot, or on one already started
+  a_inv_apply_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(apply_valid_i && apply_placed_i) || ring_holder[apply_slot_i] ||
+     started_i[apply_slot_i]));
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_inv_rejected
+    a_inv_rejected_holder :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(rejected_i[i] && used_i[i]) || ring_holder[i]));
+  end
+
+  // Reject model against the table
+  a_inv_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_i == lookup_q));
+
+  // The table's record may still read placed for a slot started in the
+  // cycle before the lookup, which the started bit then turns into late
+  a_inv_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((apply_valid_i == expect_valid_q) &&
+     (!expect_valid_q || ((apply_unmatched_i == (expect_state_q == TAG_NONE)) &&
+                          ((expect_state_q != TAG_PLACED) ||
+                           (apply_placed_i && (apply_slot_i == expect_slot_q))) &&
+                          ((expect_state_q != TAG_STARTED) || !apply_placed_i ||
+                           started_i[apply_slot_i])))));
+
+  a_inv_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n) (rejected_i == rejected_q));
+
+  a_inv_tag_record :
+  assert property (@(posedge clk) disable iff (!rst_n) (record_i == tag_state_prev_q));
+
+  // Our tags follow the slot records, and the slot with the latest VALIDATE
+  // of a tag is the youngest that holds the tag
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_inv_tag
+    logic younger_twin;
+
+    always_comb begin
+      younger_twin = 1'b0;
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if (held_q[j] && validate_q[j] && (tag_q[j] == tag_q[i]) &&
+            (STAMP_W'(next_stamp_q - stamp_q[j]) < STAMP_W'(next_stamp_q - stamp_q[i]))) begin
+          younger_twin = 1'b1;
+        end
+      end
+    end
+
+    a_inv_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!held_q[i] || ((validate_q[i] == ring_holder[i]) &&
+                      (!validate_q[i] || (tag_q[i] == ring_tag[i])))));
+
+    a_inv_latest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!latest_held[i] || (placed_q[tag_q[i]] && !younger_twin)));
+
+    a_inv_rejected_latest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(rejected_q[i] && held_q[i]) || validate_q[i]));
+  end
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_inv_credit
     a_inv_credit_sum :
@@ -625,6 +926,7 @@ module mel_vt_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!building_q || ((offer_slot == head_i[SLOT_W-1:0]) &&
                      (slot_i.run_only == run_only_i[offer_slot]) &&
+                     (slot_i.rejected == rejected_i[offer_slot]) &&
                      (slot_i.runs == runs_i[offer_slot]) &&
                      (slot_i.run_only || ((slot_i.kind == info_i[offer_slot][INFO_W-1-:2]) &&
                                           (slot_i.evt_num ==
@@ -678,5 +980,28 @@ module mel_vt_props
 
   c_credit_stall :
   cover property (@(posedge clk) disable iff (!rst_n) (outstanding_q[0] == OUT_W'(MATCH_Q_DEPTH)));
+
+  // Reach of the reject runs
+  c_reject_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) glb_evt_i.reject_taken);
+
+  c_reject_late :
+  cover property (@(posedge clk) disable iff (!rst_n) glb_evt_i.reject_late);
+
+  c_reject_unmatched :
+  cover property (@(posedge clk) disable iff (!rst_n) glb_evt_i.reject_unmatched);
+
+  c_reject_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_valid_i);
+
+  c_reject_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) (expect_taken && !to_send_q[expect_slot_q]));
+
+  c_reject_start_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (apply_valid_i && apply_placed_i && slot_start_i && (offer_slot == apply_slot_i)));
+
+  c_reject_then_started :
+  cover property (@(posedge clk) disable iff (!rst_n) (slot_start_i && slot_i.rejected));
 
 endmodule

@@ -32,6 +32,7 @@ module mel_vt_sim
   epoch_ctl_t               epoch_ctl;
   cmd_epoch_t               cmd_epoch;
   cmd_val_t                 cmd_val;
+  cmd_rej_t                 rej;
   time_info_t               time_info;
   val_req_t                 val_req;
   horizon_t                 horizon;
@@ -77,7 +78,7 @@ module mel_vt_sim
       .cfg_i       (cfg),
       .time_info_i (time_info),
       .val_req_i   (val_req),
-      .rej_i       ('0),
+      .rej_i       (rej),
       .prompt_i    (prompt),
       .bcast_o     (bcast),
       .credit_i    (credit),
@@ -132,8 +133,10 @@ module mel_vt_sim
     cfg.bank[1] = random_bank();
     cfg.glb.comp_gamma = COMP_W'($urandom_range(0, 200));
     cfg.glb.comp_focal = COMP_W'($urandom_range(0, 200));
+    cfg.glb.l2_hold = L2_HOLD_W'($urandom_range(0, 300));
     cmd_epoch = '0;
     cmd_val = '0;
+    rej = '0;
     prompt = '0;
     ne = '0;
     credit_roll = '0;
@@ -144,6 +147,10 @@ module mel_vt_sim
     slots_built = 0;
     busy_refusals = 0;
     releases = 0;
+    taken = 0;
+    late = 0;
+    unmatched = 0;
+    skips = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
   end
@@ -153,6 +160,10 @@ module mel_vt_sim
   int unsigned slots_built;
   int unsigned busy_refusals;
   int unsigned releases;
+  int unsigned taken;
+  int unsigned late;
+  int unsigned unmatched;
+  int unsigned skips;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -160,6 +171,10 @@ module mel_vt_sim
       slots_built   <= slots_built + 32'(slot_done);
       busy_refusals <= busy_refusals + 32'(glb_evt.busy);
       releases      <= releases + 32'(epoch_ctl.release_valid);
+      taken         <= taken + 32'(glb_evt.reject_taken);
+      late          <= late + 32'(glb_evt.reject_late);
+      unmatched     <= unmatched + 32'(glb_evt.reject_unmatched);
+      skips         <= skips + 32'(dut.skip_valid);
     end
   end
 
@@ -174,6 +189,8 @@ module mel_vt_sim
       $display(
           "mel_vt_sim: %0d cycles, %0d broadcasts, %0d slots built, %0d busy refusals, %0d releases",
           CYCLES, broadcasts, slots_built, busy_refusals, releases);
+      $display("mel_vt_sim: REJECTs %0d taken, %0d late, %0d unmatched, %0d slots skipped", taken,
+               late, unmatched, skips);
       $finish;
     end
   end
@@ -201,6 +218,7 @@ module mel_vt_sim
   always @(negedge clk) begin
     cmd_epoch   <= '0;
     cmd_val     <= '0;
+    rej         <= '0;
     prompt      <= '0;
     ne          <= NUM_SRC'($urandom);
     credit_roll <= NUM_SRC'($urandom);
@@ -240,11 +258,16 @@ module mel_vt_sim
         endcase
       end
 
-      // VALIDATEs with the occasional lost tag
+      // VALIDATEs with the occasional lost tag, and REJECTs, one command per
+      // frame. REJECTs mostly name one of the last few tags.
       val_gap <= (val_gap < FRAME_CYCLES) ? val_gap + 1 : val_gap;
-      if (val_gap >= FRAME_CYCLES && time_info.now >= tsx_t'(STAMP_AGE) && $urandom_range(
-              0, 3
-          ) == 0) begin
+      if (val_gap >= FRAME_CYCLES && $urandom_range(0, 11) == 0) begin
+        val_gap   <= 1;
+        rej.valid <= 1'b1;
+        rej.tag   <= ($urandom_range(0, 7) == 0) ? TAG_W'($urandom) :
+                                                   tag_expected - TAG_W'($urandom_range(1, 6));
+      end else if (val_gap >= FRAME_CYCLES && time_info.now >= tsx_t'(STAMP_AGE) &&
+                   $urandom_range(0, 3) == 0) begin
         logic [TAG_W-1:0] lost;
         lost = ($urandom_range(0, 9) == 0) ? TAG_W'($urandom_range(1, 5)) : '0;
         val_gap          <= 1;

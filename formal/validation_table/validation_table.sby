@@ -3,6 +3,7 @@
 credit prove free
 order prove free cut
 numbers prove layered cut
+reject prove layered cut
 horizon banks
 hz_base prove layered banks hz
 hz_slicer prove layered banks hz hz_group
@@ -15,42 +16,51 @@ hz_slot3 prove layered banks hz hz_group
 hz_slot4 prove layered banks hz hz_group
 hz_goals prove layered banks hz
 cover banks
+reject_cover banks
 
 [options]
 prove: mode prove
 credit: depth 3
 order: depth 6
 numbers: depth 3
+reject: depth 3
 hz: depth 1
 horizon: mode bmc
 horizon: depth 21
 cover: mode cover
 cover: depth 34
+reject_cover: mode cover
+reject_cover: depth 24
 credit: timeout 120
 order: timeout 300
 numbers: timeout 900
+reject: timeout 600
 horizon: timeout 400
 hz: timeout 600
 cover: timeout 1200
+reject_cover: timeout 300
 
 [engines]
 free: smtbmc yices
 layered: smtbmc bitwuzla
 horizon: smtbmc bitwuzla
 cover: smtbmc yices
+reject_cover: smtbmc yices
 
 [script]
-free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
-banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+reject: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 prep -top mel_vt_formal
 prove: chformal -cover -remove
 horizon: chformal -cover -remove
 layered: chformal -early
 credit: select -set keep mel_vt_formal/dut.u_vt_props.g_credit* mel_vt_formal/dut.u_vt_props.g_inv_credit* mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap %%
-order: select -set keep mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* %%
-layered: select -set order mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* %%
+order: select -set keep mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* mel_vt_formal/dut.u_vt_props.a_rejected_never_sent mel_vt_formal/dut.u_vt_props.a_skip_only_rejected mel_vt_formal/dut.u_vt_props.a_skip_empties_slot mel_vt_formal/dut.u_vt_props.g_reject_slot* mel_vt_formal/dut.u_vt_props.a_inv_skip mel_vt_formal/dut.u_vt_props.a_inv_apply_target mel_vt_formal/dut.u_vt_props.g_inv_rejected* %%
+layered: select -set order mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* mel_vt_formal/dut.u_vt_props.a_rejected_never_sent mel_vt_formal/dut.u_vt_props.a_skip_only_rejected mel_vt_formal/dut.u_vt_props.a_skip_empties_slot mel_vt_formal/dut.u_vt_props.g_reject_slot* mel_vt_formal/dut.u_vt_props.a_inv_skip mel_vt_formal/dut.u_vt_props.a_inv_apply_target mel_vt_formal/dut.u_vt_props.g_inv_rejected* %%
 layered: chformal -assert -assert2assume @order
+reject: select -set keep mel_vt_formal/dut.u_vt_props.a_reject_outcome mel_vt_formal/dut.u_vt_props.a_tag_record_ring mel_vt_formal/dut.u_vt_props.a_inv_lookup mel_vt_formal/dut.u_vt_props.a_inv_apply mel_vt_formal/dut.u_vt_props.a_inv_rejected mel_vt_formal/dut.u_vt_props.a_inv_tag_record mel_vt_formal/dut.u_vt_props.g_inv_tag* %%
 numbers: select -set keep mel_vt_formal/dut.u_vt_props.a_run_only_has_run mel_vt_formal/dut.u_vt_props.a_enter_number mel_vt_formal/dut.u_vt_props.a_event_number mel_vt_formal/dut.u_vt_props.g_run* mel_vt_formal/dut.u_vt_props.a_inv_offer mel_vt_formal/dut.u_vt_props.a_inv_numbers mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %%
 horizon: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
 hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
@@ -75,16 +85,21 @@ hz_group: chformal -assert -delay 1 @later
 hz_group: chformal -assert -assert2assume @later
 hz_goals: chformal -assert -assert2assume mel_vt_formal/* @goals %d
 horizon: chformal -assert -remove mel_vt_formal/* @keep %d
+cover: chformal -cover -remove mel_vt_formal/dut.u_vt_props.c_reject_*
+reject_cover: select -set reach mel_vt_formal/dut.u_vt_props.c_reject_* %%
+reject_cover: chformal -cover -remove mel_vt_formal/* @reach %d
 
 [files]
 ../../rtl/mel_pkg.sv
 ../../rtl/prim/mel_delay_line.sv
+../../rtl/prim/mel_prio_enc.sv
 ../../rtl/mel_timebase.sv
 ../../rtl/mel_vt_horizon.sv
 ../../rtl/mel_vt_slots.sv
 ../../rtl/mel_vt_broadcast.sv
 ../../rtl/mel_vt_self.sv
 ../../rtl/mel_vt_slicer.sv
+../../rtl/mel_vt_reject.sv
 ../../rtl/mel_reconfig.sv
 ../../rtl/mel_validation_table.sv
 mel_vt_props.sv
