@@ -23,7 +23,7 @@ FORMAL_HZ_TASKS := hz_base hz_slicer hz_bound hz_steps hz_slot0 hz_slot1 hz_slot
 
 # Every task is its own target, so make -j runs them side by side. The
 # longest go first.
-FORMAL_VT_TASKS := numbers order credit $(FORMAL_HZ_TASKS)
+FORMAL_VT_TASKS := numbers reject_cover reject order credit $(FORMAL_HZ_TASKS)
 FORMAL_VT_RUNS  := $(addprefix formal-vt-,$(FORMAL_VT_TASKS))
 FORMAL_HO_RUNS  := formal-ho-prove formal-ho-cover
 FORMAL_MB_RUNS  := formal-mb-prove formal-mb-reach
@@ -31,8 +31,8 @@ FORMAL_MB_RUNS  := formal-mb-prove formal-mb-reach
 .PHONY: formal formal-cover formal-vt formal-handover formal-match formal-sva \
         $(FORMAL_VT_RUNS) $(FORMAL_HO_RUNS) $(FORMAL_MB_RUNS)
 
-formal: formal-vt-numbers formal-ho-prove formal-vt formal-handover formal-match \
-        formal-sva
+formal: formal-vt-numbers formal-ho-prove formal-vt-reject_cover formal-vt formal-handover \
+        formal-match formal-sva
 
 formal-vt: $(FORMAL_VT_RUNS)
 
@@ -52,6 +52,7 @@ $(FORMAL_MB_RUNS): formal-mb-%:
 # Reach of the bounded runs, outside CI
 formal-cover:
 	formal/run_sby.sh $(FORMAL_VT_SBY) cover $(abspath $(FORMAL_BUILD))/vt_cover
+	formal/run_sby.sh $(FORMAL_VT_SBY) reject_cover $(abspath $(FORMAL_BUILD))/vt_reject_cover
 	formal/run_sby.sh formal/handover/handover.sby cover $(abspath $(FORMAL_BUILD))/ho_cover
 	formal/run_sby.sh formal/match_buffer/match_buffer.sby reach $(abspath $(FORMAL_BUILD))/mb_reach
 

@@ -678,6 +678,12 @@ module mel_vt_props
   assert property (@(posedge clk) disable iff (!rst_n)
     ({glb_evt_i.reject_taken, glb_evt_i.reject_late, glb_evt_i.reject_unmatched} == outcome_q));
 
+  // A start sees every reject applied before it, the take of the cycle
+  // before included
+  a_start_sees_reject :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!slot_start_i || (slot_i.rejected == rejected_q[offer_slot])));
+
   a_tag_record_ring :
   assert property (@(posedge clk) disable iff (!rst_n) (&record_agrees));
 

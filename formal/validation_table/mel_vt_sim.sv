@@ -261,7 +261,7 @@ module mel_vt_sim
       // VALIDATEs with the occasional lost tag, and REJECTs, one command per
       // frame. REJECTs mostly name one of the last few tags.
       val_gap <= (val_gap < FRAME_CYCLES) ? val_gap + 1 : val_gap;
-      if (val_gap >= FRAME_CYCLES && $urandom_range(0, 11) == 0) begin
+      if (val_gap >= FRAME_CYCLES && $urandom_range(0, 4) == 0) begin
         val_gap   <= 1;
         rej.valid <= 1'b1;
         rej.tag   <= ($urandom_range(0, 7) == 0) ? TAG_W'($urandom) :

@@ -60,7 +60,7 @@ credit: select -set keep mel_vt_formal/dut.u_vt_props.g_credit* mel_vt_formal/du
 order: select -set keep mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* mel_vt_formal/dut.u_vt_props.a_rejected_never_sent mel_vt_formal/dut.u_vt_props.a_skip_only_rejected mel_vt_formal/dut.u_vt_props.a_skip_empties_slot mel_vt_formal/dut.u_vt_props.g_reject_slot* mel_vt_formal/dut.u_vt_props.a_inv_skip mel_vt_formal/dut.u_vt_props.a_inv_apply_target mel_vt_formal/dut.u_vt_props.g_inv_rejected* %%
 layered: select -set order mel_vt_formal/dut.u_vt_props.a_bcast_in_order mel_vt_formal/dut.u_vt_props.g_window* mel_vt_formal/dut.u_vt_props.a_start_oldest mel_vt_formal/dut.u_vt_props.a_alloc_free_slot mel_vt_formal/dut.u_vt_props.a_done_frees_built mel_vt_formal/dut.u_vt_props.a_offer_after_ne mel_vt_formal/dut.u_vt_props.a_runs_frozen mel_vt_formal/dut.u_vt_props.a_slot_field_range mel_vt_formal/dut.u_vt_props.a_inv_pointers mel_vt_formal/dut.u_vt_props.a_inv_ring mel_vt_formal/dut.u_vt_props.a_inv_building mel_vt_formal/dut.u_vt_props.a_inv_bcast_gap mel_vt_formal/dut.u_vt_props.g_inv_slot* mel_vt_formal/dut.u_vt_props.g_inv_ne_pipe* mel_vt_formal/dut.u_vt_props.a_rejected_never_sent mel_vt_formal/dut.u_vt_props.a_skip_only_rejected mel_vt_formal/dut.u_vt_props.a_skip_empties_slot mel_vt_formal/dut.u_vt_props.g_reject_slot* mel_vt_formal/dut.u_vt_props.a_inv_skip mel_vt_formal/dut.u_vt_props.a_inv_apply_target mel_vt_formal/dut.u_vt_props.g_inv_rejected* %%
 layered: chformal -assert -assert2assume @order
-reject: select -set keep mel_vt_formal/dut.u_vt_props.a_reject_outcome mel_vt_formal/dut.u_vt_props.a_tag_record_ring mel_vt_formal/dut.u_vt_props.a_inv_lookup mel_vt_formal/dut.u_vt_props.a_inv_apply mel_vt_formal/dut.u_vt_props.a_inv_rejected mel_vt_formal/dut.u_vt_props.a_inv_tag_record mel_vt_formal/dut.u_vt_props.g_inv_tag* %%
+reject: select -set keep mel_vt_formal/dut.u_vt_props.a_reject_outcome mel_vt_formal/dut.u_vt_props.a_start_sees_reject mel_vt_formal/dut.u_vt_props.a_tag_record_ring mel_vt_formal/dut.u_vt_props.a_inv_lookup mel_vt_formal/dut.u_vt_props.a_inv_apply mel_vt_formal/dut.u_vt_props.a_inv_rejected mel_vt_formal/dut.u_vt_props.a_inv_tag_record mel_vt_formal/dut.u_vt_props.g_inv_tag* %%
 numbers: select -set keep mel_vt_formal/dut.u_vt_props.a_run_only_has_run mel_vt_formal/dut.u_vt_props.a_enter_number mel_vt_formal/dut.u_vt_props.a_event_number mel_vt_formal/dut.u_vt_props.g_run* mel_vt_formal/dut.u_vt_props.a_inv_offer mel_vt_formal/dut.u_vt_props.a_inv_numbers mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %%
 horizon: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
 hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
