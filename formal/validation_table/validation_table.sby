@@ -45,7 +45,7 @@ free: smtbmc yices
 layered: smtbmc bitwuzla
 horizon: smtbmc bitwuzla
 cover: smtbmc yices
-reject_cover: smtbmc yices
+reject_cover: smtbmc bitwuzla
 
 [script]
 free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
