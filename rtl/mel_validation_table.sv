@@ -695,10 +695,14 @@ module mel_validation_table
   end
 
   // Frames are 16 ticks apart, so every VALIDATE is decided well clear of the
-  // lookup, which runs in the cycle before the reject is applied
+  // lookup, which runs in the cycle before the reject is applied. The tag
+  // record takes a decision two cycles late, so the cycle before the lookup
+  // must be clear too.
   a_reject_clear_of_validate :
   assert property (@(posedge clk) disable iff (!rst_n) reject_valid |-> $past(
       !val_pend_q && !val_in_q.valid
+  ) && $past(
+      !val_pend_q, 2
   ));
 
   a_val_not_overwritten :

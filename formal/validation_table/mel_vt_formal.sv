@@ -300,12 +300,13 @@ module mel_vt_formal
       assume (cmd_val_i.tag == tag_expected_q + cmd_val_i.lost_cnt);
     end
 
-    // REJECTs come at most once per command frame, and the lookup cycle
-    // meets no VALIDATE pending or decided. Any tag may come.
+    // REJECTs come at most once per command frame, and neither the lookup
+    // cycle nor the one before meets a VALIDATE pending or decided, because
+    // the tag record takes a decision two cycles late. Any tag may come.
     if (rej_i.valid) begin
       assume (rej_gap_q == 5'(FRAME_CYCLES));
     end
-    if (dut.u_reject.rej_q.valid) begin
+    if (rej_i.valid || dut.u_reject.rej_q.valid) begin
       assume (!dut.val_pend_q);
     end
 
