@@ -162,8 +162,9 @@ only the other.
      - CRC errors (bit flips in 2% of IDLE and 8% of VALIDATE frames), two
        one-bit slips, register writes cut short by a VALIDATE, lock from
        every bit offset, lock loss by four CRC errors, stray DATA frames,
-       the reserved opcode and two switches back to back, of which at least
-       one is refused, with tag accounting and the error counters
+       REJECT frames with payload bits 7:6 set (bad opcodes) and two
+       switches back to back, of which at least one is refused, with tag
+       accounting and the error counters
    * - ``corner_wrap``
      - A window straddling the timestamp wrap
    * - ``corner_edges``
@@ -715,7 +716,10 @@ only the other.
        ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
        and beyond the hold. Every REJECT applied before its hold end must be
        taken, the loss limit of ``fullload_2`` applies to the events that
-       leave whole, and the result line reports the latency with the hold
+       leave whole, and the result line reports the latency with the hold.
+       Like ``fullload_2`` it is a pool, here of one run
+       (``fullload_reject_1``, seed 31, 800,000 ticks), so the run and the
+       pool each report a result
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
