@@ -451,8 +451,11 @@ Second-level reject
 A REJECT reaches the table as ``cmd_rej_t`` from the decoder, at the same
 delay after its frame as every other decoder output. The table looks the tag
 up in the cycle after the pulse, registers the result and applies it to the
-ring in the cycle after that. Command frames are 16 cycles apart, so no
-VALIDATE decision falls into the lookup cycle, and the table asserts that.
+ring in the cycle after that. The record takes a decision two cycles after
+it is made, so no VALIDATE may be decided in the lookup cycle or the one
+before. Command frames are 16 cycles apart and a VALIDATE is decided at
+least nine cycles before a later REJECT's lookup, and the table asserts
+that.
 
 ``mel_vt_reject`` keeps a record per tag. A VALIDATE that takes a slot sets
 its tag to PLACED, ``slot_start_i`` of a VALIDATE slot that is not run-only
@@ -465,7 +468,9 @@ record of started tags alone would let a REJECT take an older slot when the
 host's latest use of the tag was refused. The lookup compares the tag with
 all 16 slots in parallel, qualified by used, not run-only and kind VALIDATE,
 and a priority encoder from the tail picks the youngest match. The match and
-the record state are registered together.
+the record state are registered together. Telling the tag's latest holder
+at a start takes 16 more six-bit compares, of the head slot's tag against
+every other slot.
 
 The result is applied in ``mel_vt_slots``, in the same always block that
 sets the started bit on ``slot_start_i``, so the order between the builder
@@ -480,9 +485,11 @@ again, and the ring does nothing else with it.
 Each slot also stores its hold end, ``p + L2_HOLD`` for a VALIDATE placed in
 ``p`` and ``p`` for every other kind, as a ``tsx_t`` with the payload, so it
 ages like every other stored time. The completeness test of
-``mel_vt_broadcast`` takes it as a third condition. The hold does not enter
-the horizon, since a slot that has not been broadcast keeps its windows
-there anyway.
+``mel_vt_broadcast`` takes it as a third condition in stage C, so a slot
+is complete from ``max(c, p + 4, h)`` and fires at the earliest one cycle
+later. The hold end is 18 bits wide rather than the 16 of the plan's budget,
+because every stored time is. The hold does not enter the horizon, since a
+slot that has not been broadcast keeps its windows there anyway.
 
 The broadcast unit alone decides what happens to a rejected slot. In the
 cycle in which the slot at its pointer would fire, it reads the live
@@ -491,8 +498,17 @@ pipeline. A rejected slot is skipped like a run-only slot, without waiting
 for completeness, hold, spacing or credits, and only the skip marks the
 slot's ``ne`` vector back and all zero in the ring, through a registered
 ``skip`` output with the slot index. That also takes the slot out of the
-horizon. A slot rejected after its fire keeps its windows in the horizon
-until its ``ne`` vector is back, as every broadcast slot does.
+horizon. A skip clears completeness stages B to D, as a fire does. A slot
+rejected after its fire keeps its windows in the horizon until its ``ne``
+vector is back, as every broadcast slot does.
+
+For a REJECT applied in cycle ``a`` to the slot at the pointer, the
+rejected bit is live from ``a + 1``, the skip is decided then, the pointer
+moves at ``a + 2`` and ``slot_ready`` is high from ``a + 3``. The skip
+output reaches the ring at ``a + 2``, the ``ne`` vector is back at ``a + 3``,
+and the builder can start the slot at ``a + 4``. Because a fire comes at
+``r + 1`` at the earliest, a REJECT applied at ``a <= r`` always skips,
+one cycle more than the specification promises.
 
 The builder reads the rejected bit from ``slot_info_t``, which the table
 freezes at ``slot_start`` and which includes a reject taken in the start
