@@ -7,6 +7,9 @@ import sys
 from collections import Counter
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from apply import LineError, find_line  # noqa: E402
+
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
     ("==", "!="),
@@ -88,6 +91,27 @@ def candidates(files):
     return rows
 
 
+def changed_lines(path, commit):
+    """Line numbers of path that were added or changed since commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(hunk[1]), int(hunk[2] or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def current_line(fields, table):
+    """Line of an existing row in the file as it is now, or its recorded line."""
+    row_id, path, line, old = fields[0], fields[1], int(fields[2]), fields[4]
+    try:
+        lines = Path(path).read_text().splitlines()
+        return find_line(lines, line, old, row_id, path, table) + 1
+    except (LineError, OSError):
+        return line
+
+
 def shuffled(rows, seed):
     keys = "\n".join(f"{i}" for i in range(len(rows))) + "\n"
     out = subprocess.run(
@@ -118,6 +142,8 @@ def main():
     parser.add_argument("--since", metavar="ID",
                         help="first row of this draw; its rows already in the table count "
                              "toward the quotas")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only lines added or changed since this commit")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -128,9 +154,12 @@ def main():
         for line in table.read_text().splitlines()[1:]:
             fields = line.split("\t")
             existing.append(fields)
-            taken.add((fields[1], fields[2]))
+            taken.add((fields[1], current_line(fields, args.table)))
 
-    rows = [r for r in candidates(args.files) if (r[0], str(r[1])) not in taken]
+    rows = [r for r in candidates(args.files) if (r[0], r[1]) not in taken]
+    if args.changed_since:
+        changed = {path: changed_lines(path, args.changed_since) for path in args.files}
+        rows = [r for r in rows if r[1] in changed[r[0]]]
     rows = shuffled(rows, args.seed_file)
 
     # Per-file quotas first, then the rest of the count over all files
