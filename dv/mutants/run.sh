@@ -70,7 +70,18 @@ counter_select:counter_select runs_two_kinds:runs service_defer:defer
 ts_reset_pending:ts_reset pairs_full_queue:pairs compensation_writes:compensation
 cmd_slips:slip mon_snapshot:mon_snapshot
 runs_three_kinds:runs_three runs_full_slices:runs_slices
-service_overlap:svc_overlap service_defer_never:defer_never service_defer_zero:defer_zero"
+service_overlap:svc_overlap service_defer_never:defer_never service_defer_zero:defer_zero
+reject_in_hold:reject_in_hold reject_drain_backed_up:reject_drain_backed_up
+reject_sweep_fire:reject_sweep_fire reject_sweep_start:reject_sweep_start
+reject_busy_run_tag:reject_busy_run_tag reject_lost_tag:reject_lost_tag
+reject_sent_tag:reject_sent_tag reject_tag_twice:reject_tag_twice
+reject_refused_tag:reject_refused_tag reject_self_number:reject_self_number
+reject_truncated:reject_truncated reject_loss_words:reject_loss_words
+reject_with_runs:reject_with_runs reject_epoch_switch:reject_epoch_switch
+reject_release:reject_release reject_switch_end_of_epoch:reject_switch_end_of_epoch
+reject_ts_reset:reject_ts_reset reject_table_full:reject_table_full
+reject_service_frame:reject_service_frame reject_crc_error:reject_crc_error
+reject_bad_bits:reject_bad_bits l2_hold_write:l2_hold_write"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
