@@ -162,6 +162,11 @@ def main():
         rows = [r for r in rows if r[1] in changed[r[0]]]
     rows = shuffled(rows, args.seed_file)
 
+    # Rows of this draw already in the table count toward its quotas and count
+    last = max((int(f[0].lstrip("M")) for f in existing), default=0)
+    first = int(args.since.lstrip("M")) if args.since else last + 1
+    have = Counter(f[1] for f in existing if int(f[0].lstrip("M")) >= first)
+
     # Per-file quotas first, then the rest of the count over all files
     picked = []
     if args.per_file or args.quota:
@@ -169,19 +174,16 @@ def main():
         for item in args.quota:
             path, count = item.rsplit("=", 1)
             quota[path] = int(count)
-        first = int(args.since.lstrip("M")) if args.since else len(existing) + 1
-        have = Counter(f[1] for f in existing if int(f[0].lstrip("M")) >= first)
         for path in args.files:
             own = [r for r in rows if r[0] == path]
             picked += by_kind(own, max(0, quota[path] - have[path]))
     rest = [r for r in rows if r not in picked]
-    picked += by_kind(rest, max(0, args.count - len(picked)))
+    picked += by_kind(rest, max(0, args.count - sum(have.values()) - len(picked)))
 
     with table.open("a" if existing else "w") as out:
         if not existing:
             out.write("id\tfile\tline\tkind\told\tnew\ttest\n")
-        first_new = max((int(f[0].lstrip("M")) for f in existing), default=0) + 1
-        for index, (path, number, text, old, new, kind) in enumerate(picked, first_new):
+        for index, (path, number, text, old, new, kind) in enumerate(picked, last + 1):
             mutated = text.replace(old, new, 1)
             out.write(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t-\n")
     print(f"{len(picked)} rows added to {table}", file=sys.stderr)
