@@ -142,6 +142,8 @@ def main():
     parser.add_argument("--since", metavar="ID",
                         help="first row of this draw; its rows already in the table count "
                              "toward the quotas")
+    parser.add_argument("--until", metavar="ID",
+                        help="last row of the draw given by --since, when later draws follow it")
     parser.add_argument("--changed-since", metavar="COMMIT",
                         help="draw only lines added or changed since this commit")
     parser.add_argument("files", nargs="+")
@@ -165,7 +167,8 @@ def main():
     # Rows of this draw already in the table count toward its quotas and count
     last = max((int(f[0].lstrip("M")) for f in existing), default=0)
     first = int(args.since.lstrip("M")) if args.since else last + 1
-    have = Counter(f[1] for f in existing if int(f[0].lstrip("M")) >= first)
+    until = int(args.until.lstrip("M")) if args.until else last
+    have = Counter(f[1] for f in existing if first <= int(f[0].lstrip("M")) <= until)
 
     # Per-file quotas first, then the rest of the count over all files
     picked = []
