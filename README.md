@@ -10,7 +10,8 @@ broadcasts each validation to all 72 sources at once, the event builder
 collects the copies in validation order, and the framer sends them as
 scrambled 64b/66b blocks on one to four lanes. Configuration changes at epoch
 boundaries while data flows, and every hit is judged by the configuration of
-the epoch in which it was stamped.
+the epoch in which it was stamped. A second-level trigger can remove a
+validated event that is still queued for output with a REJECT command.
 
 The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
 3 ns timestamp tick.
@@ -60,6 +61,12 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   event whose epoch asks for another lane count.
 - A monitor with 24-bit per-source and global counters, periodic service
   frames, and a snapshot of the whole counter on every low-half read.
+- A second-level reject: a REJECT command names a VALIDATE tag, every
+  VALIDATE slot can be held back from its broadcast by a programmed time
+  (`L2_HOLD`, up to 4,095 ticks), and a rejected slot gives one run word
+  with the rejected reason in place of its event. The youngest slot that
+  holds the tag is taken, a record per tag tells a late REJECT from an
+  unmatched one, and three global counters count the outcomes.
 
 The interface, register map and every record are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` describes how the units talk
