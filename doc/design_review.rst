@@ -427,9 +427,10 @@ The second-level reject (REJECT, L2_HOLD, skip and drain) changes the
 decoder, the validation table, the event builder and the monitor, so its
 plan was reviewed in the same way before its RTL was written. The reviewer
 had the requirements, the plan and this specification, and no RTL. L1 to L5
-are that review's findings. L6 was found while the table was being built.
-The tests named here are specified in the Test plan, and no result of them
-is recorded in this table.
+are that review's findings. L6 and L7 were found while the table was
+being built and proved. The tests named here are specified in the Test
+plan, and they run in CI (the coverage build for the directed tests,
+``make test-full`` for ``fullload_reject``).
 
 .. list-table::
    :header-rows: 1
@@ -458,9 +459,9 @@ is recorded in this table.
        and the per-source counters accepted for a skip or a drain), the
        assertions that a rejected slot is never broadcast and that the
        builder pushes no hit or loss word of a rejected slot, and the
-       table's ``order`` and ``numbers`` proofs. The table's formal harness
-       ties the reject input to zero, so the proofs cover rejects only once
-       it drives that input.
+       table's ``order``, ``numbers`` and ``reject`` proofs, in which the
+       harness drives REJECTs of any tag (formal README, Second-level
+       reject).
    * - L2
      - At the stated load and maximum latency a slot is complete when its
        VALIDATE arrives, and its event has left within about a microsecond,
@@ -523,3 +524,18 @@ is recorded in this table.
      - ``reject_refused_tag`` (the case above, with the older event
        compared word for word and counter 15), and the assertion that the
        tag record agrees with the slot ring.
+   * - L7
+     - The tag record takes a VALIDATE decision two cycles after it is
+       made. A REJECT looked up in the cycle after VALIDATE 0 was placed
+       still read the record as NONE and was counted unmatched instead of
+       taken (a bounded run of the ``reject`` proof, before its harness
+       kept that cycle clear). A refusal in the same place would have let
+       the REJECT take an older slot of the tag.
+     - None at the ports
+     - Command frames are 16 cycles apart, so a VALIDATE is decided at
+       least nine cycles before the lookup of a later REJECT. The table
+       asserts that neither the lookup cycle nor the one before meets a
+       VALIDATE decision, and the proof assumes only that.
+     - The assertion ``a_reject_clear_of_validate`` in every simulation,
+       and the ``reject`` proof with the assumption narrowed to those two
+       cycles.
