@@ -460,7 +460,7 @@ plan, and they run in CI (the coverage build for the directed tests,
        assertions that a rejected slot is never broadcast and that the
        builder pushes no hit or loss word of a rejected slot, and the
        table's ``order``, ``numbers`` and ``reject`` proofs, in which the
-       harness drives REJECTs of any tag (formal README, Second-level
+       harness drives REJECTs of any tag (Formal proofs, Second-level
        reject).
    * - L2
      - At the stated load and maximum latency a slot is complete when its
