@@ -170,29 +170,30 @@ trees, as it says.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Match-core unit tests | all pass | 21 of 21 | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 52 of 52 at full size (43 tests, the eight `fullload_2` runs and their pooled result), 60 of 60 on the 8 + 2 coverage build, 14 of 14 checker self-tests on corrupted and lagged model streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 54 of 54 at full size (43 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 82 of 82 on the 8 + 2 coverage build (60 tests and the 22 reject tests), 13 of 13 checks that the checker fails on a corrupted model stream (8 of them on rejects) and 27 of 27 model self-test scenarios with lagged streams, no known failure | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_1`) |
 | Latency at the same load on four lanes | none stated | median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 15,245 hits lost over 441 events | `make test-full` (`reconfig_1`) |
+| Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
-| Monitor counters against the model | every counter compared | the four counters of every source and the 13 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.5% of lines, 98.7% of branches over the 60 tests of the coverage build | `make coverage` |
-| Cover points of the required corner cases, refusal kinds, lane counts, modes and truncation | every bin hit | 21 of 21 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the handover cover and the match-core reach task reached. The table's own cover task runs only in `make formal-cover` and was not run again (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (154 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 146 killed, 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 738 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Monitor counters against the model | every counter compared | the four counters of every source and the 16 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.5% of lines, 98.7% of branches over the 82 tests of the coverage build | `make coverage` |
+| Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation and the reject outcomes | every bin hit | 30 of 30 bins hit | `make coverage` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached; 668 s on two jobs in the eight-core run. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| Mutants, whole table in CI (173 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 165 killed (the 20 rows M155 to M174 on the reject's lines among them), 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 914 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the current RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 358,544 cells and 50,101 flops | `make synth` |
-| Configuration copies in the netlist | three per bit | 576 flops for 192 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +674.1 ps (`mel_validation_table` at full size), +918.2 ps at 8 + 2, with the port delays taken from a flop of the unit | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 364,155 cells and 50,764 flops (the full size, composed unit by unit, 2,141,026 cells) | `make synth` |
+| Configuration copies in the netlist | three per bit | 612 flops for 204 bits | `make synth` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +958.1 ps (`mel_validation_table` at 8 + 2), +992.3 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
 | Top-level tests on the 2 + 1 netlist (151,981 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 45 minutes (2,698 s for the stages after a 3 s build of the generator and model): formal 712 s on one job beside lint, elab, unit-test and coverage, then test 1,983 s on one job beside the mutant stage 1,879 s on the other; every stage passed, 133 passed and 0 failed. Nothing else ran on those two cores | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 12 minutes (741 s): test 732 s on four jobs, mutant stage 738 s on two, formal 410 s on two, coverage 198 s on two, unit-test 202 s, elab 44 s and lint 31 s one after the other; every stage passed, 133 passed and 0 failed. Nothing else ran beside it | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 15 minutes (918 s): mutant stage 914 s on two jobs, test 912 s on four, formal 668 s on two, coverage 269 s on two, unit-test 260 s, elab 39 s and lint 27 s one after the other; every stage passed, 157 passed and 0 failed. One mutant proof of `prove.sh` ran beside it on one core for part of the run | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -207,36 +208,43 @@ core utilization of 45 % and a placement density of 0.60. `make pnr` runs
 because each large unit needs the machine to itself, so every row below is
 its own `make pnr-unit` run. The detailed routing of the strip group took
 71 minutes on seven threads and 15 GB of memory, that of the validation
-table 28 minutes and 14 GB, and that of the DC buffer 19 minutes and 11 GB.
+table with the reject 22 minutes and 14.3 GB, and that of the DC buffer 19
+minutes and 11 GB.
 
 The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
 hold, because a hold check compares one clock edge with itself and cycle
 jitter does not enter it. Every row was measured with this SDC.
 
-Three rows were laid out on RTL that has been edited since without a change
+The second-level reject changed the command decoder, the configuration,
+the monitor, the event builder and the validation table, and these five
+were laid out again on the RTL as it is now. The other units' files are
+unchanged since their layouts. The package gained fields for the reject
+that they do not use (the configuration struct's `L2_HOLD` among them).
+
+Two rows were laid out on RTL that has been edited since without a change
 of logic. The slot ring's wires were renamed, the broadcast unit lost the
 ports that only its assertions read, the slot windows became one struct,
 two delay lines became one primitive, and the match core now exports its
-write pulse to the readout. The validation table (at `NUM_SRC` 10 and
-`NUM_SG` 2), the DC buffer and the strip group of the current RTL were each
-proved equivalent, flattened, to the RTL of their layout with Yosys
-(`equiv_make`, `equiv_simple`, `equiv_induct`), and the table's check failed
-as it must with one planted fault. Assertions added since at the end of
+write pulse to the readout. The DC buffer and the strip group of that RTL
+were each proved equivalent, flattened, to the RTL of their layout with
+Yosys (`equiv_make`, `equiv_simple`, `equiv_induct`), as was the
+validation table then, whose check failed as it must with one planted
+fault. Assertions added since at the end of
 four modules are not synthesized. The column "RTL" says which rows this
 concerns.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 769 | +2,153.3 ps | +10.9 ps | 0 | Met | current | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,424 | +1,602.7 ps | +8.6 ps | 0 | Met | current | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 3,521 | +1,529.0 ps | +18.3 ps | 0 | Met | current | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_monitor` | 14,920 | +1,184.4 ps | +11.9 ps | 0 | Met (detailed routing resumed from the global routing of a stopped run on the same RTL) | current | `make pnr-unit UNIT=mel_monitor` |
+| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,536 | +1,525.2 ps | +8.2 ps | 0 | Met (every one of 6,449 nets routed, 612 copy flops for 204 voted bits) | current, with the reject | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_monitor` | 15,575 | +1,338.5 ps | +15.2 ps | 0 | Met (every one of 17,235 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_monitor` |
 | `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_dc_buffer` | 28,745 | +1,087.2 ps | +8.1 ps | 0 | Met (every one of 30,225 nets routed, from 7,127 violations after the first iteration to 0 after five; 87 hold buffers) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 37,705 | +585.3 ps | +6.3 ps | 0 | Met (every one of 42,237 nets routed, from 9,719 violations after the first iteration to 0 after seven; 196 hold buffers) | with the release's claim drop, before the renames, proved equivalent | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_validation_table` | 41,238 | +626.0 ps | +5.0 ps | 0 | Met (every one of 46,012 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -250,13 +258,14 @@ proof.
 | 0.3 | Epochs, triplication, live lane changes | The reconfiguration target of `reconfig_1`, `tmr_scrub` and `lane_changes` in `make test`, and `make formal` | Made |
 | 0.4 | Triggerless and self-validation modes, the monitor | `make test` (`triggerless_256`, `triggerless_1024`, `self_validation_3`, `slices_3`, `monitor_fullload_1`, `monitor_service`) and `make pnr-unit` of every unit at 8 + 2 (Layout) | Made |
 | 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the current RTL, and `make pnr-unit` of every unit on the current RTL or on RTL proved equivalent to it (Measured results, Layout) | Made |
+| 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`; and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
 
 ## Known issues
 
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 358,544 cells and 50,101 flops (`make
+- The 8 + 2 build synthesizes to 364,155 cells and 50,764 flops (`make
   synth`), about 3.6 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
