@@ -271,11 +271,12 @@ weakness found by a test, a proof or by reading the design.
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
 - `make pnr` has not been run as one command. Every unit was laid out by
-  its own `make pnr-unit` run, and three of them on RTL that was edited
-  afterwards without a change of logic, which Yosys proved equivalent unit
-  by unit (Layout). The same check of the whole `mel_top` at 8 + 2 and at
-  1 + 1 went past 6 GB of memory in its second step and was stopped, so
-  the top as a whole was not proved equivalent.
+  its own `make pnr-unit` run, and two of them (the DC buffer and the
+  strip group) on RTL that was edited afterwards without a change of
+  logic, which Yosys proved equivalent unit by unit (Layout). The same
+  check of the whole `mel_top` at 8 + 2 and at 1 + 1 went past 6 GB of
+  memory in its second step and was stopped, so the top as a whole was not
+  proved equivalent.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
@@ -315,11 +316,11 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 410 s with two jobs in the eight-core `.ci/run`, and
-  712 s with one job in the two-core run, most of it in the ten horizon
-  tasks and the table's numbering induction. The table's cover task
-  runs only in `make formal-cover` and was last run on an earlier
-  environment of the table.
+- `make formal` took 668 s with two jobs in the eight-core `.ci/run`, most
+  of it in the ten horizon tasks, the table's numbering induction and the
+  reject tasks. The table's cover task runs only in `make formal-cover`.
+  It reached every cover by step 30 on the reject's RTL in a run of its
+  own (Formal proofs), not through `make formal-cover`.
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
@@ -368,6 +369,26 @@ weakness found by a test, a proof or by reading the design.
   a refused switch in the gap is expected without the refusal when the
   trailer that holds the gap has already left, and no test reaches that
   case.
+- A REJECT applied from its slot's ready tick on may be taken or late,
+  and a taken one may find its slot skipped (never broadcast) or drained
+  (broadcast, its copies dropped by the builder). The ports show only taken
+  or late, so the checker follows the stream there, compares per-source
+  counter 2 (expired) within the hits that only such slots claim, and
+  `reject_drain_backed_up` cannot show that a drain took place. The drain
+  path is covered by the table's `reject_cover` task and by the builder's
+  assertions in every test.
+- The table's record of a tag takes a VALIDATE decision two cycles after
+  the decision. A REJECT looked up in that time would read the tag's old
+  state. The command line keeps the two at least nine cycles apart, and an
+  assertion and the formal harness hold that, but the logic does not bypass
+  it (Design review, L7).
+- The mutant rows drawn on the reject's lines (M155 to M174) fell on the
+  decoder, the builder and the validation table's four files. The new
+  lines of the configuration and the monitor got no row of their own.
+- `make mutants-schemata-check` has not been run for the rows M155 to M174
+  or for the older rows of the files that the reject changed, and `make
+  mutants-all` not on the reject's RTL. Each new row was run in a copy of
+  its own and in the table copy, and the whole table runs in `.ci/run`.
 - The release that drops a slot's claim of its index got no mutant row of
   its own. Its test, `self_claim_released`, fails on the RTL before the
   change, where the self-validation event carried the later epoch's hits.
