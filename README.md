@@ -319,8 +319,8 @@ weakness found by a test, a proof or by reading the design.
 - `make formal` took 668 s with two jobs in the eight-core `.ci/run`, most
   of it in the ten horizon tasks, the table's numbering induction and the
   reject tasks. The table's cover task runs only in `make formal-cover`.
-  It reached every cover by step 30 on the reject's RTL in a run of its
-  own (Formal proofs), not through `make formal-cover`.
+  It reached every cover by step 30 on the reject's RTL in a run outside
+  CI (Formal proofs).
 - The handover cover runs with a switch lead of 8 ticks and a reset `D_fe`
   of 0. At the shipped values switches are proved by induction, but only
   `mel_ho_sim` walks complete switches from reset.
