@@ -577,7 +577,7 @@ fields land in the shadow bank and are refused while the shadow is locked.
 At release the active bank is copied into the released one, and a write in
 the same cycle lands on the copy (see Epoch control).
 
-The whole ``cfg_t`` (192 bits, two banks of 70 bits and 52 global bits)
+The whole ``cfg_t`` (204 bits, two banks of 70 bits and 64 global bits)
 sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
 every copy is reloaded with the vote, or with the write, so a single upset
 lasts one cycle. A bit whose copies disagree is a correction. The
