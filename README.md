@@ -157,12 +157,11 @@ Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
 `make coverage`, `make formal` and `make mutants-ci` come from the
-eight-core `.ci/run` of the tree as it is now. `make synth`, `make gls`,
-`make gls-test`, `make mutants-all` and the survivor proofs ran on the RTL
-as it is now, and `make measure` on the RTL before the renames and folds
-that Yosys proved equivalent (Layout). The two-core `.ci/run` row comes
-from the same tree, and the `make mutants-schemata-check` row from earlier
-trees, as it says.
+eight-core `.ci/run` of the RTL as it is now, with the second-level reject.
+`make synth`, `make gls`, `make gls-test` and `make measure` ran on that
+RTL too. `make mutants-all`, the survivor proofs and `make
+mutants-schemata-check` ran on earlier RTL, as their rows say. The
+two-core `.ci/run` row comes from the same tree as the eight-core one.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -189,8 +188,8 @@ trees, as it says.
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 364,155 cells and 50,764 flops (the full size, composed unit by unit, 2,141,026 cells) | `make synth` |
 | Configuration copies in the netlist | three per bit | 612 flops for 204 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +958.1 ps (`mel_validation_table` at 8 + 2), +992.3 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (151,981 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
-| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 198 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
+| Top-level tests on the 2 + 1 netlist (158,042 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 210 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 45 minutes (2,698 s for the stages after a 3 s build of the generator and model): formal 712 s on one job beside lint, elab, unit-test and coverage, then test 1,983 s on one job beside the mutant stage 1,879 s on the other; every stage passed, 133 passed and 0 failed. Nothing else ran on those two cores | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 15 minutes (918 s): mutant stage 914 s on two jobs, test 912 s on four, formal 668 s on two, coverage 269 s on two, unit-test 260 s, elab 39 s and lint 27 s one after the other; every stage passed, 157 passed and 0 failed. One mutant proof of `prove.sh` ran beside it on one core for part of the run | `.ci/run` (`make ci`) |
@@ -257,8 +256,8 @@ proof.
 | 0.2 | Overlapping windows, overflow accounting, truncation, strip clustering, four lanes | `make test` (`corner_same_tick`, `corner_full_buffer`, `corner_hit_cap`, `corner_strip_order`, `knobs_four_lanes`) and the loss and latency targets of `fullload_2` | Made |
 | 0.3 | Epochs, triplication, live lane changes | The reconfiguration target of `reconfig_1`, `tmr_scrub` and `lane_changes` in `make test`, and `make formal` | Made |
 | 0.4 | Triggerless and self-validation modes, the monitor | `make test` (`triggerless_256`, `triggerless_1024`, `self_validation_3`, `slices_3`, `monitor_fullload_1`, `monitor_service`) and `make pnr-unit` of every unit at 8 + 2 (Layout) | Made |
-| 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the current RTL, and `make pnr-unit` of every unit on the current RTL or on RTL proved equivalent to it (Measured results, Layout) | Made |
-| 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`; and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
+| 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the RTL of that release, and `make pnr-unit` of every unit on that RTL or on RTL proved equivalent to it | Made |
+| 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make gls`, `make gls-test` and `make measure` (unchanged figures at `L2_HOLD` 0); and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
 
 ## Known issues
 
