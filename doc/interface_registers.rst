@@ -471,8 +471,9 @@ counter are zero. In a source group, ``k = 4 p + c`` for the source at
 position ``p`` of the group and per-source counter ``c``. In the global frame
 ``k`` is the global index. A full group therefore has 32 counters in 18 data
 words, a partial group of ``s`` sources has ``ceil(96 s / 44)`` data words
-(5 for two sources), and the global frame has 16 counters in 9 data words. For example, the overflow
-count of the source at position 2 is counter 9 at stream bits 239 to 216, so
+(5 for two sources), and the global frame has 16 counters in 9 data
+words. For example, the overflow count of the source at position 2 is
+counter 9 at stream bits 239 to 216, so
 its four low bits are bits 43:40 of data word 4 and its upper twenty bits
 are bits 19:0 of data word 5.
 
