@@ -216,6 +216,7 @@ module mel_vt_reject
   logic [SLOT_W:0] count;
   logic [NUM_TAGS-1:0] youngest_found;
   logic [NUM_TAGS-1:0] youngest_started;
+  logic [NUM_TAGS-1:0][SLOT_W-1:0] youngest_slot;
   logic [NUM_TAGS-1:0] unstarted_found;
   logic update_pending;
 
@@ -225,6 +226,7 @@ module mel_vt_reject
   always_comb begin
     youngest_found   = '0;
     youngest_started = '0;
+    youngest_slot    = '0;
     unstarted_found  = '0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       for (int k = 1; k <= NUM_SLOTS; k++) begin
@@ -234,6 +236,7 @@ module mel_vt_reject
           if (!youngest_found[t]) begin
             youngest_found[t]   = 1'b1;
             youngest_started[t] = started_i[idx];
+            youngest_slot[t]    = idx;
           end
           if (!started_i[idx]) begin
             unstarted_found[t] = 1'b1;
@@ -264,27 +267,11 @@ module mel_vt_reject
   assert property (@(posedge clk) disable iff (!rst_n)
     (rej_q.valid && (record_q[rej_q.tag] == TAG_PLACED)) |-> hit_any);
 
-  // Independent walk for the looked-up tag
-  logic              walk_found;
-  logic [SLOT_W-1:0] walk_slot;
-
-  always_comb begin
-    walk_found = 1'b0;
-    walk_slot  = '0;
-    for (int k = 1; k <= NUM_SLOTS; k++) begin
-      logic [SLOT_W-1:0] idx;
-      idx = tail_idx - SLOT_W'(k);
-      if (!walk_found && ((SLOT_W + 1)'(k) <= count) && holder_i[idx] &&
-          (tag_i[idx] == rej_q.tag)) begin
-        walk_found = 1'b1;
-        walk_slot  = idx;
-      end
-    end
-  end
-
+  // The walk above, against the encoder, for the looked-up tag
   a_youngest_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rej_q.valid |-> ((hit_any == walk_found) && (!walk_found || (youngest == walk_slot))));
+    rej_q.valid |-> ((hit_any == youngest_found[rej_q.tag]) &&
+                     (!youngest_found[rej_q.tag] || (youngest == youngest_slot[rej_q.tag]))));
 `endif
 
 endmodule
