@@ -27,6 +27,16 @@ package mel_pkg;
   localparam int unsigned HOLDOFF_W = 10;
   localparam int unsigned L2_HOLD_W = 12;
 
+  // Hot pixels
+  // The rate interval is 2^(HOT_INTERVAL_BASE + HOT_INTERVAL) cycles, with
+  // HOT_INTERVAL stored no higher than HOT_INTERVAL_MAX.
+  localparam int unsigned HOT_LIMIT_W = 4;
+  localparam int unsigned HOT_INTERVAL_W = 4;
+  localparam int unsigned HOT_INTERVAL_BASE = 10;
+  localparam int unsigned HOT_INTERVAL_MAX = 10;
+  localparam int unsigned HOT_CNT_W = 4;
+  localparam int unsigned HOT_PERIOD_W = HOT_INTERVAL_BASE + HOT_INTERVAL_MAX + 1;
+
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [TSX_W-1:0] tsx_t;
 
@@ -279,6 +289,8 @@ package mel_pkg;
     logic [15:0]                  svc_interval;
     logic [15:0]                  svc_max_defer;
     logic [L2_HOLD_W-1:0]         l2_hold;
+    logic [HOT_LIMIT_W-1:0]       hot_limit;
+    logic [HOT_INTERVAL_W-1:0]    hot_interval;
   } global_cfg_t;
 
   typedef struct packed {
@@ -302,7 +314,9 @@ package mel_pkg;
     comp_focal:    COMP_W'(0),
     svc_interval:  16'd0,
     svc_max_defer: 16'd4096,
-    l2_hold:       L2_HOLD_W'(0)
+    l2_hold:       L2_HOLD_W'(0),
+    hot_limit:     HOT_LIMIT_W'(0),
+    hot_interval:  HOT_INTERVAL_W'(0)
   };
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -422,6 +436,13 @@ package mel_pkg;
     logic [1:0][DFE_W-1:0]        dfe;
   } src_cfg_t;
 
+  // Rate interval start toward the double columns: every pixel count clears,
+  // and hits accepted from this cycle on are judged against this limit
+  typedef struct packed {
+    logic                         clear;
+    logic [HOT_LIMIT_W-1:0]       limit;
+  } hot_tick_t;
+
   // Epoch release toward the sources
   typedef struct packed {
     logic                         valid;
@@ -444,6 +465,8 @@ package mel_pkg;
     logic                         late;
     logic                         masked;
     logic                         no_epoch;
+    logic                         hot;
+    logic                         hot_set;
   } src_evt_t;
 
   // Mask bus
@@ -451,6 +474,7 @@ package mel_pkg;
     logic                         valid;
     logic                         write;
     logic [SRC_W-1:0]             src;
+    logic                         hot;
     logic                         bank;
     logic [MASK_WADDR_W-1:0]      waddr;
     logic [MASK_WORD_W-1:0]       data;
