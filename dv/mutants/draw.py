@@ -41,6 +41,12 @@ OPERATORS = [
 # variables.
 ASSIGN_ONLY = {(" = ", " = ~")}
 
+# With --invert-statements, a line that no operator above changes can also
+# have the right-hand side of a procedural statement inverted, when that side
+# is a cast or a selected signal. A bare name can be an enum or loop variable
+# and a literal has its own operators, so neither is taken.
+STATEMENT = re.compile(r"^(\s*(?:\w+:\s*)?[\w.]+(?:\[[^\]]*\])*\s*<?=\s*)(\w+'\(|\w+(?:\.\w+)*\[|\w+\.\w)")
+
 # A drawn line must be the only one with its text this close, so that the
 # line can still be found after edits above it
 NEAR = 40
@@ -58,7 +64,7 @@ def unique_near(lines, number):
     return sum(1 for other in near if other.strip() == text) == 1
 
 
-def candidates(files):
+def candidates(files, invert_statements=False):
     rows = []
     for path in files:
         in_assert = False
@@ -88,6 +94,12 @@ def candidates(files):
                     kind = "control" if CONTROL.search(text) else "data"
                     rows.append((path, number, text, old, new, kind))
                     break
+            else:
+                statement = STATEMENT.match(text) if invert_statements else None
+                if statement and text.rstrip().endswith(";"):
+                    kind = "control" if CONTROL.search(text) else "data"
+                    head = statement[1]
+                    rows.append((path, number, text, head, head + "~", kind))
     return rows
 
 
@@ -146,6 +158,9 @@ def main():
                         help="last row of the draw given by --since, when later draws follow it")
     parser.add_argument("--changed-since", metavar="COMMIT",
                         help="draw only lines added or changed since this commit")
+    parser.add_argument("--invert-statements", action="store_true",
+                        help="also invert the right-hand side of a procedural statement that "
+                             "no other operator changes")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -158,7 +173,7 @@ def main():
             existing.append(fields)
             taken.add((fields[1], current_line(fields, args.table)))
 
-    rows = [r for r in candidates(args.files) if (r[0], r[1]) not in taken]
+    rows = [r for r in candidates(args.files, args.invert_statements) if (r[0], r[1]) not in taken]
     if args.changed_since:
         changed = {path: changed_lines(path, args.changed_since) for path in args.files}
         rows = [r for r in rows if r[1] in changed[r[0]]]
