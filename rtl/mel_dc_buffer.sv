@@ -1,10 +1,11 @@
 // Double-column buffer
 //
 // Hits leave the column bus at most every other cycle and pass the shared
-// input checks: capture, mask and age lookup, then the late check and the
-// extension of T to the internal timeline. Hits that survive are written to
-// the match core, and its copier fills the readout queue with pixel words and
-// one marker per broadcast.
+// input checks: capture, mask, hot bit and age lookup, then the no-epoch,
+// mask, hot and late checks and the extension of T to the internal timeline.
+// Hits that survive are counted toward their pixel's rate, are written to the
+// match core, and its copier fills the readout queue with pixel words and one
+// marker per broadcast.
 module mel_dc_buffer
   import mel_pkg::*;
 #(
@@ -22,6 +23,7 @@ module mel_dc_buffer
     input  bcast_t     bcast_i,
     input  horizon_t   horizon_i,
     input  release_t   release_i,
+    input  hot_tick_t  hot_tick_i,
     output logic       ne_o,
     output logic       credit_o,
     output rq_t        rq_word_o,
@@ -53,7 +55,8 @@ module mel_dc_buffer
   end
 
   // Mask banks
-  logic [1:0][PIXELS_PER_DC-1:0] mask_bank;
+  logic      [1:0][PIXELS_PER_DC-1:0] mask_bank;
+  mask_rsp_t                          mask_rsp;
 
   mel_source_mask #(
       .SRC_ID   (SRC_ID),
@@ -62,15 +65,47 @@ module mel_dc_buffer
       .clk       (clk),
       .rst_n     (rst_n),
       .mask_req_i(mask_req_i),
-      .mask_rsp_o(mask_rsp_o),
+      .mask_rsp_o(mask_rsp),
       .release_i (release_i),
       .bank_o    (mask_bank)
   );
+
+  // Hot pixels
+  // A hit is read with its configured mask, and the check stage's outcome
+  // comes back to decide whether it counts.
+  logic      check_hot;
+  logic      check_pass;
+  logic      check_epoch;
+  logic      write_hot_set_q;
+  mask_rsp_t hot_rsp;
+
+  mel_hot_pixels #(
+      .SRC_ID(SRC_ID),
+      .PIXELS(PIXELS_PER_DC)
+  ) u_hot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hot_tick_i   (hot_tick_i),
+      .hit_valid_i  (col_accept),
+      .hit_index_i  (col_hit_i.addr),
+      .check_hot_o  (check_hot),
+      .check_pass_i (check_pass),
+      .check_epoch_i(check_epoch),
+      .release_i    (release_i),
+      .hot_set_o    (write_hot_set_q),
+      .mask_req_i   (mask_req_i),
+      .mask_rsp_o   (hot_rsp)
+  );
+
+  // A request addresses either the mask banks or the hot bank, so at most one
+  // response is valid and the idle one is zero.
+  assign mask_rsp_o = mask_rsp | hot_rsp;
 
   // Input checks
   logic                  write_pass_q;
   logic                  write_late_q;
   logic                  write_masked_q;
+  logic                  write_hot_q;
   logic                  write_no_epoch_q;
   logic [PIX_ADDR_W-1:0] write_addr_q;
   logic [     TOT_W-1:0] write_tot_q;
@@ -86,26 +121,30 @@ module mel_dc_buffer
       .MASK_BITS (PIXELS_PER_DC),
       .CLOSE_TICK(1'b0)
   ) u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .hit_valid_i(col_accept),
-      .hit_index_i(col_hit_i.addr),
-      .hit_epoch_i(col_hit_i.epoch_idx),
-      .hit_t_i    (col_hit_i.t),
-      .hit_tot_i  (col_hit_i.tot),
-      .time_info_i(time_info_i),
-      .src_cfg_i  (src_cfg_i),
-      .mask_i     (mask_bank),
-      .in_flight_o(check_in_flight),
-      .pass_o     (write_pass_q),
-      .late_o     (write_late_q),
-      .masked_o   (write_masked_q),
-      .no_epoch_o (write_no_epoch_q),
-      .index_o    (write_addr_q),
-      .tot_o      (write_tot_q),
-      .epoch_o    (write_epoch_q),
-      .t_x_o      (write_t_x_q),
-      .close_o    (check_close)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hit_valid_i  (col_accept),
+      .hit_index_i  (col_hit_i.addr),
+      .hit_epoch_i  (col_hit_i.epoch_idx),
+      .hit_t_i      (col_hit_i.t),
+      .hit_tot_i    (col_hit_i.tot),
+      .time_info_i  (time_info_i),
+      .src_cfg_i    (src_cfg_i),
+      .mask_i       (mask_bank),
+      .check_hot_i  (check_hot),
+      .check_pass_o (check_pass),
+      .check_epoch_o(check_epoch),
+      .in_flight_o  (check_in_flight),
+      .pass_o       (write_pass_q),
+      .late_o       (write_late_q),
+      .masked_o     (write_masked_q),
+      .hot_o        (write_hot_q),
+      .no_epoch_o   (write_no_epoch_q),
+      .index_o      (write_addr_q),
+      .tot_o        (write_tot_q),
+      .epoch_o      (write_epoch_q),
+      .t_x_o        (write_t_x_q),
+      .close_o      (check_close)
   );
 
   // Release squash
@@ -163,6 +202,8 @@ module mel_dc_buffer
       .rq_pop_i     (rq_pop_i),
       .late_i       (write_late_q),
       .masked_i     (write_masked_q),
+      .hot_i        (write_hot_q),
+      .hot_set_i    (write_hot_set_q),
       .no_epoch_i   (write_no_epoch_q || write_squash),
       .evt_o        (evt_o)
   );
@@ -191,6 +232,23 @@ module mel_dc_buffer
 
   a_col_rate :
   assert property (@(posedge clk) disable iff (!rst_n) col_accept |=> !col_ready_o);
+
+  // A hit read as hot never reaches the match core write
+  a_hot_never_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) core_wr_valid |-> !$past(check_hot));
+
+  a_hot_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) write_hot_q |-> !write_pass_q);
+
+  // A hot set comes with its own hit's core write
+  a_hot_set_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) write_hot_set_q |-> core_wr_valid);
+
+  a_hot_events :
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_o.hot && evt_o.hot_set));
+
+  a_one_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mask_rsp.valid && hot_rsp.valid));
 `endif
 
 endmodule

@@ -2,8 +2,9 @@
 //
 // An accepted hit passes three registered stages: capture, then the mask
 // lookup in the bank of its epoch index with its age at the handshake, then
-// the liveness and late checks and the extension of T to the internal
-// timeline. Each hit leaves with exactly one outcome. With CLOSE_TICK set we
+// the liveness, mask, hot and late checks in that order and the extension of
+// T to the internal timeline. Each hit leaves with exactly one outcome. The
+// parent supplies the hot bit in the check stage, and with CLOSE_TICK set we
 // also carry the cluster close tick T_x + D_fe + CLUSTER_CLOSE.
 module mel_source_check
   import mel_pkg::*;
@@ -27,10 +28,14 @@ module mel_source_check
     // verilator lint_on UNUSEDSIGNAL
     input  src_cfg_t                                 src_cfg_i,
     input  logic       [         1:0][MASK_BITS-1:0] mask_i,
+    input  logic                                     check_hot_i,
+    output logic                                     check_pass_o,
+    output logic                                     check_epoch_o,
     output logic       [FLIGHT_W-1:0]                in_flight_o,
     output logic                                     pass_o,
     output logic                                     late_o,
     output logic                                     masked_o,
+    output logic                                     hot_o,
     output logic                                     no_epoch_o,
     output logic       [ INDEX_W-1:0]                index_o,
     output logic       [   TOT_W-1:0]                tot_o,
@@ -109,17 +114,23 @@ module mel_source_check
 
   // Late check and time extension
   logic check_live;
+  logic check_kept;
   logic check_late;
   tsx_t check_t_x;
 
   assign check_live = src_cfg_i.live[check_epoch_q];
+  assign check_kept = check_valid_q && check_live && !check_masked_q && !check_hot_i;
   assign check_late = check_age_q > TS_W'(check_dfe_q);
-  assign check_t_x  = check_lead_now_q + ~TSX_W'(check_age_q);
+  assign check_t_x = check_lead_now_q + ~TSX_W'(check_age_q);
+
+  assign check_pass_o = check_kept && !check_late;
+  assign check_epoch_o = check_epoch_q;
 
   logic               out_valid_q;
   logic               out_pass_q;
   logic               out_late_q;
   logic               out_masked_q;
+  logic               out_hot_q;
   logic               out_no_epoch_q;
   logic [INDEX_W-1:0] out_index_q;
   logic [  TOT_W-1:0] out_tot_q;
@@ -132,13 +143,15 @@ module mel_source_check
       out_pass_q     <= 1'b0;
       out_late_q     <= 1'b0;
       out_masked_q   <= 1'b0;
+      out_hot_q      <= 1'b0;
       out_no_epoch_q <= 1'b0;
     end else begin
       out_valid_q    <= check_valid_q;
       out_no_epoch_q <= check_valid_q && !check_live;
       out_masked_q   <= check_valid_q && check_live && check_masked_q;
-      out_late_q     <= check_valid_q && check_live && !check_masked_q && check_late;
-      out_pass_q     <= check_valid_q && check_live && !check_masked_q && !check_late;
+      out_hot_q      <= check_valid_q && check_live && !check_masked_q && check_hot_i;
+      out_late_q     <= check_kept && check_late;
+      out_pass_q     <= check_kept && !check_late;
     end
   end
 
@@ -180,6 +193,7 @@ module mel_source_check
   assign pass_o      = out_pass_q;
   assign late_o      = out_late_q;
   assign masked_o    = out_masked_q;
+  assign hot_o       = out_hot_q;
   assign no_epoch_o  = out_no_epoch_q;
   assign index_o     = out_index_q;
   assign tot_o       = out_tot_q;
@@ -191,13 +205,13 @@ module mel_source_check
     assert (TIME_LEAD == 1)
     else $fatal(1, "mel_source_check expects time_info to lead by one tick");
 
-  logic [       3:0] outcome;
+  logic [       4:0] outcome;
   logic [STAGES-1:0] accept_history_q;
   logic              accept_seen;
   tsx_t              out_age;
   tsx_t              out_dfe;
 
-  assign outcome     = {out_pass_q, out_late_q, out_masked_q, out_no_epoch_q};
+  assign outcome     = {out_pass_q, out_late_q, out_hot_q, out_masked_q, out_no_epoch_q};
   assign accept_seen = accept_history_q[STAGES-1];
   assign out_age     = time_info_i.now - out_t_x_q;
   assign out_dfe     = TSX_W'(src_cfg_i.dfe[out_epoch_q]);
@@ -216,6 +230,9 @@ module mel_source_check
 
   a_outcome_per_hit :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid_i |-> ##STAGES outcome != '0);
+
+  a_pass_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) check_pass_o |=> out_pass_q);
 
   a_outcome_needs_hit :
   assert property (@(posedge clk) disable iff (!rst_n) (outcome != '0) |-> accept_seen);

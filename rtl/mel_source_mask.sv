@@ -24,7 +24,8 @@ module mel_source_mask
   logic [MASK_WADDR_W-1:0] mask_waddr_q;
   logic [ MASK_WORD_W-1:0] mask_data_q;
 
-  assign mask_sel = mask_req_i.valid && (mask_req_i.src == SRC_W'(SRC_ID));
+  // Hot-bank accesses belong to the double column's hot pixels
+  assign mask_sel = mask_req_i.valid && !mask_req_i.hot && (mask_req_i.src == SRC_W'(SRC_ID));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,6 +32,8 @@ module mel_source_readout
     input  logic     rq_pop_i,
     input  logic     late_i,
     input  logic     masked_i,
+    input  logic     hot_i,
+    input  logic     hot_set_i,
     input  logic     no_epoch_i,
     output src_evt_t evt_o
 );
@@ -128,6 +130,8 @@ module mel_source_readout
     evt_o.late     = late_i;
     evt_o.masked   = masked_i;
     evt_o.no_epoch = no_epoch_i;
+    evt_o.hot      = hot_i;
+    evt_o.hot_set  = hot_set_i;
   end
 
 `ifndef SYNTHESIS

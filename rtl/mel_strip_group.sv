@@ -130,31 +130,41 @@ module mel_strip_group
   logic                   table_epoch_q;
   tsx_t                   table_t_x_q;
   tsx_t                   table_close_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Strips are never masked automatically.
+  logic                   table_hot_q;
+  logic                   check_pass;
+  logic                   check_epoch;
+  // verilator lint_on UNUSEDSIGNAL
 
   mel_source_check #(
       .MASK_BITS (STRIPS_PER_SG),
       .CLOSE_TICK(1'b1)
   ) u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .hit_valid_i(strip_accept),
-      .hit_index_i(strip_hit_i.strip),
-      .hit_epoch_i(strip_hit_i.epoch_idx),
-      .hit_t_i    (strip_hit_i.t),
-      .hit_tot_i  (strip_hit_i.tot),
-      .time_info_i(time_info_i),
-      .src_cfg_i  (src_cfg_i),
-      .mask_i     (mask_bank),
-      .in_flight_o(in_flight),
-      .pass_o     (table_pass_q),
-      .late_o     (table_late_q),
-      .masked_o   (table_masked_q),
-      .no_epoch_o (table_no_epoch_q),
-      .index_o    (table_strip_q),
-      .tot_o      (table_tot_q),
-      .epoch_o    (table_epoch_q),
-      .t_x_o      (table_t_x_q),
-      .close_o    (table_close_q)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hit_valid_i  (strip_accept),
+      .hit_index_i  (strip_hit_i.strip),
+      .hit_epoch_i  (strip_hit_i.epoch_idx),
+      .hit_t_i      (strip_hit_i.t),
+      .hit_tot_i    (strip_hit_i.tot),
+      .time_info_i  (time_info_i),
+      .src_cfg_i    (src_cfg_i),
+      .mask_i       (mask_bank),
+      .check_hot_i  (1'b0),
+      .check_pass_o (check_pass),
+      .check_epoch_o(check_epoch),
+      .in_flight_o  (in_flight),
+      .pass_o       (table_pass_q),
+      .late_o       (table_late_q),
+      .masked_o     (table_masked_q),
+      .hot_o        (table_hot_q),
+      .no_epoch_o   (table_no_epoch_q),
+      .index_o      (table_strip_q),
+      .tot_o        (table_tot_q),
+      .epoch_o      (table_epoch_q),
+      .t_x_o        (table_t_x_q),
+      .close_o      (table_close_q)
   );
 
   // Release squash
@@ -308,6 +318,8 @@ module mel_strip_group
       .rq_pop_i     (rq_pop_i),
       .late_i       (table_late_q),
       .masked_i     (table_masked_q),
+      .hot_i        (1'b0),
+      .hot_set_i    (1'b0),
       .no_epoch_i   (table_no_epoch_q || table_squash),
       .evt_o        (readout_evt)
   );
