@@ -94,6 +94,22 @@ module mel_hot_pixels
     end
   end
 
+  // Interval limit
+  // The limit is kept from the clear cycle on, so it does not matter whether
+  // the tick holds it between clears.
+  logic [HOT_LIMIT_W-1:0] limit_q;
+  logic [HOT_LIMIT_W-1:0] limit;
+
+  assign limit = hot_tick_q.clear ? hot_tick_q.limit : limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= limit;
+    end
+  end
+
   // Capture stage
   logic                   in_valid_q;
   logic [    INDEX_W-1:0] in_index_q;
@@ -110,7 +126,7 @@ module mel_hot_pixels
   always_ff @(posedge clk) begin
     if (hit_valid_i) begin
       in_index_q <= hit_index_i;
-      in_limit_q <= hot_tick_q.limit;
+      in_limit_q <= limit;
     end
   end
 
