@@ -31,16 +31,27 @@ UNIT_TESTS := \
   d64:edges:31:0 d64:full:32:0 d64:credit:33:0 d64:release:34:0 d64:reset:35:0 \
   d64:random:301:24000 d64:random:302:24000
 
+# Hot-pixel input stage of the double-column buffer
+UNIT_HOT_DIR := dv/unit/hot_pixels
+UNIT_HOT_SV := rtl/mel_pkg.sv $(UNIT_HOT_DIR)/mel_dc_buffer_hot_tb.sv
+UNIT_HOT_DEPS := $(UNIT_HOT_SV) $(wildcard rtl/*.sv) $(wildcard rtl/prim/*.sv)
+UNIT_HOT_BIN := $(UNIT_BUILD)/hot/Vmel_dc_buffer_hot_tb
+UNIT_HOT_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
+                   --top-module mel_dc_buffer_hot_tb
+
+# Tests as test:seed:cycles
+UNIT_HOT_TESTS := directed:1:0 random:41:30000 random:42:30000 random:43:30000 random:44:30000
+
 .PHONY: unit-build unit-test
 
-unit-build: $(UNIT_MB_BINS)
+unit-build: $(UNIT_MB_BINS) $(UNIT_HOT_BIN)
 
 $(UNIT_BUILD)/mb_%/Vmel_match_buffer_tb: $(UNIT_MB_DEPS)
 	@mkdir -p $(@D)
 	verilator $(UNIT_VFLAGS) $(UNIT_MB_GEN_$*) -Mdir $(@D) $(UNIT_MB_SV) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-unit-test: $(UNIT_MB_BINS)
+unit-test: $(UNIT_MB_BINS) $(UNIT_HOT_BIN)
 	@mkdir -p $(UNIT_BUILD)/logs; \
 	pass=0; fail=0; \
 	for t in $(UNIT_TESTS); do \
@@ -54,5 +65,21 @@ unit-test: $(UNIT_MB_BINS)
 	    echo "FAIL mb_$$1 $$2 seed $$3 ($$log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
+	for t in $(UNIT_HOT_TESTS); do \
+	  set -- $$(echo $$t | tr ':' ' '); \
+	  log=$(UNIT_BUILD)/logs/hot_$$1_$$2.log; \
+	  if timeout 300 $(UNIT_HOT_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
+	       +verilator+rand+reset+2 +verilator+seed+$$2 > $$log 2>&1 \
+	     && grep -q '^RESULT PASS' $$log; then \
+	    echo "PASS hot $$1 seed $$2"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL hot $$1 seed $$2 ($$log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+$(UNIT_HOT_BIN): $(UNIT_HOT_DEPS)
+	@mkdir -p $(@D)
+	verilator $(UNIT_HOT_VFLAGS) -Mdir $(@D) $(UNIT_HOT_SV) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
