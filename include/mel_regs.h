@@ -10,11 +10,13 @@
 #define MEL_REG_SVC_INTERVAL     0x04u
 #define MEL_REG_SVC_MAX_DEFER    0x05u
 #define MEL_REG_L2_HOLD          0x06u
+#define MEL_REG_HOT_LIMIT        0x07u
 #define MEL_REG_MASK_ADDR        0x08u
 #define MEL_REG_MASK_DATA        0x09u
 #define MEL_REG_MON_SEL          0x0Au
 #define MEL_REG_MON_DATA_LO      0x0Bu /* also takes the snapshot */
 #define MEL_REG_MON_DATA_HI      0x0Cu /* from the snapshot */
+#define MEL_REG_HOT_INTERVAL     0x0Du
 
 /* Epoch fields, shadow bank (read and write) */
 #define MEL_REG_LATENCY          0x10u
@@ -55,6 +57,8 @@
 /* Field masks of the RW registers */
 #define MEL_COMP_MASK            0x03FFu
 #define MEL_L2_HOLD_MASK         0x0FFFu
+#define MEL_HOT_LIMIT_MASK       0x000Fu
+#define MEL_HOT_INTERVAL_MASK    0x000Fu
 #define MEL_LATENCY_MASK         0x0FFFu
 #define MEL_WINDOW_MASK          0x03FFu
 #define MEL_MODE_MASK            0x0003u
@@ -75,11 +79,17 @@
 #define MEL_SLICE_LEN_MIN        256u
 #define MEL_SLICE_LEN_MAX        1024u
 
+/* Hot-pixel rate interval, 2^(BASE + HOT_INTERVAL) cycles, clamped on write */
+#define MEL_HOT_INTERVAL_BASE    10u
+#define MEL_HOT_INTERVAL_MAX     10u
+
 /* Reset values */
 #define MEL_RESET_COMP           0x0000u
 #define MEL_RESET_SVC_INTERVAL   0x0000u
 #define MEL_RESET_SVC_MAX_DEFER  0x1000u
 #define MEL_RESET_L2_HOLD        0x0000u
+#define MEL_RESET_HOT_LIMIT      0x0000u
+#define MEL_RESET_HOT_INTERVAL   0x0000u
 #define MEL_RESET_LATENCY        0x0FFFu
 #define MEL_RESET_WINDOW         0x014Cu
 #define MEL_RESET_MODE           0x0000u
@@ -94,12 +104,18 @@
 #define MEL_MASK_ADDR_SRC_MASK   0x7F00u
 #define MEL_MASK_ADDR_BANK_SHIFT 7
 #define MEL_MASK_ADDR_BANK_MASK  0x0080u
+#define MEL_MASK_ADDR_HOT_SHIFT  6
+#define MEL_MASK_ADDR_HOT_MASK   0x0040u
 #define MEL_MASK_ADDR_WORD_SHIFT 0
 #define MEL_MASK_ADDR_WORD_MASK  0x000Fu
 #define MEL_MASK_ADDR(src, bank, word)                                   \
   ((((unsigned)(src) << MEL_MASK_ADDR_SRC_SHIFT) & MEL_MASK_ADDR_SRC_MASK) | \
    (((unsigned)(bank) << MEL_MASK_ADDR_BANK_SHIFT) & MEL_MASK_ADDR_BANK_MASK) | \
    ((unsigned)(word) & MEL_MASK_ADDR_WORD_MASK))
+/* Hot bank of a double column, the readback bank bit is ignored */
+#define MEL_MASK_ADDR_HOT(src, word)                                     \
+  ((((unsigned)(src) << MEL_MASK_ADDR_SRC_SHIFT) & MEL_MASK_ADDR_SRC_MASK) | \
+   MEL_MASK_ADDR_HOT_MASK | ((unsigned)(word) & MEL_MASK_ADDR_WORD_MASK))
 
 /* Source numbers as in hit words */
 #define MEL_SRC_DC(dc)           (dc)
@@ -112,7 +128,7 @@
 #define MEL_MON_SEL_SRC_MASK     0x01FCu
 #define MEL_MON_SEL_CNT_SHIFT    0
 #define MEL_MON_SEL_CNT_MASK     0x0003u
-#define MEL_MON_SEL_GINDEX_MASK  0x000Fu
+#define MEL_MON_SEL_GINDEX_MASK  0x001Fu
 #define MEL_MON_SEL_SOURCE(src, cnt)                                     \
   ((((unsigned)(src) << MEL_MON_SEL_SRC_SHIFT) & MEL_MON_SEL_SRC_MASK) |   \
    ((unsigned)(cnt) & MEL_MON_SEL_CNT_MASK))
@@ -151,7 +167,9 @@
 #define MEL_GCNT_REJECT_TAKEN    13u
 #define MEL_GCNT_REJECT_LATE     14u
 #define MEL_GCNT_REJECT_UNMATCHED 15u
-#define MEL_GCNT_COUNT           16u
+#define MEL_GCNT_HOT_SET         16u
+#define MEL_GCNT_HOT             17u
+#define MEL_GCNT_COUNT           18u
 
 #define MEL_CNT_WIDTH            24u
 #define MEL_CNT_MAX              0xFFFFFFu
@@ -185,7 +203,7 @@
 #define MEL_SVC_DATA_BITS        44u
 #define MEL_SVC_DATA_MASK        0xFFFFFFFFFFFull
 #define MEL_SVC_WORDS_FULL_GROUP 18u
-#define MEL_SVC_WORDS_GLOBAL     9u
+#define MEL_SVC_WORDS_GLOBAL     10u
 
 /* Register-read word */
 #define MEL_RD_ADDR_SHIFT        32

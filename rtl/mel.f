@@ -9,6 +9,7 @@ rtl/prim/mel_delay_line.sv
 rtl/mel_cmd_decoder.sv
 rtl/mel_timebase.sv
 rtl/mel_reconfig.sv
+rtl/mel_hot_timer.sv
 rtl/mel_config.sv
 rtl/mel_monitor.sv
 rtl/mel_match_buffer.sv
@@ -16,6 +17,7 @@ rtl/mel_source_mask.sv
 rtl/mel_source_check.sv
 rtl/mel_source_readout.sv
 rtl/mel_release_squash.sv
+rtl/mel_hot_pixels.sv
 rtl/mel_dc_buffer.sv
 rtl/mel_cluster_table.sv
 rtl/mel_strip_group.sv

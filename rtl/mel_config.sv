@@ -5,12 +5,16 @@
 // in the shadow bank and mask writes go out on the mask bus, both refused
 // while the shadow is locked. Reads run through a fixed three-stage pipeline
 // (so mask readback and monitor values line up with plain registers) into a
-// four-entry response FIFO toward the framer.
+// four-entry response FIFO toward the framer. The hot-pixel interval timer
+// sits here too, and hot-bank accesses go out on the mask bus only for
+// double columns.
 module mel_config
   import mel_pkg::*;
 #(
     parameter type req_t = reg_req_t,
     parameter int unsigned NUM_SRC = NUM_SRC_MAX,
+    parameter int unsigned NUM_DC = NUM_DC_MAX,
+    parameter int unsigned NUM_SG = NUM_SG_MAX,
     parameter cfg_t RESET_CFG = CFG_DEFAULT
 ) (
     input  logic                   clk,
@@ -31,7 +35,8 @@ module mel_config
     output logic                   rd_valid_o,
     input  logic                   rd_ready_i,
     output logic                   refused_write_o,
-    output logic       [      7:0] tmr_corr_o
+    output logic       [      7:0] tmr_corr_o,
+    output hot_tick_t              hot_tick_o
 );
 
   localparam int unsigned CFG_W = $bits(cfg_t);
@@ -42,6 +47,8 @@ module mel_config
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 16'h4D52;
   localparam logic [10:0] SLICE_MIN = 11'd256;
   localparam logic [10:0] SLICE_MAX = 11'd1024;
+  localparam logic [SRC_W-1:0] SG_FIRST = SRC_W'(NUM_DC_MAX);
+  localparam logic [SRC_W-1:0] SG_END = SRC_W'(NUM_DC_MAX + NUM_SG);
 
   // Register addresses
   typedef enum logic [REG_ADDR_W-1:0] {
@@ -52,11 +59,13 @@ module mel_config
     ADDR_SVC_INTERVAL  = 8'h04,
     ADDR_SVC_MAX_DEFER = 8'h05,
     ADDR_L2_HOLD       = 8'h06,
+    ADDR_HOT_LIMIT     = 8'h07,
     ADDR_MASK_ADDR     = 8'h08,
     ADDR_MASK_DATA     = 8'h09,
     ADDR_MON_SEL       = 8'h0A,
     ADDR_MON_DATA_LO   = 8'h0B,
-    ADDR_MON_DATA_HI   = 8'h0C
+    ADDR_MON_DATA_HI   = 8'h0C,
+    ADDR_HOT_INTERVAL  = 8'h0D
   } reg_addr_e;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_SHADOW_BASE = 8'h10;
@@ -126,15 +135,27 @@ module mel_config
   // Plain registers
   logic [       SRC_W-1:0] mask_src_q;
   logic                    mask_bank_q;
+  logic                    mask_hot_q;
   logic [MASK_WADDR_W-1:0] mask_word_q;
   logic [       SRC_W+2:0] mon_sel_q;
 
   assign mon_sel_o = mon_sel_q;
 
+  // Hot-bank target
+  // Strip groups have no hot bank, and their mask logic does not look at the
+  // hot flag, so we keep every hot access to a strip group number off the
+  // bus. A strip group in the build answers a hot read with zero here.
+  logic hot_off_bus;
+  logic hot_to_sg;
+
+  assign hot_off_bus = mask_hot_q && (mask_src_q >= SG_FIRST);
+  assign hot_to_sg   = hot_off_bus && (mask_src_q < SG_END);
+
   // Write effect on the configuration
   logic write_ok;
   logic mask_write;
   logic mask_read;
+  logic hot_restart;
 
   // The release copy goes first, because the lock is already clear in the
   // release_valid cycle and a write in that cycle must land on the copy.
@@ -168,11 +189,23 @@ module mel_config
           cfg_next.glb.l2_hold = wdata[L2_HOLD_W-1:0];
           write_ok = 1'b1;
         end
+        ADDR_HOT_LIMIT: begin
+          cfg_next.glb.hot_limit = wdata[HOT_LIMIT_W-1:0];
+          write_ok = 1'b1;
+        end
+        ADDR_HOT_INTERVAL: begin
+          if (wdata > 16'(HOT_INTERVAL_MAX)) begin
+            cfg_next.glb.hot_interval = HOT_INTERVAL_W'(HOT_INTERVAL_MAX);
+          end else begin
+            cfg_next.glb.hot_interval = wdata[HOT_INTERVAL_W-1:0];
+          end
+          write_ok = 1'b1;
+        end
         ADDR_MASK_ADDR, ADDR_MON_SEL: begin
           write_ok = 1'b1;
         end
         ADDR_MASK_DATA: begin
-          write_ok = !shadow_locked;
+          write_ok = mask_hot_q || !shadow_locked;
         end
         default: begin
           if (is_epoch_field && !shadow_locked) begin
@@ -201,20 +234,23 @@ module mel_config
     end
   end
 
-  assign cfg_we     = (req_write && write_ok) || epoch_ctl_i.release_valid;
-  assign mask_write = req_write && write_ok && (addr == ADDR_MASK_DATA);
-  assign mask_read  = req_read && (addr == ADDR_MASK_DATA);
+  assign cfg_we      = (req_write && write_ok) || epoch_ctl_i.release_valid;
+  assign mask_write  = req_write && write_ok && addr == ADDR_MASK_DATA && !hot_off_bus;
+  assign mask_read   = req_read && addr == ADDR_MASK_DATA && !hot_off_bus;
+  assign hot_restart = req_write && (addr == ADDR_HOT_LIMIT || addr == ADDR_HOT_INTERVAL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_src_q  <= '0;
       mask_bank_q <= 1'b0;
+      mask_hot_q  <= 1'b0;
       mask_word_q <= '0;
       mon_sel_q   <= '0;
     end else if (req_write) begin
       if (addr == ADDR_MASK_ADDR) begin
         mask_src_q  <= wdata[8+:SRC_W];
         mask_bank_q <= wdata[7];
+        mask_hot_q  <= wdata[6];
         mask_word_q <= wdata[MASK_WADDR_W-1:0];
       end
       if (addr == ADDR_MON_SEL) begin
@@ -231,11 +267,24 @@ module mel_config
       mask_req_o.valid <= mask_write || mask_read;
       mask_req_o.write <= mask_write;
       mask_req_o.src   <= mask_src_q;
+      mask_req_o.hot   <= mask_hot_q;
       mask_req_o.bank  <= mask_write ? shadow_idx : mask_bank_q;
       mask_req_o.waddr <= mask_word_q;
       mask_req_o.data  <= mask_write ? wdata : '0;
     end
   end
+
+  // Hot-pixel interval
+  mel_hot_timer #(
+      .RESET_LIMIT(RESET_CFG.glb.hot_limit)
+  ) u_hot_timer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .limit_i   (cfg.glb.hot_limit),
+      .interval_i(cfg.glb.hot_interval),
+      .restart_i (hot_restart),
+      .hot_tick_o(hot_tick_o)
+  );
 
   // Read data of plain registers
   epoch_cfg_t                  read_bank;
@@ -292,12 +341,23 @@ module mel_config
       ADDR_SVC_INTERVAL:  read_data = cfg.glb.svc_interval;
       ADDR_SVC_MAX_DEFER: read_data = cfg.glb.svc_max_defer;
       ADDR_L2_HOLD:       read_data = 16'(cfg.glb.l2_hold);
+      ADDR_HOT_LIMIT:     read_data = 16'(cfg.glb.hot_limit);
+      ADDR_HOT_INTERVAL:  read_data = 16'(cfg.glb.hot_interval);
       ADDR_MASK_ADDR: begin
         read_data[8+:SRC_W]         = mask_src_q;
         read_data[7]                = mask_bank_q;
+        read_data[6]                = mask_hot_q;
         read_data[MASK_WADDR_W-1:0] = mask_word_q;
       end
-      ADDR_MASK_DATA:     read_src = SRC_MASK;
+      ADDR_MASK_DATA: begin
+        // Hot reads of strip group numbers answer as plain registers, zero
+        // when the group is present and invalid when it is not
+        if (hot_off_bus) begin
+          read_invalid = !hot_to_sg;
+        end else begin
+          read_src = SRC_MASK;
+        end
+      end
       ADDR_MON_SEL:       read_data = 16'(mon_sel_q);
       ADDR_MON_DATA_LO:   read_src = SRC_MON_LO;
       ADDR_MON_DATA_HI:   read_src = SRC_MON_HI;
@@ -459,8 +519,11 @@ module mel_config
 
 `ifndef SYNTHESIS
   initial begin
-    assert (NUM_SRC <= NUM_SRC_MAX)
-    else $fatal(1, "mel_config: NUM_SRC above NUM_SRC_MAX");
+    assert (NUM_SRC <= NUM_SRC_MAX && NUM_DC <= NUM_DC_MAX && NUM_SG <= NUM_SG_MAX
+            && NUM_SRC == NUM_DC + NUM_SG)
+    else $fatal(1, "mel_config: source counts out of range");
+    assert (RESET_CFG.glb.hot_interval <= HOT_INTERVAL_W'(HOT_INTERVAL_MAX))
+    else $fatal(1, "mel_config: reset HOT_INTERVAL above its clamp");
   end
 
   a_release_announced :
@@ -500,6 +563,64 @@ module mel_config
       !stage1_q.invalid && stage1_q.data == 16'($past(
       cfg_o.glb.l2_hold
   )));
+
+  a_hot_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && (addr == ADDR_HOT_LIMIT || addr == ADDR_HOT_INTERVAL
+      || (addr == ADDR_MASK_DATA && mask_hot_q)) |-> write_ok);
+
+  a_hot_limit_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_HOT_LIMIT |=> cfg_o.glb.hot_limit == $past(
+      wdata[HOT_LIMIT_W-1:0]
+  ));
+
+  a_hot_interval_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_HOT_INTERVAL |=> 16'(cfg_o.glb.hot_interval) == ($past(
+      wdata
+  ) > 16'(HOT_INTERVAL_MAX) ? 16'(HOT_INTERVAL_MAX) : $past(
+      wdata
+  )));
+
+  a_hot_interval_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_o.glb.hot_interval <= HOT_INTERVAL_W'(HOT_INTERVAL_MAX));
+
+  a_hot_readback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage1_q.valid && stage1_q.read && stage1_q.src == SRC_PLAIN &&
+      (stage1_q.addr == ADDR_HOT_LIMIT || stage1_q.addr == ADDR_HOT_INTERVAL) |->
+      !stage1_q.invalid && stage1_q.data == ((stage1_q.addr == ADDR_HOT_LIMIT) ? 16'($past(
+      cfg_o.glb.hot_limit
+  )) : 16'($past(
+      cfg_o.glb.hot_interval
+  ))));
+
+  a_hot_restart_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hot_restart |-> ##2 hot_tick_o.clear && hot_tick_o.limit == $past(
+      cfg_o.glb.hot_limit
+  ));
+
+  a_hot_never_to_strip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mask_req_o.valid && mask_req_o.hot |-> mask_req_o.src < SG_FIRST);
+
+  a_hot_strip_no_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req_i.valid && addr == ADDR_MASK_DATA && hot_off_bus |=>
+      !mask_req_o.valid);
+
+  a_hot_strip_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_read && addr == ADDR_MASK_DATA && hot_to_sg |=> stage1_q.src == SRC_PLAIN
+      && !stage1_q.invalid && stage1_q.data == '0);
+
+  a_mask_bus_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req_i.valid && addr == ADDR_MASK_DATA && !mask_hot_q && (req_read || write_ok) |=>
+      mask_req_o.valid && !mask_req_o.hot);
 
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

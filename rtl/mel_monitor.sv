@@ -1,7 +1,7 @@
 // Rate and error counters with periodic service frames
 //
-// Every source has four 24-bit saturating counters and the block has sixteen
-// global ones. At each service interval we capture one group of eight
+// Every source has four 24-bit saturating counters and the block has
+// eighteen global ones. At each service interval we capture one group of eight
 // sources (or the global set) into a shift register, clear those counters in
 // the same cycle, and send the head word and the 44-bit data words to the
 // framer. Register reads see the counters through a two-stage select.
@@ -35,7 +35,8 @@ module mel_monitor
   localparam int unsigned GROUP_SIZE = SVC_GROUP_SOURCES;
   localparam int unsigned NUM_GROUPS = (NUM_SRC + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned CNT_PER_SRC = 4;
-  localparam int unsigned NUM_GLB = 16;
+  localparam int unsigned NUM_GLB = 18;
+  localparam int unsigned GLB_INDEX_W = 5;
   localparam int unsigned DATA_BITS = 44;
   localparam int unsigned GROUP_CNTS = GROUP_SIZE * CNT_PER_SRC;
   localparam int unsigned FULL_WORDS = (GROUP_CNTS * CNT_W + DATA_BITS - 1) / DATA_BITS;
@@ -89,30 +90,42 @@ module mel_monitor
     end
   end
 
-  // Late, masked and no-epoch sums, one partial sum per group of sources
+  // Late, masked, no-epoch and hot sums, one partial sum per group of sources
   logic [PART_W-1:0] late_part      [NUM_GROUPS];
   logic [PART_W-1:0] masked_part    [NUM_GROUPS];
   logic [PART_W-1:0] no_epoch_part  [NUM_GROUPS];
+  logic [PART_W-1:0] hot_set_part   [NUM_GROUPS];
+  logic [PART_W-1:0] hot_part       [NUM_GROUPS];
   logic [PART_W-1:0] late_part_q    [NUM_GROUPS];
   logic [PART_W-1:0] masked_part_q  [NUM_GROUPS];
   logic [PART_W-1:0] no_epoch_part_q[NUM_GROUPS];
+  logic [PART_W-1:0] hot_set_part_q [NUM_GROUPS];
+  logic [PART_W-1:0] hot_part_q     [NUM_GROUPS];
   logic [ SUM_W-1:0] late_sum;
   logic [ SUM_W-1:0] masked_sum;
   logic [ SUM_W-1:0] no_epoch_sum;
+  logic [ SUM_W-1:0] hot_set_sum;
+  logic [ SUM_W-1:0] hot_sum;
   logic [ SUM_W-1:0] late_sum_q;
   logic [ SUM_W-1:0] masked_sum_q;
   logic [ SUM_W-1:0] no_epoch_sum_q;
+  logic [ SUM_W-1:0] hot_set_sum_q;
+  logic [ SUM_W-1:0] hot_sum_q;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       late_part[g]     = '0;
       masked_part[g]   = '0;
       no_epoch_part[g] = '0;
+      hot_set_part[g]  = '0;
+      hot_part[g]      = '0;
       for (int p = 0; p < GROUP_SIZE; p++) begin
         if (g * GROUP_SIZE + p < NUM_SRC) begin
           late_part[g]     = late_part[g] + PART_W'(evt_q[g*GROUP_SIZE+p].late);
           masked_part[g]   = masked_part[g] + PART_W'(evt_q[g*GROUP_SIZE+p].masked);
           no_epoch_part[g] = no_epoch_part[g] + PART_W'(evt_q[g*GROUP_SIZE+p].no_epoch);
+          hot_set_part[g]  = hot_set_part[g] + PART_W'(evt_q[g*GROUP_SIZE+p].hot_set);
+          hot_part[g]      = hot_part[g] + PART_W'(evt_q[g*GROUP_SIZE+p].hot);
         end
       end
     end
@@ -122,10 +135,14 @@ module mel_monitor
     late_sum     = '0;
     masked_sum   = '0;
     no_epoch_sum = '0;
+    hot_set_sum  = '0;
+    hot_sum      = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       late_sum     = late_sum + SUM_W'(late_part_q[g]);
       masked_sum   = masked_sum + SUM_W'(masked_part_q[g]);
       no_epoch_sum = no_epoch_sum + SUM_W'(no_epoch_part_q[g]);
+      hot_set_sum  = hot_set_sum + SUM_W'(hot_set_part_q[g]);
+      hot_sum      = hot_sum + SUM_W'(hot_part_q[g]);
     end
   end
 
@@ -135,17 +152,25 @@ module mel_monitor
         late_part_q[g]     <= '0;
         masked_part_q[g]   <= '0;
         no_epoch_part_q[g] <= '0;
+        hot_set_part_q[g]  <= '0;
+        hot_part_q[g]      <= '0;
       end
       late_sum_q     <= '0;
       masked_sum_q   <= '0;
       no_epoch_sum_q <= '0;
+      hot_set_sum_q  <= '0;
+      hot_sum_q      <= '0;
     end else begin
       late_part_q     <= late_part;
       masked_part_q   <= masked_part;
       no_epoch_part_q <= no_epoch_part;
+      hot_set_part_q  <= hot_set_part;
+      hot_part_q      <= hot_part;
       late_sum_q      <= late_sum;
       masked_sum_q    <= masked_sum;
       no_epoch_sum_q  <= no_epoch_sum;
+      hot_set_sum_q   <= hot_set_sum;
+      hot_sum_q       <= hot_sum;
     end
   end
 
@@ -204,6 +229,8 @@ module mel_monitor
     glb_inc[13] = INC_W'(glb_q.reject_taken);
     glb_inc[14] = INC_W'(glb_q.reject_late);
     glb_inc[15] = INC_W'(glb_q.reject_unmatched);
+    glb_inc[16] = INC_W'(hot_set_sum_q);
+    glb_inc[17] = INC_W'(hot_sum_q);
   end
 
   for (genvar k = 0; k < NUM_GLB; k++) begin : g_glb
@@ -220,19 +247,19 @@ module mel_monitor
   end
 
   // Counter select for register reads
-  logic             sel_global;
-  logic [SRC_W-1:0] sel_src;
-  logic [      1:0] sel_cnt;
-  logic [      3:0] sel_index;
-  logic [CNT_W-1:0] group_value;
-  logic [CNT_W-1:0] group_value_q[NUM_GROUPS];
-  logic [CNT_W-1:0] glb_value_q;
-  logic             sel_global_q;
+  logic                   sel_global;
+  logic [      SRC_W-1:0] sel_src;
+  logic [            1:0] sel_cnt;
+  logic [GLB_INDEX_W-1:0] sel_index;
+  logic [      CNT_W-1:0] group_value;
+  logic [      CNT_W-1:0] group_value_q[NUM_GROUPS];
+  logic [      CNT_W-1:0] glb_value_q;
+  logic                   sel_global_q;
 
   assign sel_global = mon_sel_i[SRC_W+2];
   assign sel_src    = mon_sel_i[SRC_W+1:2];
   assign sel_cnt    = mon_sel_i[1:0];
-  assign sel_index  = mon_sel_i[3:0];
+  assign sel_index  = mon_sel_i[GLB_INDEX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,7 +280,7 @@ module mel_monitor
           end
         end
       end
-      glb_value_q  <= glb_cnt_q[sel_index];
+      glb_value_q  <= (32'(sel_index) < NUM_GLB) ? glb_cnt_q[sel_index] : '0;
       sel_global_q <= sel_global;
       mon_value_o  <= sel_global_q ? glb_value_q : group_value;
     end
@@ -429,6 +456,28 @@ module mel_monitor
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {glb_evt_i.reject_taken, glb_evt_i.reject_late, glb_evt_i.reject_unmatched}
   ));
+
+  a_global_index_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel_global && 32'(sel_index) >= NUM_GLB |=> glb_value_q == '0);
+
+  a_global_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build && group_q == GLOBAL_GROUP |=> head_words_q == 8'(GLB_WORDS));
+
+  // A hot discard excludes the other outcomes of the check cycle, and the
+  // hit that sets a pixel hot is kept
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_hot_check
+    if (s < NUM_DC) begin : g_dc
+      a_hot_one_outcome :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        src_evt_i[s].hot |-> !src_evt_i[s].hot_set && !src_evt_i[s].masked && !src_evt_i[s].late);
+    end else begin : g_sg
+      a_no_strip_hot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !src_evt_i[s].hot && !src_evt_i[s].hot_set);
+    end
+  end
 
   a_trunc_source :
   assert property (@(posedge clk) disable iff (!rst_n)

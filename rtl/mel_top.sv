@@ -97,10 +97,13 @@ module mel_top
   word_t                      rd_word;
   logic                       rd_valid;
   logic                       rd_ready;
+  hot_tick_t                  hot_tick;
 
   mel_config #(
-    .req_t (reg_req_t),
-    .NUM_SRC (NUM_SRC)
+    .req_t   (reg_req_t),
+    .NUM_SRC (NUM_SRC),
+    .NUM_DC  (NUM_DC),
+    .NUM_SG  (NUM_SG)
   ) u_config (
     .clk             (clk),
     .rst_n           (rst_sync_n),
@@ -117,7 +120,8 @@ module mel_top
     .rd_valid_o      (rd_valid),
     .rd_ready_i      (rd_ready),
     .refused_write_o (refused_write),
-    .tmr_corr_o      (tmr_corrections)
+    .tmr_corr_o      (tmr_corrections),
+    .hot_tick_o      (hot_tick)
   );
 
   // Mask readback: only the addressed source answers
@@ -196,6 +200,7 @@ module mel_top
       .bcast_i     (bcast),
       .horizon_i   (horizon),
       .release_i   (release_cmd),
+      .hot_tick_i  (hot_tick),
       .ne_o        (src_ne[d]),
       .credit_o    (src_credit[d]),
       .rq_word_o   (rq_word[d]),
@@ -363,6 +368,16 @@ module mel_top
   a_col_ready_otherwise_high :
   assert property (@(negedge clk) !ports_in_reset |-> (col_ready | col_accepted_q) == '1)
   else $error("col_ready low without an accepted hit in the cycle before");
+
+  // Interval boundary in every column
+  // Each column registers the shared tick once on entry, so every copy must
+  // equal the timer output of the cycle before.
+  for (genvar d = 0; d < NUM_DC; d++) begin : g_hot_tick_check
+    a_hot_tick_same_cycle :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+      g_dc[d].u_dc_buffer.hot_tick_q == $past(hot_tick))
+    else $error("double column %0d sees the hot interval tick in another cycle", d);
+  end
 `endif
 
 endmodule
