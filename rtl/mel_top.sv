@@ -375,7 +375,7 @@ module mel_top
   for (genvar d = 0; d < NUM_DC; d++) begin : g_hot_tick_check
     a_hot_tick_same_cycle :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-      g_dc[d].u_dc_buffer.hot_tick_q == $past(hot_tick))
+      g_dc[d].u_dc_buffer.u_hot.hot_tick_q == $past(hot_tick))
     else $error("double column %0d sees the hot interval tick in another cycle", d);
   end
 `endif
