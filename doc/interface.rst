@@ -87,8 +87,9 @@ bits 7:0 and zero elsewhere, unscrambled). The synchronizer releases the
 reset on the second rising edge after ``rst_n`` rises. In the first cycle
 after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
 line is unlocked, both configuration banks hold their reset values, every
-mask bit is clear and every buffer, queue, slot and counter is empty or
-zero. A handshake on a column or strip bus in the first cycle that shows
+mask bit, hot bit and pixel count is clear, every buffer, queue, slot and
+counter is empty or zero, and the first rate interval starts (see Automatic
+hot-pixel masking). A handshake on a column or strip bus in the first cycle that shows
 ``col_ready`` high is accepted as in any other cycle.
 
 The block has one clock domain, so a reset always resets all of it. A reset
@@ -160,14 +161,16 @@ Checks at acceptance, in this order:
 
 1. The hit's epoch index names no live epoch: the hit is discarded and
    counted as a no-epoch discard.
-2. The hit's pixel or strip is masked in the mask bank of its epoch: the hit
-   is discarded and counted as masked.
-3. Late check: with ``a`` the acceptance tick in the hit's epoch timeline,
+2. The hit's pixel or strip is masked in the configured mask bank of its
+   epoch: the hit is discarded and counted as masked.
+3. The hit's pixel is hot (see Automatic hot-pixel masking): the hit is
+   discarded and counted as a hot discard. Strips are never hot.
+4. Late check: with ``a`` the acceptance tick in the hit's epoch timeline,
    the hit is discarded and counted as late when ``(a - T) mod 2^16`` is
    greater than ``D_fe`` of its epoch. A hit whose ``T`` lies after ``a``
    therefore counts as late too.
 
-A hit that passes is stored. The specification's input depth ``M_IN`` is
+A hit that passes is stored, or lost to overflow when its buffer is full. The specification's input depth ``M_IN`` is
 16 ticks: a hit with timestamp ``T`` is in its buffer and can be matched from
 tick ``T + D_fe + M_IN`` on, with the ``D_fe`` of its epoch. This also holds
 for a strip, which waits in its cluster until ``D_fe + CLUSTER_CLOSE`` ticks
@@ -318,6 +321,161 @@ covered in this way.
 
 A hit that no validation claimed is dropped once no pending or future
 validation can claim it, and is counted as expired unclaimed.
+
+Automatic hot-pixel masking
+---------------------------
+
+A pixel that fires far more often than the beam can explain is masked by the
+block itself. Every pixel of a double column has a count of its hits in the
+current rate interval and a hot bit. A pixel whose count goes past
+HOT_LIMIT becomes hot, and its later hits are discarded. Strips are never
+masked automatically. HOT_LIMIT and HOT_INTERVAL are global registers (see
+Registers, masks and monitor, Register map), and software reads and clears
+the hot bits through the mask access (Registers, masks and monitor, Hot
+bits). Both registers reset to 0, so automatic masking is off after reset.
+
+Rate intervals
+~~~~~~~~~~~~~~
+
+The rate interval is ``P = 2^(10 + HOT_INTERVAL)`` clock cycles, from 1,024
+cycles (3.07 us) at HOT_INTERVAL 0 to 2^20 cycles (3.15 ms) at 10.
+Intervals run back to back from a restart cycle ``s``, and their boundaries
+fall in the cycles ``s + k P`` for ``k >= 1``. A hit belongs to the interval
+that contains its acceptance cycle ``a``, and a hit accepted in a boundary
+cycle belongs to the new interval. The intervals are counted in clock
+cycles, not in timestamps, so timestamp resets, epoch switches and releases
+do not move the boundaries.
+
+The intervals restart in two cases:
+
+- After reset, ``s`` is cycle 0, the first cycle after the synchronized
+  release, in which ``time_bus`` first shows tick 0. A hit can already be
+  accepted in that cycle. A reset in mid-interval therefore clears every
+  count and hot bit (see Reset) and starts a new run of intervals there.
+- A write of HOT_LIMIT or HOT_INTERVAL that reaches the configuration unit
+  in cycle ``n`` restarts them at ``s = n + 3``, whatever value it writes,
+  also the value already held. Hits accepted up to ``n + 2`` count in the
+  old interval under the old limit, and hits accepted from ``n + 3`` on
+  count in the new interval under the new limit and with the new period.
+  Boundaries of the old run up to ``n + 2`` still take place, and later ones
+  do not.
+
+At every boundary and restart every pixel count clears. Counts never carry
+over: a hit of the old interval adds nothing to the count of the new one,
+even when it is accepted in the cycle before the boundary. It can still make
+its pixel hot in its own interval, and that hot bit stays set.
+
+Counting and hot pixels
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit counts toward the rate of its pixel when it passes all four checks at
+acceptance (see Time and the matching rule), that is when it is stored or
+lost to overflow, and the limit of its interval is not 0. A discarded hit
+never counts, also when the release of its epoch made it a no-epoch
+discard. Counts belong to the pixel and not to an epoch, so hits of both
+live epochs add to one count. A count is 4 bits wide and saturates at 15.
+
+A counted hit that finds HOT_LIMIT or more counted hits of its pixel earlier
+in the same interval, so that the count after it exceeds the limit, makes
+the pixel hot. With HOT_LIMIT at 2 this is the third counted hit of an
+interval, and with 15 the 16th. That hit is itself stored (or lost to
+overflow), and it is counted once in global counter 16. Every hit of a hot
+pixel accepted after it that passes the no-epoch and configured mask checks
+is a hot discard, counted in global counter 17, and a hot discard does not
+count toward the rate. The settings reach from one hit in 3.15 ms (318 Hz)
+to 15 hits in 3.07 us (4.9 MHz).
+
+HOT_LIMIT at 0 stops the counting, and no pixel becomes hot. Hot bits that
+are already set keep masking until software clears them.
+
+Hot bits
+~~~~~~~~
+
+Hot bits are sticky and do not belong to an epoch, so a hot pixel's hits of
+either epoch are discarded. Only a reset and a software clear clear them.
+Interval boundaries, restarts, epoch switches, releases and timestamp resets
+leave them alone. Like the configured masks, the hot bits and the pixel
+counts are not triplicated.
+
+Example
+~~~~~~~
+
+HOT_LIMIT holds 2, and a write of 0 to HOT_INTERVAL reaches the
+configuration unit in cycle ``s - 3``, so the intervals restart in cycle
+``s`` with ``P`` = 1,024. Pixel 37 of double column 5 is bit 5 of hot word 2
+of source 5, which software addresses with MASK_ADDR = 0x0542.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 10 8 18
+
+   * - Cycle
+     - What happens
+     - Count
+     - Hot
+     - Counted in
+   * - ``s - 3``
+     - The HOT_INTERVAL write reaches the configuration unit
+     - any
+     - 0
+     -
+   * - ``s``
+     - Restart, every count clears
+     - 0
+     - 0
+     -
+   * - ``s + 10``
+     - Hit of pixel 37 accepted and stored
+     - 1
+     - 0
+     - source counter 0
+   * - ``s + 40``
+     - Hit accepted and stored
+     - 2
+     - 0
+     - source counter 0
+   * - ``s + 90``
+     - Hit accepted and stored, and the pixel becomes hot
+     - 3
+     - 1
+     - source counter 0, global 16
+   * - ``s + 120``
+     - Hit accepted and discarded as hot
+     - 3
+     - 1
+     - global 17
+   * - ``s + 200``
+     - A MASK_DATA read reaches the configuration unit and returns 0x0020,
+       in a response word that enters the response queue in ``s + 203``
+     - 3
+     - 1
+     -
+   * - ``s + 1,024``
+     - Boundary, every count clears
+     - 0
+     - 1
+     -
+   * - ``s + 1,500``
+     - A MASK_DATA write of 0x0020 (a hot clear) reaches the configuration
+       unit
+     - 0
+     - 1
+     -
+   * - ``s + 1,501``
+     - A hit accepted here would still be a hot discard
+     - 0
+     - 1
+     -
+   * - ``s + 1,502``
+     - The hot bit is clear for hits accepted from here, and they count
+       from zero in the interval that started at ``s + 1,024``
+     - 0
+     - 0
+     -
+
+A read that reaches the unit in ``s + 90`` or earlier returns 0, and one
+from ``s + 91`` on returns 0x0020. Three more counted hits of pixel 37 accepted from ``s + 1,502`` up to
+``s + 2,047`` make it hot again, and the third of them is stored.
 
 Output words
 ------------

@@ -85,20 +85,28 @@ ignore writes. Reset values are the same for both banks.
      - global
      - Hold of every VALIDATE slot before its broadcast, in ticks, 0 turns
        it off
-   * - 0x08
-     - MASK_ADDR
-     - 14:8, 7, 3:0
+   * - 0x07
+     - HOT_LIMIT
+     - 3:0
      - 0
      - RW
      - global
-     - Source, readback bank and word of the mask access
+     - Largest number of counted hits of a pixel in one rate interval, 0
+       turns automatic masking off
+   * - 0x08
+     - MASK_ADDR
+     - 14:8, 7, 6, 3:0
+     - 0
+     - RW
+     - global
+     - Source, readback bank, hot bank and word of the mask access
    * - 0x09
      - MASK_DATA
      - 15:0
      - 0
      - RW
      - shadow
-     - Mask word at MASK_ADDR
+     - Mask word at MASK_ADDR, or with MASK_ADDR bit 6 set the hot word
    * - 0x0A
      - MON_SEL
      - 9:0
@@ -120,6 +128,13 @@ ignore writes. Reset values are the same for both banks.
      - RO
      - global
      - Bits 23:16 of the snapshot
+   * - 0x0D
+     - HOT_INTERVAL
+     - 3:0
+     - 0
+     - RW
+     - global
+     - Rate interval of ``2^(10 + HOT_INTERVAL)`` cycles, 0 to 10
    * - 0x10
      - LATENCY
      - 11:0
@@ -184,10 +199,11 @@ ignore writes. Reset values are the same for both banks.
      - active
      - Fields of the active bank
 
-Addresses 0x07, 0x0D to 0x0F and 0x20 to 0xFF are not mapped. A write
-to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
+Addresses 0x0E, 0x0F and 0x20 to 0xFF are not mapped. A write to
+SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
 before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
-1,024.
+1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
+the same way, so writing 12 or 0x0100 stores 10.
 
 Between the tick ``X`` of a switch and the release of the old epoch, the
 bank behind 0x10 to 0x17 is the one that the old epoch still uses, so a read
@@ -207,6 +223,11 @@ value and every earlier one the old value. A slot keeps its own hold end
 when the register changes later (see Validations and events, Second-level
 reject). L2_HOLD is not an epoch field, so an epoch switch leaves it alone
 and the shadow lock never refuses a write to it.
+
+HOT_LIMIT and HOT_INTERVAL are global as well. The shadow lock never
+refuses a write to them, and switches and releases leave them alone. Every
+write to either of them restarts the rate intervals in cycle ``n + 3`` (see
+Automatic hot-pixel masking, Rate intervals).
 
 The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and 15:8,
 and the choice of bank behind 0x10 to 0x1F, follow the epoch state of tick
@@ -268,7 +289,7 @@ The response is one 48-bit word:
 
 The invalid flag is set for an address that is not mapped, and for a
 MASK_DATA read whose source did not answer (a source number that is not
-present in this build).
+present in this build, also with MASK_ADDR bit 6 set).
 
 Masks
 ~~~~~
@@ -291,12 +312,14 @@ Software sets MASK_ADDR first and then reads or writes MASK_DATA:
    * - 14:8
      - Source number as in hit words (0 to 63 double columns, 64 to 71 strip groups)
    * - 7
-     - Bank for readback (epoch index)
+     - Bank for readback (epoch index), ignored for the hot bank
+   * - 6
+     - Hot bank: MASK_DATA reads and clears hot bits instead of mask bits
    * - 3:0
      - Mask word
 
-A MASK_DATA write goes to the shadow bank of the addressed source, whatever
-MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from the bank that
+With bit 6 clear, a MASK_DATA write goes to the shadow bank of the
+addressed source, whatever MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from the bank that
 bit 7 selects, so software can read both the active and the shadow masks.
 For example, to mask pixel 37 of double column 5 in the next epoch while
 the current index is 0, software writes 0x0502 to MASK_ADDR, writes 0x0020
@@ -308,13 +331,39 @@ source copies its active mask bank into its shadow mask bank in the same
 cycle. After a release the shadow therefore starts from the configuration
 and masks in force, and software writes only what it wants to change.
 
+Hot bits
+~~~~~~~~
+
+With MASK_ADDR bit 6 set, MASK_DATA reaches the hot bits of a double column
+(see Automatic hot-pixel masking). Source number and word address work as
+for the masks, so bit ``b`` of word ``w`` belongs to pixel ``16 w + b``. A
+MASK_DATA read returns the 16 hot bits of the word, in the same response
+word and with the same timing as a mask read. A MASK_DATA write clears every
+hot bit written as 1, together with the count of that pixel, and leaves the
+other bits of the word as they are (write one to clear). A hot clear is
+never refused (see Refusals). The cycles in which a read or a clear meets
+the hits of the column are given under Requests that meet.
+
+For example, to clear pixel 37 of double column 5, software writes 0x0542
+to MASK_ADDR and 0x0020 to MASK_DATA. A clear of 0xFFFF clears the whole
+word, and a clear of 0 changes nothing.
+
+Strip groups have no hot bits, and a hot access never reaches their
+configured masks. For a strip group (source numbers 64 to 71) the
+configuration unit decodes bit 6 itself and puts nothing on the mask bus. A
+hot write to a strip group has no effect, and a hot read of a strip group
+present in the build answers data 0 with the invalid flag clear. A hot access
+to a source number that is not present in this build is carried out as a
+mask access to it, so a read answers with the invalid flag set and a write
+has no effect.
+
 Monitor counters
 ~~~~~~~~~~~~~~~~
 
 Every counter is 24 bits wide and saturates at 0xFFFFFF. A counter is cleared
 only when a service frame reports it, never by a register read. Each source
 has four counters, numbered 0 to 3 in the table below. The block has
-sixteen global counters.
+eighteen global counters.
 
 .. list-table:: Per-source counters
    :header-rows: 1
@@ -375,6 +424,10 @@ sixteen global counters.
      - REJECTs late
    * - 15
      - REJECTs unmatched
+   * - 16
+     - Pixels that became hot, summed over all double columns
+   * - 17
+     - Hot discards, summed over all double columns
 
 A VALIDATE refused with the no-epoch reason is counted by no counter. It
 appears only in its run word. Every REJECT that reaches the validation table
@@ -383,9 +436,9 @@ decoder (CRC error, or payload bits 7:6 set) reaches no slot and counts only
 as the frame error.
 
 MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
-9 set, bits 3:0 give the global index. With bit 9 clear, bits 8:2 give the
-source number as in hit words and bits 1:0 the per-source counter. An index
-that names no counter reads zero.
+9 set, bits 4:0 give the global index, and indices 18 to 31 read zero.
+With bit 9 clear, bits 8:2 give the source number as in hit words and bits
+1:0 the per-source counter. An index that names no counter reads zero.
 
 A MON_DATA_LO read in cycle ``n`` returns bits 15:0 of the selected counter
 as it stood in cycle ``n``, and it copies all 24 bits of that value into a
@@ -402,8 +455,12 @@ not touch the snapshot, and HI still returns the counter that was selected
 when LO was read (see also Requests that meet).
 
 An event reaches its counter two cycles after the unit that saw it reports
-it at the monitor. The late, masked and no-epoch sums pass an adder tree
-and reach their counters four cycles after the report. The outcome of a
+it at the monitor. The late, masked, no-epoch and hot sums (global counters
+3, 4, 5, 16 and 17) pass an adder tree and reach their counters four cycles
+after the report. A double column reports a hot discard, and the hot set of
+the hit that makes a pixel hot, in the cycle in which it would report a
+masked discard of a hit accepted in the same cycle, so all three reach
+their counters in the same cycle. The outcome of a
 REJECT applied in tick ``a`` is reported in ``a + 1`` and stands in its
 counter from ``a + 3``.
 
@@ -471,7 +528,7 @@ counter are zero. In a source group, ``k = 4 p + c`` for the source at
 position ``p`` of the group and per-source counter ``c``. In the global frame
 ``k`` is the global index. A full group therefore has 32 counters in 18 data
 words, a partial group of ``s`` sources has ``ceil(96 s / 44)`` data words
-(5 for two sources), and the global frame has 16 counters in 9 data
+(5 for two sources), and the global frame has 18 counters in 10 data
 words. For example, the overflow count of the source at position 2 is
 counter 9 at stream bits 239 to 216, so
 its four low bits are bits 43:40 of data word 4 and its upper twenty bits
@@ -542,7 +599,7 @@ placed in the validation table, ``t`` for a strip pulse, its pin tick, and
      - ``n <= r``: refused and counted in global counter 11, no bank changes
      - ``n >= r + 1``: stored in the shadow bank (the released index) in
        cycle ``n + 1``, and at ``n = r + 1`` on top of the release copy
-   * - MASK_DATA write
+   * - MASK_DATA write, MASK_ADDR bit 6 clear
      - ``n <= r``: refused and counted in global counter 11, no mask bus
        cycle
      - ``n >= r + 1``: stored in the shadow mask bank of the addressed
@@ -550,7 +607,7 @@ placed in the validation table, ``t`` for a strip pulse, its pin tick, and
    * - Read of 0x10 to 0x17
      - ``n <= r - 1``: the old epoch's value
      - ``n >= r``: the active bank's value, or the value written since
-   * - MASK_DATA read, MASK_ADDR bit 7 naming the old index
+   * - MASK_DATA read, MASK_ADDR bit 6 clear and bit 7 naming the old index
      - ``n <= r - 1``: the old epoch's mask word
      - ``n >= r``: the active mask word, or the word written since
    * - STATUS bit 3
@@ -567,12 +624,13 @@ placed in the validation table, ``t`` for a strip pulse, its pin tick, and
        mode
      - ``t >= r - 3``: claims the new epoch only
    * - Old-epoch hit
-     - ``a <= r - 1``: masked (global counter 4) or late (global counter 3)
+     - ``a <= r - 1``: masked (global counter 4), hot (global counter 17)
+       or late (global counter 3)
      - ``a >= r``: no-epoch discard (global counter 5)
 
 Nothing else depends on the release. Reads of 0x18 to 0x1F, STATUS bits 0,
 1 and 15:8, writes to the global registers and whether a strip pulse is taken
-follow the current epoch only. The last slice of an old triggerless epoch
+follow the current epoch only, and hot reads and clears depend on no epoch. The last slice of an old triggerless epoch
 holds the old horizon until it is placed and its nonempty bits are back, so
 every slice is placed before the release.
 
@@ -616,7 +674,7 @@ The ports show the two outcomes as follows.
   3 clear. After a refusal it shows both bits set up to ``r - 2``, bit 2
   set and bit 3 clear in ``r - 1`` and ``r``, and both bits clear from
   ``r + 1``.
-- Write to 0x10 to 0x17 or MASK_DATA: a refused write is counted in global
+- Write to 0x10 to 0x17 or to a configured mask: a refused write is counted in global
   counter 11 from cycle ``n + 6`` and changes nothing, so a readback after
   the gap returns the active bank's value that the release copied there. A
   write that is carried out reads back as written (SLICE_LEN clamped).
@@ -649,9 +707,11 @@ The ports show the two outcomes as follows.
   old epoch alone, because it is taken only while the current epoch is in
   self-validation mode.
 - Old-epoch hit: such a hit is always more than ``D_fe`` late inside the
-  gap, so it counts in counter 3 (or 4 when masked) before ``r`` and in
-  counter 5 from ``r``. The sum of the three counters is fixed, and a
-  checker compares the sum for the hits accepted in the gap.
+  gap, so it counts in counter 3 (4 when masked, 17 when its pixel is hot)
+  before ``r`` and in counter 5 from ``r``. The sum of counters 3, 4, 5 and
+  17 is fixed, and a checker compares the sum for the hits accepted in the
+  gap. Neither outcome counts toward the rate of the pixel, so the release
+  tick never decides whether a pixel becomes hot.
 
 For example, after a switch at ``X`` = 1,200 out of an epoch with ``L`` =
 4,095 and ``W`` = 332, the epoch's own bounds allow the release from tick
@@ -680,9 +740,12 @@ A refused request has no effect and is counted:
    * - Timestamp reset
      - lock set
      - global 10
-   * - Write to 0x10 to 0x17 or MASK_DATA
+   * - Write to 0x10 to 0x17, or to MASK_DATA with MASK_ADDR bit 6 clear
      - lock set
      - global 11
+   * - MASK_DATA write with MASK_ADDR bit 6 set (hot clear)
+     - never
+     - none
    * - Write to a read-only or unmapped address
      - always
      - global 11
@@ -726,8 +789,8 @@ since. A frame that clears the counter between the LO and the HI read does
 not reach the snapshot, so HI returns the high bits of the value before the
 clear.
 
-**Mask write and hit lookup.** A mask write lands in the shadow bank, and
-writes are refused while the lock is set. The shadow bank is therefore never
+**Mask write and hit lookup.** A configured-mask write lands in the shadow
+bank, and such writes are refused while the lock is set. The shadow bank is therefore never
 the bank of a live epoch when a write reaches it, and no hit is judged by a
 mask that is being written. A readback after a write returns the written
 word.
@@ -735,11 +798,11 @@ word.
 **Write and read of one register.** Every command is its own frame, so a
 write and a read never reach the configuration unit in the same cycle. A
 read that follows a write on the line returns the value stored by the write
-(for SLICE_LEN the clamped value), and a read that comes before it returns
-the old value.
+(for SLICE_LEN and HOT_INTERVAL the clamped value), and a read that comes
+before it returns the old value.
 
 **Register write and shadow lock.** The lock is tested in cycle ``n`` of the
-write. A write to an epoch field or MASK_DATA that lands just before an
+write. A write to an epoch field or a configured mask that lands just before an
 EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that
 comes after an accepted switch or reset is refused up to and including the
 release cycle, because the lock is set from the cycle after the acceptance
@@ -754,12 +817,40 @@ and counted in global counter 10.
 ``n + 3``, when its word finds the queue full and the framer takes no word
 from it in that cycle. Until then it does all that a read does, so a dropped
 MON_DATA_LO read still takes its snapshot and a dropped MASK_DATA read still
-goes out on the mask bus. Reads that follow are answered normally once the
+goes out on the mask bus, unless it is a hot read of a strip group. Reads that follow are answered normally once the
 queue has room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
-bus and has no effect. It is not counted as refused.
+bus and has no effect. It is not counted as refused. The same holds for a
+hot clear.
+
+**Hot read and a hot set in flight.** A hot read that reaches the
+configuration unit in cycle ``n`` returns the hot bits set by hits accepted
+up to ``n - 1``, less those cleared by earlier commands. A pixel that a hit
+accepted in ``n`` or later makes hot is not in the reply.
+
+**Hot clear and an automatic set.** A hot clear that reaches the
+configuration unit in cycle ``n`` acts on the hits of the cleared pixels as
+follows:
+
+- A hot bit set by a hit accepted up to ``n - 1`` is cleared.
+- A hit accepted in ``n`` or ``n + 1`` is still judged with the hot bit and
+  the count that its pixel had before the clear, and its count is lost. A
+  hot set that it makes stays after the clear, so a clear and an automatic
+  set that meet leave the pixel hot.
+- Hits accepted from ``n + 2`` on see the cleared bit and count from zero
+  in the current interval.
+
+**Hot clear and a boundary.** A hot clear and an interval boundary or
+restart act independently, in whatever cycles they fall. Every hit counts in
+the interval of its acceptance cycle, and the rule above decides whether it
+still sees its pixel's hot bit and count from before the clear, so a count
+never carries across either of them.
+
+**Hot clear while the shadow is locked.** A hot clear is carried out with
+the same timing whether the shadow is locked or not, also inside the
+release gap, and it touches no configured mask bank.
 
 **Write and vote.** A write replaces all three copies of the configuration
 in the same cycle. An upset in a copy in that cycle is overwritten with the
@@ -773,8 +864,10 @@ The three copies are compared bit by bit every cycle. The majority drives
 ``cfg``, and every copy is rewritten with it, so one upset bit lasts a single
 cycle. The number of bits that disagreed in a cycle (at most 255) reaches
 the monitor two cycles later and is added to global counter 12 like any other
-event. The registers MASK_ADDR and
-MON_SEL and the read path are not triplicated.
+event. The registers MASK_ADDR and MON_SEL and the read path are not
+triplicated. HOT_LIMIT and HOT_INTERVAL are voted with the rest of the
+global fields, and only a register write restarts the rate intervals, never
+a correction by the vote.
 
 A testbench injects an upset by depositing into
 ``u_config.u_tmr.copy_q[k]`` (``k`` from 0 to 2) of the top level. Each copy
