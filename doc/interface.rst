@@ -89,8 +89,8 @@ after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
 line is unlocked, both configuration banks hold their reset values, every
 mask bit, hot bit and pixel count is clear, every buffer, queue, slot and
 counter is empty or zero, and the first rate interval starts (see Automatic
-hot-pixel masking). A handshake on a column or strip bus in the first cycle that shows
-``col_ready`` high is accepted as in any other cycle.
+hot-pixel masking). A handshake on a column or strip bus in the first cycle
+that shows ``col_ready`` high is accepted as in any other cycle.
 
 The block has one clock domain, so a reset always resets all of it. A reset
 in mid-traffic discards every buffered hit, pending validation and partly
@@ -170,16 +170,16 @@ Checks at acceptance, in this order:
    greater than ``D_fe`` of its epoch. A hit whose ``T`` lies after ``a``
    therefore counts as late too.
 
-A hit that passes is stored, or lost to overflow when its buffer is full. The specification's input depth ``M_IN`` is
-16 ticks: a hit with timestamp ``T`` is in its buffer and can be matched from
-tick ``T + D_fe + M_IN`` on, with the ``D_fe`` of its epoch. This also holds
-for a strip, which waits in its cluster until ``D_fe + CLUSTER_CLOSE`` ticks
-after ``T`` (see Strip clusters). A validation is broadcast to the sources
-only when its window is complete for every epoch that it claims, that is
-when the current tick in that epoch's timeline has reached ``V - L + D_fe +
-M_IN`` (a slice has its last tick in place of ``V - L``). A validation with
-a short latency therefore waits, and at the maximum latency it is complete
-on arrival.
+A hit that passes is stored, or lost to overflow when its buffer is full.
+The specification's input depth ``M_IN`` is 16 ticks: a hit with timestamp
+``T`` is in its buffer and can be matched from tick ``T + D_fe + M_IN`` on,
+with the ``D_fe`` of its epoch. This also holds for a strip, which waits in
+its cluster until ``D_fe + CLUSTER_CLOSE`` ticks after ``T`` (see Strip
+clusters). A validation is broadcast to the sources only when its window is
+complete for every epoch that it claims, that is when the current tick in
+that epoch's timeline has reached ``V - L + D_fe + M_IN`` (a slice has its
+last tick in place of ``V - L``). A validation with a short latency
+therefore waits, and at the maximum latency it is complete on arrival.
 
 Epochs
 ------
@@ -474,8 +474,9 @@ of source 5, which software addresses with MASK_ADDR = 0x0542.
      -
 
 A read that reaches the unit in ``s + 90`` or earlier returns 0, and one
-from ``s + 91`` on returns 0x0020. Three more counted hits of pixel 37 accepted from ``s + 1,502`` up to
-``s + 2,047`` make it hot again, and the third of them is stored.
+from ``s + 91`` on returns 0x0020. Three more counted hits of pixel 37
+accepted from ``s + 1,502`` up to ``s + 2,047`` make it hot again, and the
+third of them is stored.
 
 Output words
 ------------

@@ -318,13 +318,13 @@ Software sets MASK_ADDR first and then reads or writes MASK_DATA:
    * - 3:0
      - Mask word
 
-With bit 6 clear, a MASK_DATA write goes to the shadow bank of the
-addressed source, whatever MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from the bank that
-bit 7 selects, so software can read both the active and the shadow masks.
-For example, to mask pixel 37 of double column 5 in the next epoch while
-the current index is 0, software writes 0x0502 to MASK_ADDR, writes 0x0020
-to MASK_DATA, and can check the result by reading MASK_DATA (bit 7 of
-MASK_ADDR set, since the shadow is bank 1).
+With bit 6 clear, a MASK_DATA write goes to the shadow bank of the addressed
+source, whatever MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from
+the bank that bit 7 selects, so software can read both the active and the
+shadow masks. For example, to mask pixel 37 of double column 5 in the next
+epoch while the current index is 0, software writes 0x0502 to MASK_ADDR,
+writes 0x0020 to MASK_DATA, and can check the result by reading MASK_DATA (bit
+7 of MASK_ADDR set, since the shadow is bank 1).
 
 A release copies the active configuration bank into the shadow, and every
 source copies its active mask bank into its shadow mask bank in the same
@@ -628,11 +628,12 @@ placed in the validation table, ``t`` for a strip pulse, its pin tick, and
        or late (global counter 3)
      - ``a >= r``: no-epoch discard (global counter 5)
 
-Nothing else depends on the release. Reads of 0x18 to 0x1F, STATUS bits 0,
-1 and 15:8, writes to the global registers and whether a strip pulse is taken
-follow the current epoch only, and hot reads and clears depend on no epoch. The last slice of an old triggerless epoch
-holds the old horizon until it is placed and its nonempty bits are back, so
-every slice is placed before the release.
+Nothing else depends on the release. Reads of 0x18 to 0x1F, STATUS bits 0, 1
+and 15:8, writes to the global registers and whether a strip pulse is taken
+follow the current epoch only, and hot reads and clears depend on no epoch.
+The last slice of an old triggerless epoch holds the old horizon until it is
+placed and its nonempty bits are back, so every slice is placed before the
+release.
 
 **The release gap.** The release tick is fixed at the ports only when the
 ``D_fe`` wait or the bound is the last condition to hold, and every cut
@@ -674,10 +675,10 @@ The ports show the two outcomes as follows.
   3 clear. After a refusal it shows both bits set up to ``r - 2``, bit 2
   set and bit 3 clear in ``r - 1`` and ``r``, and both bits clear from
   ``r + 1``.
-- Write to 0x10 to 0x17 or to a configured mask: a refused write is counted in global
-  counter 11 from cycle ``n + 6`` and changes nothing, so a readback after
-  the gap returns the active bank's value that the release copied there. A
-  write that is carried out reads back as written (SLICE_LEN clamped).
+- Write to 0x10 to 0x17 or to a configured mask: a refused write is counted in
+  global counter 11 from cycle ``n + 6`` and changes nothing, so a readback
+  after the gap returns the active bank's value that the release copied there.
+  A write that is carried out reads back as written (SLICE_LEN clamped).
   Counter 11 tells the two apart, and so does the readback whenever the
   written value differs from the active one.
 - Read of 0x10 to 0x17, or MASK_DATA readback of the old index: the reply
@@ -790,10 +791,10 @@ not reach the snapshot, so HI returns the high bits of the value before the
 clear.
 
 **Mask write and hit lookup.** A configured-mask write lands in the shadow
-bank, and such writes are refused while the lock is set. The shadow bank is therefore never
-the bank of a live epoch when a write reaches it, and no hit is judged by a
-mask that is being written. A readback after a write returns the written
-word.
+bank, and such writes are refused while the lock is set. The shadow bank is
+therefore never the bank of a live epoch when a write reaches it, and no hit
+is judged by a mask that is being written. A readback after a write returns
+the written word.
 
 **Write and read of one register.** Every command is its own frame, so a
 write and a read never reach the configuration unit in the same cycle. A
@@ -813,12 +814,12 @@ frames, so they never reach the reconfiguration unit in the same cycle.
 When the first one is accepted, the other is refused while the lock is set
 and counted in global counter 10.
 
-**Read and a full response queue.** A read is dropped only in cycle
-``n + 3``, when its word finds the queue full and the framer takes no word
-from it in that cycle. Until then it does all that a read does, so a dropped
-MON_DATA_LO read still takes its snapshot and a dropped MASK_DATA read still
-goes out on the mask bus, unless it is a hot read of a strip group. Reads that follow are answered normally once the
-queue has room.
+**Read and a full response queue.** A read is dropped only in cycle ``n + 3``,
+when its word finds the queue full and the framer takes no word from it in
+that cycle. Until then it does all that a read does, so a dropped MON_DATA_LO
+read still takes its snapshot and a dropped MASK_DATA read still goes out on
+the mask bus, unless it is a hot read of a strip group. Reads that follow are
+answered normally once the queue has room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
@@ -834,11 +835,12 @@ accepted in ``n`` or later makes hot is not in the reply.
 configuration unit in cycle ``n`` acts on the hits of the cleared pixels as
 follows:
 
-- A hot bit set by a hit accepted up to ``n - 1`` is cleared.
+- The clear removes a hot bit set by a hit accepted up to ``n - 1``, and
+  the count of every hit accepted up to ``n + 1``.
 - A hit accepted in ``n`` or ``n + 1`` is still judged with the hot bit and
-  the count that its pixel had before the clear, and its count is lost. A
-  hot set that it makes stays after the clear, so a clear and an automatic
-  set that meet leave the pixel hot.
+  the count that its pixel had before the clear. A hot set that it makes
+  stays after the clear, so a clear and an automatic set that meet leave
+  the pixel hot.
 - Hits accepted from ``n + 2`` on see the cleared bit and count from zero
   in the current interval.
 
