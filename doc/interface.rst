@@ -350,8 +350,8 @@ The intervals restart in two cases:
 
 - After reset, ``s`` is cycle 0, the first cycle after the synchronized
   release, in which ``time_bus`` first shows tick 0. A hit can already be
-  accepted in that cycle. A reset in mid-interval therefore clears every
-  count and hot bit (see Reset) and starts a new run of intervals there.
+  accepted in that cycle. A reset in mid-interval clears every count and
+  hot bit (see Reset) and starts a new run of intervals there.
 - A write of HOT_LIMIT or HOT_INTERVAL that reaches the configuration unit
   in cycle ``n`` restarts them at ``s = n + 3``, whatever value it writes,
   also the value already held. Hits accepted up to ``n + 2`` count in the
@@ -376,8 +376,8 @@ discard. Counts belong to the pixel and not to an epoch, so hits of both
 live epochs add to one count. A count is 4 bits wide and saturates at 15.
 
 A counted hit that finds HOT_LIMIT or more counted hits of its pixel earlier
-in the same interval, so that the count after it exceeds the limit, makes
-the pixel hot. With HOT_LIMIT at 2 this is the third counted hit of an
+in the same interval (and since the pixel's last hot clear), so that the
+count after it exceeds the limit, makes the pixel hot. With HOT_LIMIT at 2 this is the third counted hit of an
 interval, and with 15 the 16th. That hit is itself stored (or lost to
 overflow), and it is counted once in global counter 16. Every hit of a hot
 pixel accepted after it that passes the no-epoch and configured mask checks
