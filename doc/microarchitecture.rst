@@ -38,22 +38,31 @@ and the readout queue are one design.
      - Acceptance of switches and timestamp resets, toggle, release, shadow lock
    * - ``mel_config``
      - 1
-     - Register file, triplicated configuration, mask bus, read pipeline with
-       the monitor snapshot, response queue
+     - Register file, triplicated configuration, mask bus with the hot-bank
+       decode, read pipeline with the monitor snapshot, response queue
+   * - ``mel_hot_timer``
+     - 1
+     - Rate interval counter in ``mel_config``, restart on a write of
+       HOT_LIMIT or HOT_INTERVAL, registered interval tick
    * - ``mel_monitor``
      - 1
      - Counters, counter select for register reads, service frames
    * - ``mel_dc_buffer``
      - ``NUM_DC``
-     - Column handshake and pixel words around the source modules
+     - Column handshake and pixel words around the source modules and the
+       hot pixels
+   * - ``mel_hot_pixels``
+     - 1 per double column
+     - Pixel counts and hot bits, interval and software clears, hot-bank
+       readback
    * - ``mel_strip_group``
      - ``NUM_SG``
      - Strip handshake, prompt OR, queue of dropped strips and strip words
        around the source modules
    * - ``mel_source_check``
      - 1 per source
-     - Capture, mask lookup, liveness and late checks, extension of ``T``, and
-       the cluster close tick for strips
+     - Capture, mask lookup, liveness, mask, hot and late checks, extension
+       of ``T``, and the cluster close tick for strips
    * - ``mel_source_mask``
      - 1 per source
      - Two mask banks, mask bus write and readback, copy at release
@@ -165,6 +174,13 @@ of the module named.
      - 3 cycles
      - ``mel_source_check``, from the handshake to the core write, or to the
        cluster table for strips
+   * - Pixel counts and hot bits
+     - 256 x 5 bits
+     - ``mel_hot_pixels``, per double column, in flops
+   * - Interval tick
+     - 2 registers
+     - ``mel_hot_timer`` output and ``mel_hot_pixels`` input, the same depth
+       to every column
    * - Broadcast to ``ne``
      - 4 cycles
      - ``NE_LATENCY``, from ``bcast`` at the source port
@@ -577,7 +593,7 @@ fields land in the shadow bank and are refused while the shadow is locked.
 At release the active bank is copied into the released one, and a write in
 the same cycle lands on the copy (see Epoch control).
 
-The whole ``cfg_t`` (204 bits, two banks of 70 bits and 64 global bits)
+The whole ``cfg_t`` (212 bits, two banks of 70 bits and 72 global bits)
 sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
 every copy is reloaded with the vote, or with the write, so a single upset
 lasts one cycle. A bit whose copies disagree is a correction. The
@@ -591,11 +607,172 @@ Mask bus: ``mask_req_t`` is broadcast to every source. A source whose
 ``mask_rsp_o`` two cycles after the request at its port. All other sources
 drive ``mask_rsp_o`` to zero. The top ORs the responses. A mask write in
 cycle ``n`` is seen by hits looked up from cycle ``n + 2``. Mask writes go to
-the shadow bank, and reads to the bank that MASK_ADDR names.
+the shadow bank, and reads to the bank that MASK_ADDR names. With ``hot``
+set the request belongs to ``mel_hot_pixels`` of a double column, and
+``mel_source_mask`` ignores it (see Hot pixels).
 
 Register reads pass three stages into a four-entry response FIFO. A read
 that finds the FIFO full is dropped and counted as a refused access, because
 the stages behind it cannot stall.
+
+Hot pixels
+----------
+
+The rate interval is counted in one place, ``mel_hot_timer`` inside
+``mel_config``, and every double column keeps its own 256 counts and hot
+bits in ``mel_hot_pixels`` next to its input checks. The strip groups have
+neither. The rules are specified in the interface specification (Automatic
+hot-pixel masking).
+
+Interval timer
+~~~~~~~~~~~~~~
+
+The timer is a free-running count of ``HOT_PERIOD_W`` (21) bits, compared
+under the mask ``2^(10 + HOT_INTERVAL) - 1``. The count runs one cycle ahead
+of the cycle within the interval, and the tick that it decides reaches the
+columns two registers later: ``hot_tick_o`` (``hot_tick_t``, with ``clear``
+and ``limit``) at the timer output and ``hot_tick_q`` at the input of every
+``mel_hot_pixels``. So every column sees ``hot_tick_q.clear`` in the
+boundary cycle ``b`` itself, and its counts clear at the end of ``b``. Reset
+loads the count with one, which puts the first boundary at cycle ``P`` for
+the interval that starts in the first cycle after release.
+
+A write of HOT_LIMIT or HOT_INTERVAL in cycle ``n`` raises ``restart_i``,
+which the timer registers. In ``n + 1`` the registered restart loads the
+count with zero and sets ``hot_tick_o.clear`` for ``n + 2``, so the columns
+see the restart clear in ``n + 3``. ``cfg.glb.hot_limit`` changes in ``n + 1`` and reaches
+``hot_tick_o.limit`` in ``n + 2``, so the new limit arrives with the clear.
+We do not restart on a vote correction, since the voted value does not
+change. HOT_INTERVAL is clamped at the write, so the period mask never
+needs more than 21 bits. The write path also changes the period only
+together with a restart, which keeps a boundary from being skipped or
+doubled.
+
+Column pipeline
+~~~~~~~~~~~~~~~
+
+``mel_hot_pixels`` follows the three stages of ``mel_source_check``. With
+``a`` the acceptance cycle of a hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - What happens
+   * - ``a``
+     - Handshake. The pixel index and the limit in force are captured. The
+       column keeps the limit from each clear cycle in ``limit_q``, and a
+       hit accepted in the clear cycle takes the new limit from the tick, so
+       every hit carries the limit of its own interval.
+   * - ``a + 1``
+     - The count and hot bit of the pixel are read through a 256-to-1 mux
+       of 5 bits and registered, together with the configured mask. The
+       hit is marked stale when this cycle is a clear cycle, an interval
+       clear for every pixel or a software clear of its own pixel.
+   * - ``a + 2``
+     - Checks in ``mel_source_check`` (no epoch, configured mask, the hot
+       bit from the read, late). A hit that passes counts when the limit it
+       carries is not zero and the release does not name its epoch in this
+       cycle. The count plus one is compared with the limit, and the count
+       write and the hot set land at the end of the cycle. A stale hit
+       writes no count but still sets the hot bit.
+   * - ``a + 3``
+     - Outcome registers. A passed hit goes to the core write, and the hot
+       discard or hot set goes to the monitor as ``src_evt_t.hot`` or
+       ``src_evt_t.hot_set``, in step with ``masked``.
+
+A column accepts at most one hit every two cycles, so the read of the next
+hit (at ``a + 3`` at the earliest) always comes after the write of the last
+one, and no bypass is needed. The read mux is registered before the
+incrementer and the compare to keep the 333 MHz path short.
+
+Two clears meet the write port. An interval or software clear of a pixel
+wins over a count write in the same cycle, so a write of the old interval
+that lands in the clear cycle is lost. A hit whose read met the clear is
+stale and drops its write one cycle later. Together these make sure that no
+count of an old interval, or from before a software clear, survives the
+clear. A hot set, on the other hand, wins over a software clear of the same
+pixel in the same cycle. A hit that reads in the clear cycle keeps the
+values that it read, so it is judged by the interval and the state before
+the clear, as the specification requires.
+
+``mel_release_squash`` turns a passed hit into a no-epoch discard when the
+release of its epoch arrives in the hit's check cycle. Such a hit must not
+count, so ``mel_hot_pixels`` compares ``release_i`` with the hit's epoch in
+the same cycle and stops both the count and the hot set.
+
+Software access
+~~~~~~~~~~~~~~~
+
+``mel_config`` keeps MASK_ADDR bit 6 as ``mask_hot_q``. A hot access to a
+double column goes out on the mask bus with ``mask_req_t.hot`` set, with the
+same timing as a mask access. ``mel_source_mask`` ignores such a request, and
+``mel_hot_pixels`` captures it in ``n + 2``, the cycle in which a mask write
+would land. A clear takes effect at the end of that cycle, so hits read from
+``n + 3`` on, that is accepted from ``n + 2`` on, see it. A read samples the
+hot word in the same cycle and answers on ``mask_rsp_o`` in ``n + 3``, like a
+mask read, and the double column ORs the two responses. A hot write is never
+refused by the lock.
+
+A hot access to a strip group number never reaches the bus, because the
+strip groups keep no hot bank and their mask logic would take it as a mask
+access. A hot read of a strip group in the build is answered by the read
+pipeline itself with zero, and one of a number above the strip groups in
+the build answers with the invalid flag. A hot access to a double column
+number not in the build goes out on the bus and finds no source, as a mask
+access does.
+
+Assertions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Assertion
+     - Module
+     - Holds that
+   * - ``a_hot_never_stored``
+     - ``mel_dc_buffer``
+     - a hit read as hot never reaches the core write
+   * - ``a_hot_set_stored``
+     - ``mel_dc_buffer``
+     - the hit that sets its pixel hot is written to the core
+   * - ``a_no_stale_count``
+     - ``mel_hot_pixels``
+     - no count write from before a clear of its pixel lands after it
+   * - ``a_clear_wins``
+     - ``mel_hot_pixels``
+     - every count cleared in a cycle is zero in the next
+   * - ``a_count_saturates``
+     - ``mel_hot_pixels``
+     - a count write is the old count plus one, saturated at 15
+   * - ``a_set_wins``
+     - ``mel_hot_pixels``
+     - a hot set is never lost to a software clear in the same cycle
+   * - ``a_limit_zero_off``
+     - ``mel_hot_pixels``
+     - a hit carrying limit 0 never counts
+   * - ``a_clear_when_due``
+     - ``mel_hot_timer``
+     - the clear comes exactly when the interval in force has elapsed or
+       two cycles after a restart request
+   * - ``a_limit_with_clear``
+     - ``mel_hot_timer``
+     - the limit in the tick changes only with a clear
+   * - ``a_hot_tick_same_cycle``
+     - ``mel_top``
+     - every double column sees the tick of the timer one cycle later
+   * - ``a_hot_never_to_strip``
+     - ``mel_config``
+     - no hot request on the mask bus names a strip group
+   * - ``a_hot_never_refused``
+     - ``mel_config``
+     - writes of HOT_LIMIT, HOT_INTERVAL and hot clears are never refused
+   * - ``a_global_index_zero``
+     - ``mel_monitor``
+     - global indices 18 to 31 read zero
 
 Monitor
 -------
@@ -608,14 +785,17 @@ finds room. A strip group therefore
 counts clusters, and a strip that finds the cluster table full is an
 overflow. Every counter is one ``mel_sat_counter``, 24 bits wide, which
 saturates and restarts from the increment of the cycle in which it is
-reported. At each service interval the monitor
+reported. The late, masked, no-epoch, hot and hot-set bits of all sources
+are summed in a registered tree, one partial sum per group of eight sources,
+so counters 3, 4, 5, 16 and 17 take the same two extra cycles. At each
+service interval the monitor
 captures one group of eight sources, or the global counters, clears them in
 the same cycle and sends the frame. The frame layout and the counter
 numbers are specified in the interface specification (Registers, masks and
 monitor).
 
 Monitor selection: ``mon_sel`` bit 9 selects the global counters, with the
-counter index in bits 3:0. Otherwise bits 8:2 hold the source index and bits
+counter index in bits 4:0, and an index from 18 to 31 selects zero. Otherwise bits 8:2 hold the source index and bits
 1:0 the counter (0 accepted, 1 overflow, 2 expired unclaimed, 3 truncated).
 ``mon_value`` follows ``mon_sel`` after two cycles. A MON_DATA_LO read takes
 bits 15:0 of ``mon_value`` in its second read stage and keeps all 24 bits as
