@@ -638,15 +638,14 @@ loads the count with one, which puts the first boundary at cycle ``P`` for
 the interval that starts in the first cycle after release.
 
 A write of HOT_LIMIT or HOT_INTERVAL in cycle ``n`` raises ``restart_i``,
-which the timer registers. In ``n + 1`` the registered restart loads the
-count with zero and sets ``hot_tick_o.clear`` for ``n + 2``, so the columns
-see the restart clear in ``n + 3``. ``cfg.glb.hot_limit`` changes in ``n + 1`` and reaches
-``hot_tick_o.limit`` in ``n + 2``, so the new limit arrives with the clear.
-We do not restart on a vote correction, since the voted value does not
-change. HOT_INTERVAL is clamped at the write, so the period mask never
-needs more than 21 bits. The write path also changes the period only
-together with a restart, which keeps a boundary from being skipped or
-doubled.
+which the timer registers. In ``n + 1`` the registered restart loads the count
+with zero and sets ``hot_tick_o.clear`` for ``n + 2``, so the columns see the
+restart clear in ``n + 3``. ``cfg.glb.hot_limit`` changes in ``n + 1`` and
+reaches ``hot_tick_o.limit`` in ``n + 2``, so the new limit arrives with the
+clear. We do not restart on a vote correction, since the voted value does not
+change. HOT_INTERVAL is clamped at the write, so the period mask never needs
+more than 21 bits. The write path also changes the period only together with a
+restart, which keeps a boundary from being skipped or doubled.
 
 Column pipeline
 ~~~~~~~~~~~~~~~
@@ -795,13 +794,14 @@ numbers are specified in the interface specification (Registers, masks and
 monitor).
 
 Monitor selection: ``mon_sel`` bit 9 selects the global counters, with the
-counter index in bits 4:0, and an index from 18 to 31 selects zero. Otherwise bits 8:2 hold the source index and bits
-1:0 the counter (0 accepted, 1 overflow, 2 expired unclaimed, 3 truncated).
-``mon_value`` follows ``mon_sel`` after two cycles. A MON_DATA_LO read takes
-bits 15:0 of ``mon_value`` in its second read stage and keeps all 24 bits as
-the snapshot. A MON_DATA_HI read returns bits 23:16 of the snapshot, so the
-two halves of a pair always belong together. The snapshot is zero after
-reset and changes only on a MON_DATA_LO read.
+counter index in bits 4:0, and an index from 18 to 31 selects zero. Otherwise
+bits 8:2 hold the source index and bits 1:0 the counter (0 accepted, 1
+overflow, 2 expired unclaimed, 3 truncated). ``mon_value`` follows ``mon_sel``
+after two cycles. A MON_DATA_LO read takes bits 15:0 of ``mon_value`` in its
+second read stage and keeps all 24 bits as the snapshot. A MON_DATA_HI read
+returns bits 23:16 of the snapshot, so the two halves of a pair always belong
+together. The snapshot is zero after reset and changes only on a MON_DATA_LO
+read.
 
 Epoch control
 -------------
