@@ -435,10 +435,11 @@ counts in exactly one of the counters 13 to 15. A REJECT discarded by the
 decoder (CRC error, or payload bits 7:6 set) reaches no slot and counts only
 as the frame error.
 
-MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit
-9 set, bits 4:0 give the global index, and indices 18 to 31 read zero.
-With bit 9 clear, bits 8:2 give the source number as in hit words and bits
-1:0 the per-source counter. An index that names no counter reads zero.
+MON_SEL chooses the counter that MON_DATA_LO and MON_DATA_HI show. With bit 9
+set, bits 4:0 give the global index, bits 8:5 are ignored, and indices 18 to
+31 read zero. With bit 9 clear, bits 8:2 give the source number as in hit
+words and bits 1:0 the per-source counter. An index that names no counter
+reads zero.
 
 A MON_DATA_LO read in cycle ``n`` returns bits 15:0 of the selected counter
 as it stood in cycle ``n``, and it copies all 24 bits of that value into a
