@@ -539,3 +539,93 @@ plan, and they run in CI (the coverage build for the directed tests,
      - The assertion ``a_reject_clear_of_validate`` in every simulation,
        and the ``reject`` proof with the assumption narrowed to those two
        cycles.
+
+Automatic hot-pixel masking
+---------------------------
+
+Automatic hot-pixel masking (HOT_LIMIT, HOT_INTERVAL, the hot bits and
+global counters 16 and 17) changes the double-column buffer's input stage,
+the configuration, the monitor and the register map, so its plan was
+reviewed in the same way before its RTL was written. The reviewer had the
+requirements, the plan and this specification, and no RTL. The tests named
+here are specified in the Test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The strip groups were left unchanged, so a MASK_DATA write with the
+       hot bit set reached strip group 64 as an ordinary mask write. Since a
+       hot clear is not refused by the lock, it masked strips 0 to 15 in the
+       old epoch's live bank between the switch tick and the release.
+     - Lost hits
+     - The configuration unit decodes MASK_ADDR bit 6 itself. It puts no
+       hot access to a strip group number on the mask bus, answers a hot
+       read of a strip group in the build with zero and the invalid flag
+       clear, and ``mel_source_mask`` ignores every request with
+       ``mask_req_t.hot`` set.
+     - ``hot_strip_group_access`` (hot clears and reads to both strip
+       groups with the shadow locked, before and after the switch tick,
+       under strip traffic, with both configured banks read back and
+       counter 4 compared), and the assertions ``a_hot_never_to_strip`` and
+       ``a_hot_strip_no_bus`` in every test.
+   * - H2
+     - With HOT_LIMIT at 1, a hit accepted one cycle before a boundary
+       wrote its count of 1 after the clear. The pixel entered the new
+       interval at 1, and its next hit made it hot at one hit per interval.
+     - Pixel masked for good
+     - A hit counts in the interval of its acceptance cycle. A clear wins
+       over a count write in the same cycle, a hit whose read meets the
+       clear drops its count write and keeps its hot set, and a hit of the
+       new interval reads zero. Every hit carries the limit of its own
+       interval, which reaches the columns with the restart clear.
+     - ``hot_boundary_sweep_1`` and ``hot_boundary_sweep_15`` (one pixel's
+       acceptance moved from four cycles before a boundary to three after
+       it, with a hit in each neighbouring interval, at limits 1 and 15,
+       against the model), ``hot_restart_sweep_1`` and
+       ``hot_restart_sweep_15`` (the same sweep around a restart by a
+       register write), and the assertions ``a_no_stale_count``,
+       ``a_clear_wins``, ``a_clear_when_due`` and ``a_hot_tick_same_cycle``
+       in every test.
+   * - H3
+     - MON_SEL took the global index in four bits, so 0x210 read counter 0
+       and counters 16 and 17 could not be read. A HOT_INTERVAL of 12 could
+       mean no boundary at all, which at limit 15 masks every ordinary
+       pixel within a second.
+     - Unverifiable
+     - The global index is MON_SEL bits 4:0, and 18 to 31 read zero. A
+       HOT_INTERVAL write above 10 stores 10, as SLICE_LEN clamps.
+       HOT_LIMIT at 0 stops the counting and new hot sets, and hot bits
+       already set keep masking until they are cleared.
+     - ``hot_counter_select`` (global indices 0 to 31, with counters 16 and
+       17 nonzero), ``hot_interval_clamp`` (writes of 11 to 15 and
+       larger words, read back and timed by their boundaries) and
+       ``hot_limit_zero`` (HOT_LIMIT 0 with hot pixels present), and the
+       assertions ``a_global_index_zero`` and ``a_limit_zero_off``.
+   * - H4
+     - A hot pixel's old-epoch hit in the release gap is a no-epoch discard
+       when the release came first and a hot discard otherwise, so
+       counters 3 + 4 + 5 differed by one between two legal release ticks.
+     - Checker fails a legal outcome
+     - The fixed sum of the gap's hits is counters 3, 4, 5 and 17, and the
+       gap table's old-epoch-hit row gives masked, hot or late. Neither
+       outcome counts toward the rate.
+     - ``hot_gap_sweep`` and ``hot_gap_sweep_stall`` (a hot pixel's
+       old-epoch hits swept across the gap while lane backpressure moves
+       the release, checked with the four-counter sum).
+   * - H5
+     - The plan gave 3,500 cells per column, which leaves out the readback
+       and the clear and misstates the share of the double-column buffer.
+     - Budget
+     - About 5,000 cells per column, added to the size overrun that is
+       already listed. The read mux is registered before the incrementer,
+       and the tick is registered once in every column.
+     - ``make synth-unit UNIT=mel_dc_buffer`` before and after, with the
+       hierarchy kept at the slow corner. Before the change the buffer has
+       26,161 cells and 3,462 flops.
