@@ -353,9 +353,9 @@ configured masks. For a strip group (source numbers 64 to 71) the
 configuration unit decodes bit 6 itself and puts nothing on the mask bus. A
 hot write to a strip group has no effect, and a hot read of a strip group
 present in the build answers data 0 with the invalid flag clear. A hot access
-to a source number that is not present in this build is carried out as a
-mask access to it, so a read answers with the invalid flag set and a write
-has no effect.
+to a source number that is not present in this build behaves as a mask
+access to it, so a read answers with the invalid flag set and a write has
+no effect.
 
 Monitor counters
 ~~~~~~~~~~~~~~~~
@@ -819,13 +819,13 @@ and counted in global counter 10.
 when its word finds the queue full and the framer takes no word from it in
 that cycle. Until then it does all that a read does, so a dropped MON_DATA_LO
 read still takes its snapshot and a dropped MASK_DATA read still goes out on
-the mask bus, unless it is a hot read of a strip group. Reads that follow are
-answered normally once the queue has room.
+the mask bus, unless it is a hot read of a source number from 64 up. Reads
+that follow are answered normally once the queue has room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
-bus and has no effect. It is not counted as refused. The same holds for a
-hot clear.
+bus and has no effect. It is not counted as refused. A hot clear to such a
+source has no effect either, and it is never refused.
 
 **Hot read and a hot set in flight.** A hot read that reaches the
 configuration unit in cycle ``n`` returns the hot bits set by hits accepted
