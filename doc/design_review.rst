@@ -627,5 +627,9 @@ here are specified in the Test plan.
        already listed. The read mux is registered before the incrementer,
        and the tick is registered once in every column.
      - ``make synth-unit UNIT=mel_dc_buffer`` before and after, with the
-       hierarchy kept at the slow corner. Before the change the buffer has
-       26,161 cells and 3,462 flops.
+       hierarchy kept at the slow corner. The buffer went from 26,161 cells
+       and 3,462 flops to 35,100 cells and 4,823 flops, of which
+       ``u_hot`` has 9,419 cells and 1,360 flops. That is 8,939 cells per
+       column (34 %), well above the 5,000 of the fix, so the 8 + 2 build
+       grows by about 71,500 cells and the full-size build by about
+       572,000.
