@@ -31,7 +31,7 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
 
 .PHONY: release-gap
-release-gap: $(BUILD)/mel_selftest reject
+release-gap: $(BUILD)/mel_selftest reject hot
 	@fail=0; for s in $(GAP_SCENARIOS); do \
 	  python3 ../tb/mel_stim.py $$s 1 > $(BUILD)/$$s.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 && \
@@ -91,3 +91,27 @@ $(BUILD):
 
 clean:
 	rm -f $(BUILD)/mel_selftest $(BUILD)/mel_gen $(BUILD)/*.stim
+
+# Hot pixels. Every scenario must pass with and without a 5,000-tick lane
+# lag, hot_gap also with its open gap hits reported as no-epoch discards,
+# and every hot corruption must fail for its own reason: a hot-bank reply
+# with one bit flipped, a hit of a hot pixel in an event, counter 16 or 17
+# off by one in the global frame, the global frame cut to 9 data words, and
+# a gap hit counted both as a hot and as a no-epoch discard. make
+# checker-test reaches these through release-gap.
+HOT_SCENARIOS = hot hot_gap hot_gap_read
+HOT_CORRUPTIONS = hot_read hot_hit hot_sets hot_discards global_short
+
+.PHONY: hot
+hot: $(BUILD)/mel_selftest
+	@fail=0; for s in $(HOT_SCENARIOS); do \
+	  for timing in "" "--lag 5000"; do \
+	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
+	  done; \
+	done; \
+	$(BUILD)/mel_selftest scenario:hot_gap --lag 5000 --released-hits || fail=1; \
+	for c in $(HOT_CORRUPTIONS); do \
+	  $(BUILD)/mel_selftest scenario:hot --corrupt $$c || fail=1; \
+	done; \
+	$(BUILD)/mel_selftest scenario:hot_gap --lag 5000 --corrupt gap_twice || fail=1; \
+	exit $$fail

@@ -83,6 +83,13 @@ static struct {
   /* Tag of the rejected run word received last, until the next record */
   int after_rejected;
   long long rejects_at_snapshot;
+
+  /* Discards of counters 3, 4, 5 and 17 at the snapshot, whose sum a release gap leaves fixed */
+  long long discards_at_snapshot;
+
+  /* Sums of the service frames received, for the counters that a frame has reported */
+  long long frame_sum[NUM_COUNTERS];
+  int frame_seen[NUM_COUNTERS];
 } c = {.exact = 1, .last_event_item = -1, .after_rejected = -1};
 
 static int fail(const char *fmt, ...) {
@@ -126,6 +133,9 @@ void mel_check_on_reset(void) {
   c.num_placed = 0;
   c.after_rejected = -1;
   c.rejects_at_snapshot = 0;
+  c.discards_at_snapshot = 0;
+  memset(c.frame_sum, 0, sizeof(c.frame_sum));
+  memset(c.frame_seen, 0, sizeof(c.frame_seen));
 }
 
 int mel_check_last_event_item(void) { return c.last_event_item; }
@@ -225,14 +235,14 @@ static int claimed_mode(int kind, const mel_epoch *e) {
  * so this tells a hit of a released epoch from one of a later epoch that
  * took its index. The tick of V is v_abs.
  */
+static int64_t stamped_tick(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
+  if (kind == KIND_SLICE) return v_abs + ((t - v) & 0xFFFF);
+  int ve = (int)((v + he->base - e->base) & 0xFFFF);
+  return v_abs - e->cfg.latency - ((ve - e->cfg.latency - t) & 0xFFFF);
+}
+
 static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
-  int64_t stamped;
-  if (kind == KIND_SLICE) {
-    stamped = v_abs + ((t - v) & 0xFFFF);
-  } else {
-    int ve = (int)((v + he->base - e->base) & 0xFFFF);
-    stamped = v_abs - e->cfg.latency - ((ve - e->cfg.latency - t) & 0xFFFF);
-  }
+  int64_t stamped = stamped_tick(kind, he, e, v, t, v_abs);
   return stamped >= e->first_tick && stamped < e->end_tick;
 }
 
@@ -246,19 +256,42 @@ static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int
  * header's own epoch need not be claimed, for example when a VALIDATE
  * arrives in an off epoch while the validated one before it is still live.
  */
-static int in_window(uint64_t head, uint64_t hit, int64_t v_abs) {
+static const mel_epoch *hit_epoch(uint64_t head, uint64_t hit, int64_t v_abs) {
   int kind = field(head, 43, 42);
   const mel_epoch *he = mel_model_epoch_by_num(field(head, 39, 32));
-  if (!he || kind > KIND_SLICE) return 0;
+  if (!he || kind > KIND_SLICE) return NULL;
   int type = field(hit, 47, 44);
   int idx = type == 2 ? field(hit, 28, 28) : field(hit, 26, 26);
   int t = field(hit, 15, 0);
   int v = field(head, 15, 0);
-  if (he->idx == idx) return in_epoch_claim(kind, he, he, v, t, v_abs);
+  if (he->idx == idx) return in_epoch_claim(kind, he, he, v, t, v_abs) ? he : NULL;
   const mel_epoch *before = epoch_prev(he);
-  if (before && before->idx == idx && in_epoch_claim(kind, he, before, v, t, v_abs)) return 1;
+  if (before && before->idx == idx && in_epoch_claim(kind, he, before, v, t, v_abs)) return before;
   const mel_epoch *after = he + 1 < mel_exp.epochs + mel_exp.num_epochs ? he + 1 : NULL;
-  return kind == KIND_SELF && after && after->idx == idx && in_epoch_claim(kind, he, after, v, t, v_abs);
+  if (kind == KIND_SELF && after && after->idx == idx && in_epoch_claim(kind, he, after, v, t, v_abs)) return after;
+  return NULL;
+}
+
+static int in_window(uint64_t head, uint64_t hit, int64_t v_abs) { return hit_epoch(head, hit, v_abs) != NULL; }
+
+int64_t mel_check_hit_stamp(uint64_t head, uint64_t hit, int64_t v_abs, int *dfe) {
+  const mel_epoch *e = hit_epoch(head, hit, v_abs);
+  if (!e) return -1;
+  if (dfe) *dfe = e->cfg.dfe;
+  return stamped_tick(field(head, 43, 42), mel_model_epoch_by_num(field(head, 39, 32)), e, field(head, 15, 0),
+                      field(hit, 15, 0), v_abs);
+}
+
+/*
+ * A pixel hit is accepted from its stamp tick to D_fe after it. When the
+ * model has the pixel hot over that whole stretch, no acceptance could
+ * have stored it, whatever the model's own event holds.
+ */
+static int hot_pixel_hit(uint64_t head, uint64_t hit, int64_t v_abs, int64_t *stamped) {
+  int dfe = 0;
+  if (field(hit, 47, 44) != 2) return 0;
+  *stamped = mel_check_hit_stamp(head, hit, v_abs, &dfe);
+  return *stamped >= 0 && mel_model_hot_covers(field(hit, 43, 37), field(hit, 36, 29), *stamped, *stamped + dfe);
 }
 
 
@@ -352,9 +385,13 @@ static int check_event(void) {
     }
     if ((type == 2 && src >= 64) || (type == 3 && src < 64))
       return fail("event %d: hit word type %d from source %d", number, type, src);
+    int64_t stamped = -1;
     if (!in_window(head, w, v_abs)) {
       c.stat[MEL_STAT_WRONG_EPOCH]++;
       bad = fail("event %d: hit %012llx outside its window", number, (unsigned long long)w);
+    } else if (hot_pixel_hit(head, w, v_abs, &stamped)) {
+      bad = fail("event %d: hit %012llx of a hot pixel, stamped in tick %lld after the pixel's set", number,
+                 (unsigned long long)w, (long long)stamped);
     }
     for (int j = 1; j < i; j++)
       if (field(c.event[j], 47, 44) != 4 && hit_key(c.event[j]) == hit_key(w))
@@ -679,11 +716,35 @@ static int svc_sources(int group, int words) {
   return -1;
 }
 
+static long long svc_counter(int k) {
+  long long value = 0;
+  for (int bit = 0; bit < 24; bit++) {
+    int at = 24 * k + bit;
+    value |= (long long)((c.svc_bits[at / 44] >> (at % 44)) & 1) << bit;
+  }
+  return value;
+}
+
 static int svc_close(void) {
   int counters = c.svc_group == 15 ? NUM_GLOBAL : 4 * c.svc_sources;
   for (int bit = counters * 24; bit < c.svc_total * 44; bit++)
     if ((c.svc_bits[bit / 44] >> (bit % 44)) & 1) return fail("service frame %d: stream bit %d past the counters", c.svc_seq - 1, bit);
+  for (int k = 0; k < counters; k++) {
+    int index = GLOBAL_BASE + k;
+    if (c.svc_group != 15) {
+      int src = mel_model_source_at(8 * c.svc_group + k / 4);
+      if (src < 0) continue;
+      index = 4 * src + k % 4;
+    }
+    c.frame_sum[index] += svc_counter(k);
+    c.frame_seen[index] = 1;
+  }
   return 0;
+}
+
+void mel_check_frame_counters(void) {
+  for (int i = 0; i < NUM_COUNTERS; i++)
+    if (c.frame_seen[i]) c.counter_sum[i] = c.frame_sum[i];
 }
 
 static int check_svc_head(uint64_t w) {
@@ -816,9 +877,14 @@ static long long model_counter(int index) {
   return value;
 }
 
+/* Counters between which a release gap moves an old-epoch hit */
+static const int discard_counters[4] = {3, 4, 5, MEL_HOT_DISCARDS};
+
 void mel_check_counter_snapshot(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) c.counter_low[i] = model_counter(i) - mel_model_counter_behind(i);
   c.rejects_at_snapshot = mel_exp.num_rejects;
+  c.discards_at_snapshot = 0;
+  for (int k = 0; k < 4; k++) c.discards_at_snapshot += model_counter(GLOBAL_BASE + discard_counters[k]);
   c.snapshot_taken = 1;
 }
 
@@ -913,6 +979,18 @@ int mel_check_counters(int final_check) {
   if (final_check && !c.snapshot_taken) return fail("counter check at the end without a snapshot");
   long long unanswered = unanswered_drops(final_check);
   for (int src = 0; src < MEL_NUM_SRC; src++) bad |= check_source(src, final_check);
+
+  /* An old-epoch hit of a release gap counts once in one of the discard counters, whatever the release tick */
+  long long discards = 0;
+  long long discards_high = 0;
+  for (int k = 0; k < 4; k++) {
+    discards += c.counter_sum[GLOBAL_BASE + discard_counters[k]];
+    discards_high += model_counter(GLOBAL_BASE + discard_counters[k]);
+  }
+  long long discards_low = final_check ? c.discards_at_snapshot : 0;
+  if (discards < discards_low || discards > discards_high)
+    bad |= fail("global counters 3, 4, 5 and 17 report %lld discards in service frames, model counts %lld to %lld",
+                discards, discards_low, discards_high);
   for (int k = 0; k < NUM_GLOBAL; k++) {
     int index = GLOBAL_BASE + k;
     if (index == TMR_COUNTER) continue;

@@ -24,6 +24,14 @@
 #define HORIZON_COMP 1023
 #define RELEASE_LAG 8
 #define STALE_TICKS 70000
+#define HOT_LIMIT_MASK 0xF
+#define HOT_INTERVAL_BASE 10
+#define HOT_INTERVAL_MAX 10
+#define HOT_COUNT_MAX 15
+#define HOT_CLEAR_DELAY 2
+#define HOT_RESTART_DELAY 3
+#define HOT_RUNS 8
+#define MASK_ADDR_HOT 0x40
 
 mel_expect mel_exp;
 
@@ -93,7 +101,7 @@ typedef struct {
   int64_t line_tick;
 } mel_action;
 
-enum { ACT_CMD, ACT_WRITE_APPLY, ACT_LOCK, ACT_UNLOCK, ACT_VALREQ, ACT_TOGGLE, ACT_REJECT };
+enum { ACT_CMD, ACT_WRITE_APPLY, ACT_LOCK, ACT_UNLOCK, ACT_VALREQ, ACT_TOGGLE, ACT_REJECT, ACT_HOT_CLEAR };
 enum { CMD_VALIDATE, CMD_TS_RESET, CMD_SWITCH, CMD_WRITE, CMD_READ };
 
 static struct {
@@ -180,6 +188,34 @@ static struct {
   int64_t bits_from;
   int num_bits;
   int cap_bits;
+
+  /*
+   * Hot pixels. An interval run starts in tick start, with boundaries every
+   * period ticks from there, and judges its hits against its limit. A count
+   * belongs to the interval that starts in tick key.
+   */
+  int hot_limit;
+  int hot_interval;
+  struct {
+    int64_t start;
+    int64_t period;
+    int limit;
+  } hot_runs[HOT_RUNS];
+  int num_hot_runs;
+  uint8_t hot_count[MEL_NUM_DC_MAX][256];
+  int64_t hot_key[MEL_NUM_DC_MAX][256];
+  uint8_t hot[MEL_NUM_DC_MAX][256];
+  int64_t hot_since[MEL_NUM_DC_MAX][256];
+
+  /* Every stretch of acceptance ticks in which a pixel was hot, from the tick after its set */
+  struct {
+    int src;
+    int addr;
+    int64_t first;
+    int64_t end;
+  } *hot_spans;
+  int num_hot_spans;
+  int cap_hot_spans;
 
   /* export cursor for mel_model_next_word */
   int export_item;
@@ -328,6 +364,7 @@ static void free_state(void) {
   free(m.actions);
   free(m.hits);
   free(m.bits);
+  free(m.hot_spans);
 }
 
 static const mel_bank bank_default = {4095, 332, MODE_VALIDATED, 0, 320, 512, 4200, 64};
@@ -346,6 +383,8 @@ void mel_model_reset(int num_dc, int num_sg) {
   m.epoch_of_idx[1] = -1;
   new_epoch(0, 0, 0, 0);
   m.holdoff_until = -1;
+  m.hot_runs[0].period = 1 << HOT_INTERVAL_BASE;
+  m.num_hot_runs = 1;
   mel_check_on_reset();
 }
 
@@ -358,9 +397,7 @@ static int64_t local_tick(long long tick) {
 }
 
 /* Registers */
-static int reg_mapped(int addr) {
-  return addr <= 0x06 || (addr >= 0x08 && addr <= 0x0C) || (addr >= 0x10 && addr <= 0x1F);
-}
+static int reg_mapped(int addr) { return addr <= 0x0D || (addr >= 0x10 && addr <= 0x1F); }
 
 static int bank_field(const mel_bank *b, int field) {
   switch (field) {
@@ -400,8 +437,9 @@ static long long reject_counted(int counter, int64_t n, int *open);
 
 static long long counter_value(int sel) {
   if (sel & 0x200) {
-    int idx = sel & 0xF;
-    if (idx >= 13) return reject_counted(idx, mel_exp.now, NULL);
+    int idx = sel & 0x1F;
+    if (idx >= MEL_NUM_GLOBAL) return 0;
+    if (idx >= 13 && idx <= 15) return reject_counted(idx, mel_exp.now, NULL);
     return mel_exp.global_count[idx];
   }
   int src = (sel >> 2) & 0x7F;
@@ -447,6 +485,8 @@ static int gap_pending_writes(void) {
   return pending;
 }
 
+static int gap_discard_index(int index) { return index == 3 || index == 4 || index == 5 || index == MEL_HOT_DISCARDS; }
+
 /* Data of a read in tick n if the block released the old epoch in tick r */
 static int gap_reply(int64_t n, int addr, int64_t r, int data, const mel_epoch_view *next) {
   int holding = !gap.copied;
@@ -459,16 +499,24 @@ static int gap_reply(int64_t n, int addr, int64_t r, int data, const mel_epoch_v
   }
   if (addr == 0x0B) {
     if (!(m.mon_sel & 0x200)) return data;
-    int index = m.mon_sel & 0xF;
+    int index = m.mon_sel & 0x1F;
     long long value = counter_value(m.mon_sel);
     if (index == 10 && m.undecided.active && m.undecided.outcome == OUTCOME_UNSEEN &&
         m.undecided.request + 3 <= n && r >= m.undecided.request)
       value++;
     for (int i = 0; index == 11 && i < gap.num_writes; i++)
       if (gap.writes[i].state == WRITE_PENDING && gap.writes[i].n + 6 <= n && r >= gap.writes[i].n) value++;
+
+    /* A gap hit accepted in or after the release is a no-epoch discard */
+    for (int i = 0; gap_discard_index(index) && i < gap.num_hits; i++) {
+      if (r > gap.hits[i].tick) continue;
+      if (index == 5) value++;
+      if (index == gap.hits[i].counter) value--;
+    }
     return (int)(value & 0xFFFF);
   }
   int mask_read = addr == 0x09;
+  if (mask_read && (m.mask_addr & MASK_ADDR_HOT)) return data;
   if (mask_read && ((m.mask_addr >> 7) & 1) != shadow) return data;
   if (!mask_read && (addr < 0x10 || addr > 0x17 || (!next->idx) != shadow)) return data;
   if (holding && r >= n + 1) return data;
@@ -497,15 +545,19 @@ static int gap_reply(int64_t n, int addr, int64_t r, int data, const mel_epoch_v
  * from lo that gives the same word. The checker takes the one that arrives
  * and narrows the gap to its run.
  */
+#define GAP_HIT_CUTS 64
+
 static void gap_replies(mel_item *it, int64_t n, int addr, int data, const mel_epoch_view *next, uint64_t head) {
-  if (!gap.open || (gap.copied ? !gap_pending_writes() : !epoch_at(gap.old)->live)) return;
-  int64_t cuts[8 + GAP_WRITES];
+  int discards = addr == 0x0B && (m.mon_sel & 0x200) && gap_discard_index(m.mon_sel & 0x1F) && gap.num_hits;
+  if (!gap.open || (gap.copied ? !gap_pending_writes() && !discards : !epoch_at(gap.old)->live)) return;
+  int64_t cuts[8 + GAP_WRITES + GAP_HIT_CUTS];
   int num_cuts = 0;
   cuts[num_cuts++] = gap.lo;
   int64_t points[5] = {n, n + 1, n + 2, m.undecided.active ? m.undecided.request : -1, -1};
   for (int i = 0; i < 4; i++) cuts[num_cuts++] = points[i];
   for (int i = 0; i < gap.num_writes; i++)
     if (gap.writes[i].state == WRITE_PENDING) cuts[num_cuts++] = gap.writes[i].n;
+  for (int i = 0; discards && i < gap.num_hits && i < GAP_HIT_CUTS; i++) cuts[num_cuts++] = gap.hits[i].tick + 1;
   for (int i = 1; i < num_cuts; i++)
     for (int j = i; j > 0 && cuts[j] < cuts[j - 1]; j--) {
       int64_t t = cuts[j];
@@ -527,6 +579,8 @@ static void gap_replies(mel_item *it, int64_t n, int addr, int data, const mel_e
   if (it->num_replies > 1) it->reg_word = it->reply_word[0];
 }
 
+static int hot_read(int src, int word);
+
 static void reg_read(int64_t n, int addr, int64_t line_tick) {
   int data = 0;
   int invalid = 0;
@@ -547,6 +601,8 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     data = m.svc_max_defer;
   } else if (addr == 0x06) {
     data = m.l2_hold;
+  } else if (addr == 0x07) {
+    data = m.hot_limit;
   } else if (addr == 0x08) {
     data = m.mask_addr;
   } else if (addr == 0x09) {
@@ -554,6 +610,8 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     int word = m.mask_addr & 0xF;
     if (!src_present(src))
       invalid = 1;
+    else if (m.mask_addr & MASK_ADDR_HOT)
+      data = src < 64 ? hot_read(src, word) : 0;
     else if (src < 64 || word < 2)
       data = m.mask[(m.mask_addr >> 7) & 1][src][word];
   } else if (addr == 0x0A) {
@@ -563,13 +621,16 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     data = (int)(m.mon_snapshot & 0xFFFF);
   } else if (addr == 0x0C) {
     data = (int)((m.mon_snapshot >> 16) & 0xFF);
+  } else if (addr == 0x0D) {
+    data = m.hot_interval;
   } else if (addr >= 0x10 && addr <= 0x17) {
     data = bank_field(&m.bank[!next.idx], addr - 0x10);
   } else {
     data = bank_field(&m.bank[next.idx], addr - 0x18);
   }
   int span = 0;
-  if (addr == 0x0B && (m.mon_sel & 0x200) && (m.mon_sel & 0xF) >= 13) reject_counted(m.mon_sel & 0xF, n, &span);
+  int index = m.mon_sel & 0x1F;
+  if (addr == 0x0B && (m.mon_sel & 0x200) && index >= 13 && index <= 15) reject_counted(index, n, &span);
   mel_item *it = new_item(ITEM_REG);
   uint64_t head = (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16);
   it->reg_word = head | (uint64_t)(invalid ? 0 : data);
@@ -580,10 +641,20 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   if (!invalid) gap_replies(it, n, addr, data, &next, head);
 }
 
+static void hot_restart(int64_t n, int addr, int data);
+static void hot_clear_request(int64_t n, int src, int word, int bits);
+
 static void reg_write(int64_t n, int addr, int data) {
+  int src = (m.mask_addr >> 8) & 0x7F;
+
+  /* The hot bank of a present source is decoded apart from the masks and never refused */
+  if (addr == 0x09 && (m.mask_addr & MASK_ADDR_HOT) && src_present(src)) {
+    if (src < 64) hot_clear_request(n, src, m.mask_addr & 0xF, data & 0xFFFF);
+    return;
+  }
+  if (addr == 0x07 || addr == 0x0D) hot_restart(n, addr, data);
   int epoch_field = (addr >= 0x10 && addr <= 0x17) || addr == 0x09;
-  int writable = addr == 0x02 || addr == 0x03 || addr == 0x04 || addr == 0x05 || addr == 0x06 || addr == 0x08 ||
-                 addr == 0x09 || addr == 0x0A || (addr >= 0x10 && addr <= 0x17);
+  int writable = (addr >= 0x02 && addr <= 0x0A) || addr == 0x0D || (addr >= 0x10 && addr <= 0x17);
   if (writable && epoch_field && m.lock && gap_applies(m.epoch_of_idx[!m.cur_idx]) && gap_held(n) < 0) {
     gap_write(n, addr, data, WRITE_PENDING);
     return;
@@ -603,7 +674,9 @@ static void reg_write_apply(int addr, int data) {
     case 0x04: m.svc_interval = data & 0xFFFF; break;
     case 0x05: m.svc_max_defer = data & 0xFFFF; break;
     case 0x06: m.l2_hold = data & L2_HOLD_MASK; break;
-    case 0x08: m.mask_addr = data & 0x7F8F; break;
+    case 0x07: m.hot_limit = data & HOT_LIMIT_MASK; break;
+    case 0x0D: m.hot_interval = (data & 0xFFFF) > HOT_INTERVAL_MAX ? HOT_INTERVAL_MAX : data & 0xFFFF; break;
+    case 0x08: m.mask_addr = data & 0x7FCF; break;
     case 0x0A: m.mon_sel = data & 0x3FF; break;
     case 0x09: {
       int src = (m.mask_addr >> 8) & 0x7F;
@@ -826,7 +899,7 @@ long long mel_model_counter_behind(int index) {
   int global = index - 4 * MEL_NUM_SRC;
   long long count = 0;
   if (index >= 0 && index < 4 * MEL_NUM_SRC && index % 4 == 3) return mel_exp.open_truncated[index / 4];
-  if (global == 3 || global == 4)
+  if (global == 3 || global == 4 || global == MEL_HOT_DISCARDS)
     for (int i = 0; i < gap.num_hits; i++) count += gap.hits[i].counter == global;
   if (global == 0)
     for (int i = 0; i < mel_exp.num_items; i++)
@@ -1097,6 +1170,135 @@ static void strip_arrive(int group, int strip, int id, int64_t tx, int tot, int6
   }
 }
 
+/* Hot pixels */
+static int hot_run_at(int64_t tick) {
+  int run = m.num_hot_runs - 1;
+  while (run > 0 && m.hot_runs[run].start > tick) run--;
+  return run;
+}
+
+/* A clear of the pixel that has reached the unit but not yet landed */
+static int hot_clear_pending(int src, int addr, int64_t *request) {
+  for (int i = 0; i < m.num_actions; i++) {
+    const mel_action *act = &m.actions[i];
+    if (act->what != ACT_HOT_CLEAR || act->a != src || act->b != addr >> 4 || !((act->c >> (addr & 15)) & 1)) continue;
+    if (request) *request = act->line_tick;
+    return 1;
+  }
+  return 0;
+}
+
+static void hot_span_open(int src, int addr, int64_t first) {
+  m.hot_spans = grow(m.hot_spans, &m.cap_hot_spans, m.num_hot_spans + 1, sizeof(*m.hot_spans));
+  m.hot_spans[m.num_hot_spans].src = src;
+  m.hot_spans[m.num_hot_spans].addr = addr;
+  m.hot_spans[m.num_hot_spans].first = first;
+  m.hot_spans[m.num_hot_spans].end = NEVER;
+  m.num_hot_spans++;
+}
+
+static void hot_span_close(int src, int addr, int64_t end) {
+  for (int i = m.num_hot_spans - 1; i >= 0; i--)
+    if (m.hot_spans[i].src == src && m.hot_spans[i].addr == addr && m.hot_spans[i].end == NEVER) {
+      m.hot_spans[i].end = end;
+      return;
+    }
+}
+
+/*
+ * A hit that passed every check counts in the interval of its acceptance
+ * tick. A clear that reached the unit in n takes the count updates of hits
+ * accepted in n and n + 1, but a set they make stays.
+ */
+static void hot_count(int64_t tick, int src, int addr) {
+  int run = hot_run_at(tick);
+  int limit = m.hot_runs[run].limit;
+  if (!limit) return;
+  int64_t start = m.hot_runs[run].start;
+  int64_t period = m.hot_runs[run].period;
+  int64_t key = start + (tick - start) / period * period;
+  int before = m.hot_key[src][addr] == key ? m.hot_count[src][addr] : 0;
+  if (before + 1 > limit && !m.hot[src][addr]) {
+    m.hot[src][addr] = 1;
+    m.hot_since[src][addr] = tick;
+    mel_exp.global_count[MEL_HOT_SETS]++;
+    hot_span_open(src, addr, tick + 1);
+  }
+  if (hot_clear_pending(src, addr, NULL)) return;
+  m.hot_count[src][addr] = (uint8_t)(before + 1 > HOT_COUNT_MAX ? HOT_COUNT_MAX : before + 1);
+  m.hot_key[src][addr] = key;
+}
+
+/* Every write of HOT_LIMIT or HOT_INTERVAL starts a new run in n + 3 with the values it leaves */
+static void hot_restart(int64_t n, int addr, int data) {
+  int limit = addr == 0x07 ? data & HOT_LIMIT_MASK : m.hot_limit;
+  int interval = m.hot_interval;
+  if (addr == 0x0D) interval = (data & 0xFFFF) > HOT_INTERVAL_MAX ? HOT_INTERVAL_MAX : data & 0xFFFF;
+  if (m.num_hot_runs == HOT_RUNS) {
+    memmove(&m.hot_runs[0], &m.hot_runs[1], sizeof(m.hot_runs[0]) * (HOT_RUNS - 1));
+    m.num_hot_runs--;
+  }
+  m.hot_runs[m.num_hot_runs].start = n + HOT_RESTART_DELAY;
+  m.hot_runs[m.num_hot_runs].period = (int64_t)1 << (HOT_INTERVAL_BASE + interval);
+  m.hot_runs[m.num_hot_runs].limit = limit;
+  m.num_hot_runs++;
+}
+
+static void hot_clear_request(int64_t n, int src, int word, int bits) {
+  if (bits) schedule(n + HOT_CLEAR_DELAY, ACT_HOT_CLEAR, src, word, bits, n);
+}
+
+/* The clear lands before the hits of n + 2, and a set by a hit of n or later survives it */
+static void hot_clear_apply(const mel_action *act) {
+  for (int b = 0; b < 16; b++) {
+    if (!((act->c >> b) & 1)) continue;
+    int addr = 16 * act->b + b;
+    m.hot_count[act->a][addr] = 0;
+    if (m.hot[act->a][addr] && m.hot_since[act->a][addr] < act->line_tick) {
+      m.hot[act->a][addr] = 0;
+      hot_span_close(act->a, addr, act->tick);
+    }
+  }
+}
+
+/* A read sees every set of hits accepted before it and every clear of an earlier command */
+static int hot_read(int src, int word) {
+  int bits = 0;
+  for (int b = 0; b < 16; b++) {
+    int addr = 16 * word + b;
+    int64_t request = 0;
+    if (!m.hot[src][addr]) continue;
+    if (hot_clear_pending(src, addr, &request) && m.hot_since[src][addr] < request) continue;
+    bits |= 1 << b;
+  }
+  return bits;
+}
+
+int mel_model_hot_word(int src, int word) {
+  if (src < 0 || src >= MEL_NUM_DC_MAX || !src_present(src) || word < 0 || word > 15) return 0;
+  int bits = 0;
+  for (int b = 0; b < 16; b++) bits |= m.hot[src][16 * word + b] << b;
+  return bits;
+}
+
+int64_t mel_model_hot_since(int src, int addr) {
+  if (src < 0 || src >= MEL_NUM_DC_MAX || addr < 0 || addr > 255 || !m.hot[src][addr]) return -1;
+  return m.hot_since[src][addr];
+}
+
+int mel_model_hot_covers(int src, int addr, int64_t first, int64_t last) {
+  for (int i = 0; i < m.num_hot_spans; i++)
+    if (m.hot_spans[i].src == src && m.hot_spans[i].addr == addr && m.hot_spans[i].first <= first &&
+        last < m.hot_spans[i].end)
+      return 1;
+  return 0;
+}
+
+int mel_model_source_at(int position) {
+  if (position < 0 || position >= m.num_dc + m.num_sg) return -1;
+  return position < m.num_dc ? position : 64 + position - m.num_dc;
+}
+
 static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, int tot) {
   if (src < 0 || src >= MEL_NUM_SRC || !src_present(src)) return;
   int id = m.epoch_of_idx[epoch_idx & 1];
@@ -1108,7 +1310,9 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
   mel_epoch *e = epoch_at(id);
   int bit = src < 64 ? addr & 0xFF : addr & 0x1F;
   int age = (ts_of(id, tick) - t) & TS_MASK;
-  int refused = (e->mask[src][bit >> 4] >> (bit & 15)) & 1 ? 4 : age > e->cfg.dfe ? 3 : 0;
+  int masked = (e->mask[src][bit >> 4] >> (bit & 15)) & 1;
+  int hot = src < 64 && m.hot[src][bit];
+  int refused = masked ? 4 : hot ? MEL_HOT_DISCARDS : age > e->cfg.dfe ? 3 : 0;
   if (refused) {
     mel_exp.global_count[refused]++;
     if (in_gap < 0 && gap.num_hits < GAP_HITS) {
@@ -1119,6 +1323,7 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
     return;
   }
   int64_t tx = tick - age;
+  if (src < 64) hot_count(tick, src, bit);
   if (src < 64) {
     mel_entry en;
     memset(&en, 0, sizeof(en));
@@ -2094,6 +2299,7 @@ static void run_actions(int64_t tick) {
         case ACT_UNLOCK: m.lock = 0; break;
         case ACT_VALREQ: validate_request(tick, act.a, act.line_tick); break;
         case ACT_REJECT: reject_apply(tick, act.a); break;
+        case ACT_HOT_CLEAR: hot_clear_apply(&act); break;
         default: start_epoch(tick, act.a); break;
       }
       i = 0;
@@ -2230,7 +2436,7 @@ long long mel_model_counter_ahead(int index) {
   int src = index / 4;
   if (m.undecided.active && m.undecided.outcome == OUTCOME_UNSEEN && index == 4 * MEL_NUM_SRC + 10) return 1;
   if (index == 4 * MEL_NUM_SRC + 5) return gap.num_hits;
-  if (index >= 4 * MEL_NUM_SRC + 13 && index < 4 * MEL_NUM_SRC + MEL_NUM_GLOBAL)
+  if (index >= 4 * MEL_NUM_SRC + 13 && index <= 4 * MEL_NUM_SRC + 15)
     return mel_model_reject_count(index == 4 * MEL_NUM_SRC + 13 ? REJECT_TAKEN : index == 4 * MEL_NUM_SRC + 14 ? REJECT_LATE : REJECT_UNMATCHED, 1);
   if (index >= 0 && index < 4 * MEL_NUM_SRC && index % 4 == 2 && src_present(src)) return mel_exp.skip_slack[src];
   if (index == 4 * MEL_NUM_SRC + 11) {

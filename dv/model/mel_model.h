@@ -24,7 +24,7 @@ void mel_model_finish(void);
 /*
  * Monitor counter as the model counts it now: index 4 * source + counter for
  * the per-source counters (source numbers as in hit words), 288 + index for
- * the 16 global counters
+ * the 18 global counters
  */
 long long mel_model_counter(int index);
 long long mel_model_counter_ahead(int index);

@@ -18,7 +18,9 @@
 #define MEL_HIT_CAP 255
 #define MEL_NUM_SLOTS 16
 #define MEL_GAP_REPLIES 16
-#define MEL_NUM_GLOBAL 16
+#define MEL_NUM_GLOBAL 18
+#define MEL_HOT_SETS 16
+#define MEL_HOT_DISCARDS 17
 
 enum { MODE_VALIDATED = 0, MODE_TRIGGERLESS = 1, MODE_SELF = 2, MODE_OFF = 3 };
 enum { KIND_VALIDATE = 0, KIND_SELF = 1, KIND_SLICE = 2 };
@@ -205,5 +207,25 @@ void mel_model_stand_in(int start_delay, int lag);
  * -1 when none is fixed
  */
 int mel_model_switch_outcome(long long tick);
+
+/* Source number at a position of the build's source order (double columns first), or -1 */
+int mel_model_source_at(int position);
+
+/*
+ * Hot pixels. mel_model_hot_word gives the 16 hot bits of a mask word as
+ * they stand after the last tick stepped, and mel_model_hot_since the
+ * acceptance tick of the hit that made the pixel hot, or -1.
+ * mel_model_hot_covers is 1 when every hit of the pixel accepted from tick
+ * first to tick last must be a hot discard.
+ */
+int mel_model_hot_word(int src, int word);
+int64_t mel_model_hot_since(int src, int addr);
+int mel_model_hot_covers(int src, int addr, int64_t first, int64_t last);
+
+/* Tick at which a pixel hit word of an event was stamped, with the D_fe of its epoch, or -1 */
+int64_t mel_check_hit_stamp(uint64_t head, uint64_t hit, int64_t v_abs, int *dfe);
+
+/* Loads the sums of the service frames that the checker received as the reported counter sums */
+void mel_check_frame_counters(void);
 
 #endif

@@ -70,6 +70,12 @@ static const corruption_t corruptions[] = {
     {"reject_counter", "global counter 14 reported"},
     {"reject_expired", "hits that only rejected slots claimed"},
     {"reject_early", "had started before every REJECT of it"},
+    {"hot_read", "register read"},
+    {"hot_hit", "of a hot pixel"},
+    {"hot_sets", "global counter 16 reported"},
+    {"hot_discards", "global counter 17 reported"},
+    {"global_short", "service frame group 15 with 9 data words"},
+    {"gap_twice", "global counters 3, 4, 5 and 17 report"},
 };
 
 static const corruption_t *corruption;
@@ -127,10 +133,37 @@ static uint64_t later_index_pixel(uint64_t w, const mel_item *it) {
   return set_field(set_field(w, 28, 28, (uint64_t)before->idx), 15, 0, (uint64_t)t);
 }
 
+/* Hot-bank reads are the only MASK_DATA reads of the hot scenarios, so the first reply is one */
+static uint64_t hot_read_reply(uint64_t w) {
+  if (get_field(w, 47, 44) != 0xA || get_field(w, 39, 32) != 0x09 || !get_field(w, 15, 0)) return w;
+  corrupted = 1;
+  return w ^ (1ULL << __builtin_ctzll(w & 0xFFFF));
+}
+
+/*
+ * A pixel hit moved onto a pixel of its double column that was hot for
+ * every tick in which the hit could have been accepted, in the model's
+ * event too, so that only the hot-pixel invariant can catch it
+ */
+static uint64_t hot_pixel_word(uint64_t w, mel_item *it) {
+  int dfe = 0;
+  int64_t stamped = mel_check_hit_stamp(open_head, w, it->v_abs, &dfe);
+  if (stamped < 0) return w;
+  for (int addr = 0; addr < 256; addr++) {
+    if (!mel_model_hot_covers(get_field(w, 43, 37), addr, stamped, stamped + dfe)) continue;
+    uint64_t changed = set_field(w, 36, 29, (uint64_t)addr);
+    int taken = 0;
+    for (int i = 0; i < it->num_hits; i++) taken |= (it->hits[i].word & ~(0xFFULL << 16)) == (changed & ~(0xFFULL << 16));
+    if (!taken) return changed;
+  }
+  return w;
+}
+
 static uint64_t corrupt(uint64_t w) {
   int type = get_field(w, 47, 44);
   if (type == 1) open_head = w;
   if (corrupted || !corruption) return w;
+  if (!strcmp(corruption->name, "hot_read")) return hot_read_reply(w);
   if (!strcmp(corruption->name, "extra_reason")) {
     int flags = get_field(w, 41, 39);
     int extra = RUN_FULL;
@@ -141,8 +174,11 @@ static uint64_t corrupt(uint64_t w) {
   }
   if (type != 2) return w;
   mel_item *it = open_event();
-  uint64_t changed = !strcmp(corruption->name, "later_index") ? later_index_pixel(w, it) : unclaimed_pixel(w);
-  if (changed == w || !it) return w;
+  if (!it) return w;
+  uint64_t changed = !strcmp(corruption->name, "later_index") ? later_index_pixel(w, it)
+                     : !strcmp(corruption->name, "hot_hit")   ? hot_pixel_word(w, it)
+                                                              : unclaimed_pixel(w);
+  if (changed == w) return w;
   for (int i = 0; i < it->num_hits; i++)
     if (it->hits[i].word == w) {
       it->hits[i].word = changed;
@@ -226,17 +262,20 @@ static long queue_head;
 static long queue_num;
 static long queue_cap;
 
+static void check_word(long tick, long long word) {
+  if (verbose) printf("%ld %012llx\n", tick, word);
+  if (!mel_check_word(word)) return;
+  if (!first_error[0]) {
+    snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
+    first_error_after = corrupted;
+  }
+  if (!corruption) fprintf(stderr, "selftest: %s\n", mel_check_message());
+}
+
 static void deliver(long tick, int all) {
   while (queue_head < queue_num && (all || queue_tick[queue_head] + lag <= tick)) {
     long long word = queue_word[queue_head++];
-    if (verbose) printf("%ld %012llx\n", tick, word);
-    if (mel_check_word(word)) {
-      if (!first_error[0]) {
-        snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
-        first_error_after = corrupted;
-      }
-      if (!corruption) fprintf(stderr, "selftest: %s\n", mel_check_message());
-    }
+    check_word(tick, word);
   }
 }
 
@@ -281,13 +320,57 @@ static long long stand_in_outcome(int outcome) {
 }
 
 /*
+ * With --released-hits the stand-in reports the old-epoch hits that a
+ * release gap leaves open as no-epoch discards, as a block that released
+ * before them does
+ */
+static int released_hits;
+
+/*
+ * One global service frame at the end carries every global counter, 24
+ * bits each from stream bit 0 on, 44 stream bits to a data word
+ */
+static void send_global_frame(long tick) {
+  int base = 4 * MEL_NUM_SRC;
+  long long value[MEL_NUM_GLOBAL];
+  for (int k = 0; k < MEL_NUM_GLOBAL; k++) value[k] = mel_model_counter(base + k);
+  value[13] = stand_in_outcome(REJECT_TAKEN);
+  value[14] = stand_in_outcome(REJECT_LATE);
+  value[15] = stand_in_outcome(REJECT_UNMATCHED);
+  static const int held[3] = {3, 4, MEL_HOT_DISCARDS};
+  for (int i = 0; released_hits && i < 3; i++) {
+    long long open = mel_model_counter_behind(base + held[i]);
+    value[held[i]] -= open;
+    value[5] += open;
+  }
+  int words = (24 * MEL_NUM_GLOBAL + 43) / 44;
+  const char *name = corruption ? corruption->name : "";
+  if (!corrupted && !strcmp(name, "hot_sets") && value[MEL_HOT_SETS]) value[MEL_HOT_SETS]++, corrupted = 1;
+  if (!corrupted && !strcmp(name, "hot_discards") && value[MEL_HOT_DISCARDS]) value[MEL_HOT_DISCARDS]++, corrupted = 1;
+  if (!corrupted && !strcmp(name, "gap_twice") && mel_model_counter_behind(base + MEL_HOT_DISCARDS))
+    value[5]++, corrupted = 1;
+  uint64_t data[32] = {0};
+  for (int k = 0; k < MEL_NUM_GLOBAL; k++)
+    for (int bit = 0; bit < 24; bit++) {
+      int at = 24 * k + bit;
+      data[at / 44] |= (uint64_t)((value[k] >> bit) & 1) << (at % 44);
+    }
+  if (!corrupted && !strcmp(name, "global_short")) {
+    words--;
+    corrupted = 1;
+  }
+  check_word(tick, (long long)((0x8ULL << 44) | (15ULL << 40) | ((uint64_t)words << 32)));
+  for (int i = 0; i < words; i++) check_word(tick, (long long)((0x9ULL << 44) | data[i]));
+}
+
+/*
  * The stand-in skips every slot that it took after the slot was complete,
  * so the hits that only such slots claimed count as expired
  */
 static int report_counters(void) {
   int base = 4 * MEL_NUM_SRC;
   mel_check_counter_snapshot();
-  for (int i = 0; i < base + MEL_NUM_GLOBAL; i++) mel_check_counter_sum(i, mel_model_counter(i));
+  for (int i = 0; i < base; i++) mel_check_counter_sum(i, mel_model_counter(i));
   for (int src = 0; src < MEL_NUM_SRC; src++) {
     long long expired = mel_model_counter(4 * src + 2) + mel_exp.skip_slack[src];
     if (corruption && !corrupted && !strcmp(corruption->name, "reject_expired") && mel_exp.skip_slack[src]) {
@@ -296,9 +379,7 @@ static int report_counters(void) {
     }
     mel_check_counter_sum(4 * src + 2, expired);
   }
-  mel_check_counter_sum(base + 13, stand_in_outcome(REJECT_TAKEN));
-  mel_check_counter_sum(base + 14, stand_in_outcome(REJECT_LATE));
-  mel_check_counter_sum(base + 15, stand_in_outcome(REJECT_UNMATCHED));
+  mel_check_frame_counters();
   if (corruption && !strcmp(corruption->name, "reject_counter") && stand_in_outcome(REJECT_TAKEN) > 0) {
     mel_check_counter_sum(base + 13, stand_in_outcome(REJECT_TAKEN) - 1);
     mel_check_counter_sum(base + 14, stand_in_outcome(REJECT_LATE) + 1);
@@ -398,7 +479,18 @@ static int read_stimulus(const char *path, long *end, long *drain, int *exact) {
 
 /* Command frames on the 16-tick grid from tick 0 */
 enum { OP_SWITCH = 3, OP_WRITE = 4, OP_READ = 5, OP_REJECT = 6, OP_DATA = 7 };
-enum { REG_STATUS = 0x01, REG_COMP_FOCAL = 0x03, REG_L2_HOLD = 0x06, REG_MON_SEL = 0x0A, REG_MON_DATA_LO = 0x0B };
+enum {
+  REG_STATUS = 0x01,
+  REG_COMP_FOCAL = 0x03,
+  REG_L2_HOLD = 0x06,
+  REG_HOT_LIMIT = 0x07,
+  REG_MASK_ADDR = 0x08,
+  REG_MASK_DATA = 0x09,
+  REG_MON_SEL = 0x0A,
+  REG_MON_DATA_LO = 0x0B,
+  REG_HOT_INTERVAL = 0x0D
+};
+#define MASK_ADDR_HOT 0x40
 
 static int frame_of(int upper) { return (upper << 4) | crc4(upper); }
 
@@ -544,6 +636,119 @@ static long scenario_reject_release(outcomes_t *prompt, outcomes_t *delayed) {
   return 8000;
 }
 
+/*
+ * Hot pixels that a scenario must end with, checked against the model's
+ * own counts: global counters 16 and 17, the sum of counters 3, 4, 5 and
+ * 17, and the one pixel left hot (256 * source + pixel)
+ */
+typedef struct {
+  int active;
+  long long sets;
+  long long discards;
+  long long discard_sum;
+  int hot_pixel;
+} hot_expect_t;
+
+static hot_expect_t hot_expect;
+
+/* A pixel hit accepted in tick a, stamped six ticks before */
+static void pixel_at(long accept, int dc, int addr) { add_record(accept - 6, 'P', dc, addr, 4, 0); }
+
+/*
+ * HOT_LIMIT 2 and an interval of 4,096 ticks from the restart in tick 583.
+ * Pixel 37 of double column 2 becomes hot with its third hit (1,256), and
+ * the next two are hot discards. The clear reaches the unit in 2,260, so
+ * the hit accepted in 2,261 is still judged hot and the one in 2,263
+ * counts from zero. Its next hit makes 2, the boundary in 4,679 clears the
+ * count, and the third hit after it (4,746) makes the pixel hot again. A
+ * hot write to strip group 64 changes nothing. At HOT_LIMIT 0 the hot pixel
+ * keeps masking and pixel 50 never counts. The two VALIDATEs at 5,440 and
+ * 5,600 claim the hits around the first set, the one at 9,008 those
+ * around the second.
+ */
+static long scenario_hot(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_HOT_INTERVAL, 0x5A5A);
+  tick = opcode(tick, OP_READ, REG_HOT_INTERVAL);
+  tick = write_reg(tick, REG_HOT_INTERVAL, 2);
+  tick = opcode(tick, OP_READ, REG_HOT_INTERVAL);
+  tick = write_reg(tick, REG_HOT_LIMIT, 0x0032);
+  opcode(tick, OP_READ, REG_HOT_LIMIT);
+  for (int i = 0; i < 5; i++) pixel_at(1216 + 20 * i, 2, 37);
+
+  int hot_word = (2 << 8) | MASK_ADDR_HOT | 2;
+  tick = write_reg(2000, REG_MASK_ADDR, hot_word);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  opcode(tick, OP_READ, REG_MASK_ADDR);
+  tick = write_reg(2208, REG_MASK_DATA, 0x0020);
+  opcode(tick, OP_READ, REG_MASK_DATA);
+  pixel_at(2261, 2, 37);
+  pixel_at(2263, 2, 37);
+  pixel_at(2406, 2, 37);
+
+  tick = write_reg(2400, REG_MASK_ADDR, (64 << 8) | MASK_ADDR_HOT);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  tick = write_reg(tick, REG_MASK_DATA, 0xFFFF);
+  tick = write_reg(tick, REG_MASK_ADDR, (64 << 8) | 0x80);
+  opcode(tick, OP_READ, REG_MASK_DATA);
+
+  for (int i = 0; i < 3; i++) pixel_at(4706 + 20 * i, 2, 37);
+  validate(5440, 0, 2);
+  validate(5600, 1, 2);
+  validate(9008, 2, 3);
+
+  tick = 9200;
+  static const int selects[4] = {0x210, 0x211, 0x212, 0x21F};
+  for (int i = 0; i < 4; i++) {
+    tick = write_reg(tick, REG_MON_SEL, selects[i]);
+    tick = opcode(tick, OP_READ, REG_MON_DATA_LO);
+  }
+  write_reg(tick, REG_HOT_LIMIT, 0);
+  for (int i = 0; i < 2; i++) pixel_at(9606 + 20 * i, 2, 37);
+  for (int i = 0; i < 5; i++) pixel_at(9646 + 20 * i, 2, 50);
+  tick = write_reg(9808, REG_MASK_ADDR, hot_word);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  opcode(tick, OP_READ, REG_HOT_LIMIT);
+
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  hot_expect = (hot_expect_t){1, 2, 5, 5, 2 * 256 + 37};
+  return 10000;
+}
+
+/*
+ * The release gap of scenario_reject_release without its REJECT, so the
+ * slot holds the release of epoch 0 until its trailer has arrived. Pixel 9
+ * of double column 5 becomes hot at HOT_LIMIT 1 in epoch 0, and three of
+ * its old-epoch hits are accepted from 7,806 on, after the slot is
+ * complete. Behind a 5,000-tick lane they are hot discards or no-epoch
+ * discards, and the sum of counters 3, 4, 5 and 17 is four either way.
+ * With read set, a MON_DATA_LO read of counter 17 at 8,068 narrows the gap.
+ */
+static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_HOT_LIMIT, 1);
+  tick = write_reg(tick, REG_COMP_FOCAL, 1023);
+  tick = write_reg(tick, REG_L2_HOLD, 1000);
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 1200 >> 8);
+  opcode(tick, OP_DATA, 1200 & 0xFF);
+  pixel_at(606, 5, 9);
+  pixel_at(626, 5, 9);
+  pixel_at(706, 5, 9);
+  for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
+  for (int i = 0; i < 3; i++) add_record(1100 + 20 * i, 'P', 5, 9, 4, 6700);
+  send(6624, frame_of((1 << 11) | (1 << 10)));
+  if (read) {
+    tick = write_reg(8000, REG_MON_SEL, 0x211);
+    opcode(tick, OP_READ, REG_MON_DATA_LO);
+  }
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  hot_expect = (hot_expect_t){1, 1, -1, 4, 5 * 256 + 9};
+  return 9000;
+}
+
 static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
   if (!strcmp(name, "reject"))
     *end = scenario_reject(prompt, delayed);
@@ -553,12 +758,43 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_reject_tags(prompt, delayed);
   else if (!strcmp(name, "reject_release"))
     *end = scenario_reject_release(prompt, delayed);
+  else if (!strcmp(name, "hot"))
+    *end = scenario_hot(prompt, delayed);
+  else if (!strcmp(name, "hot_gap"))
+    *end = scenario_hot_gap(prompt, delayed, 0);
+  else if (!strcmp(name, "hot_gap_read"))
+    *end = scenario_hot_gap(prompt, delayed, 1);
   else
     return 1;
   return 0;
 }
 
 static char outcome_error[200];
+
+static int check_hot(void) {
+  if (!hot_expect.active) return 0;
+  int base = 4 * MEL_NUM_SRC;
+  long long sets = mel_model_counter(base + MEL_HOT_SETS);
+  long long discards = mel_model_counter(base + MEL_HOT_DISCARDS);
+  long long sum = discards;
+  for (int k = 3; k <= 5; k++) sum += mel_model_counter(base + k);
+  int hot_pixels = 0;
+  int first = -1;
+  for (int src = 0; src < 64; src++)
+    for (int word = 0; word < 16; word++) {
+      int bits = mel_model_hot_word(src, word);
+      hot_pixels += __builtin_popcount((unsigned)bits);
+      if (bits && first < 0) first = 256 * src + 16 * word + __builtin_ctz((unsigned)bits);
+    }
+  if (sets == hot_expect.sets && (hot_expect.discards < 0 || discards == hot_expect.discards) &&
+      sum == hot_expect.discard_sum && hot_pixels == 1 && first == hot_expect.hot_pixel)
+    return 0;
+  snprintf(outcome_error, sizeof(outcome_error),
+           "hot sets %lld discards %lld discard sum %lld hot pixels %d first %d, expected %lld %lld %lld 1 %d", sets,
+           discards, sum, hot_pixels, first, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
+           hot_expect.hot_pixel);
+  return 1;
+}
 
 static int check_outcomes(const outcomes_t *want) {
   outcomes_t got = {mel_check_stat(MEL_STAT_REJECTS_TAKEN), mel_check_stat(MEL_STAT_REJECTS_LATE),
@@ -579,7 +815,7 @@ int main(int argc, char **argv) {
   if (argc < 2) {
     fprintf(stderr,
             "usage: mel_selftest <stimulus | scenario:name> [-v] [--lag ticks] [--start-delay ticks] [--accept] "
-            "[--flip tick] [--corrupt name]\n");
+            "[--released-hits] [--flip tick] [--corrupt name]\n");
     return 2;
   }
   for (int i = 2; i < argc; i++) {
@@ -587,6 +823,8 @@ int main(int argc, char **argv) {
       verbose = 1;
     } else if (!strcmp(argv[i], "--accept")) {
       accept = 1;
+    } else if (!strcmp(argv[i], "--released-hits")) {
+      released_hits = 1;
     } else if (!strcmp(argv[i], "--lag") && i + 1 < argc) {
       lag = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--start-delay") && i + 1 < argc) {
@@ -740,11 +978,14 @@ int main(int argc, char **argv) {
   mel_model_finish();
   drain_words(last);
   deliver(last, 1);
+  int counters = scenario || mel_exp.num_rejects;
+  if (counters) send_global_frame(last);
   int errors = mel_check_end() + bus_errors;
-  if (scenario || mel_exp.num_rejects) errors += report_counters();
+  if (counters) errors += report_counters();
 
   /* Behind a lag the stream leaves more outcomes open, so the counts are fixed only without one */
   if (scenario && !corruption && !errors && !lag) errors += check_outcomes(start_delay ? &delayed : &prompt);
+  if (scenario && !corruption && !errors) errors += check_hot();
   if (errors && !first_error[0]) {
     snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
     first_error_after = corrupted;

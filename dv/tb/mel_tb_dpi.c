@@ -88,3 +88,37 @@ int mel_tb_reject_cases(void) {
   }
   return cases;
 }
+
+/*
+ * Hot pixels as the model has them after the last tick it stepped. Pixel
+ * index i of mel_tb_hot_pixel counts the hot pixels in source order and
+ * returns 256 * source + pixel, or -1 past the last one. The set tick is
+ * the acceptance tick of the hit that made the pixel hot, counted from the
+ * last reset release, or -1 when the pixel is not hot.
+ */
+int mel_tb_hot_word(int src, int word) { return mel_model_hot_word(src, word); }
+
+long long mel_tb_hot_since(int src, int addr) { return mel_model_hot_since(src, addr); }
+
+int mel_tb_hot_pixel(int index) {
+  int seen = 0;
+  for (int position = 0; mel_model_source_at(position) >= 0; position++) {
+    int src = mel_model_source_at(position);
+    for (int word = 0; src < 64 && word < 16; word++) {
+      int bits = mel_model_hot_word(src, word);
+      for (int b = 0; b < 16; b++) {
+        if (!((bits >> b) & 1)) continue;
+        if (seen++ == index) return 256 * src + 16 * word + b;
+      }
+    }
+  }
+  return -1;
+}
+
+int mel_tb_hot_pixels(void) {
+  int count = 0;
+  for (int position = 0; mel_model_source_at(position) >= 0; position++)
+    for (int word = 0; mel_model_source_at(position) < 64 && word < 16; word++)
+      count += __builtin_popcount((unsigned)mel_model_hot_word(mel_model_source_at(position), word));
+  return count;
+}
