@@ -33,6 +33,14 @@
 #define HOT_RUNS 8
 #define MASK_ADDR_HOT 0x40
 
+/* Hot-pixel cases met since reset, bits as in mel_model_hot_cases */
+#define HOT_CASE_SET 1
+#define HOT_CASE_DISCARD 2
+#define HOT_CASE_OLD_DISCARD 4
+#define HOT_CASE_SET_WINS 8
+#define HOT_CASE_BEFORE_CLEAR 16
+#define HOT_CASE_CLEAR_CYCLE 32
+
 mel_expect mel_exp;
 
 typedef struct {
@@ -196,6 +204,7 @@ static struct {
    */
   int hot_limit;
   int hot_interval;
+  int hot_cases;
   struct {
     int64_t start;
     int64_t period;
@@ -1217,8 +1226,13 @@ static void hot_count(int64_t tick, int src, int addr) {
   int64_t start = m.hot_runs[run].start;
   int64_t period = m.hot_runs[run].period;
   int64_t key = start + (tick - start) / period * period;
+  int64_t next = key + period;
+  if (run + 1 < m.num_hot_runs && m.hot_runs[run + 1].start < next) next = m.hot_runs[run + 1].start;
+  if (next - tick <= 2) m.hot_cases |= HOT_CASE_BEFORE_CLEAR;
+  if (tick == key) m.hot_cases |= HOT_CASE_CLEAR_CYCLE;
   int before = m.hot_key[src][addr] == key ? m.hot_count[src][addr] : 0;
   if (before + 1 > limit && !m.hot[src][addr]) {
+    m.hot_cases |= HOT_CASE_SET;
     m.hot[src][addr] = 1;
     m.hot_since[src][addr] = tick;
     mel_exp.global_count[MEL_HOT_SETS]++;
@@ -1254,6 +1268,7 @@ static void hot_clear_apply(const mel_action *act) {
     if (!((act->c >> b) & 1)) continue;
     int addr = 16 * act->b + b;
     m.hot_count[act->a][addr] = 0;
+    if (m.hot[act->a][addr] && m.hot_since[act->a][addr] >= act->line_tick) m.hot_cases |= HOT_CASE_SET_WINS;
     if (m.hot[act->a][addr] && m.hot_since[act->a][addr] < act->line_tick) {
       m.hot[act->a][addr] = 0;
       hot_span_close(act->a, addr, act->tick);
@@ -1273,6 +1288,8 @@ static int hot_read(int src, int word) {
   }
   return bits;
 }
+
+int mel_model_hot_cases(void) { return m.hot_cases; }
 
 int mel_model_hot_word(int src, int word) {
   if (src < 0 || src >= MEL_NUM_DC_MAX || !src_present(src) || word < 0 || word > 15) return 0;
@@ -1313,6 +1330,7 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
   int masked = (e->mask[src][bit >> 4] >> (bit & 15)) & 1;
   int hot = src < 64 && m.hot[src][bit];
   int refused = masked ? 4 : hot ? MEL_HOT_DISCARDS : age > e->cfg.dfe ? 3 : 0;
+  if (refused == MEL_HOT_DISCARDS) m.hot_cases |= HOT_CASE_DISCARD | ((epoch_idx & 1) != m.cur_idx ? HOT_CASE_OLD_DISCARD : 0);
   if (refused) {
     mel_exp.global_count[refused]++;
     if (in_gap < 0 && gap.num_hits < GAP_HITS) {

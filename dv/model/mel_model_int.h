@@ -222,6 +222,16 @@ int mel_model_hot_word(int src, int word);
 int64_t mel_model_hot_since(int src, int addr);
 int mel_model_hot_covers(int src, int addr, int64_t first, int64_t last);
 
+/*
+ * Hot-pixel cases met since the last reset. Bit 0: a pixel became hot.
+ * Bit 1: a hot discard, bit 2: one of a hit whose epoch index was not the
+ * current index. Bit 3: a clear met a pixel that a hit accepted in the
+ * clear's n or n + 1 had made hot, so it stayed hot. Bit 4: a counted hit
+ * accepted one or two ticks before a boundary or restart, bit 5: one
+ * accepted in the boundary or restart tick itself.
+ */
+int mel_model_hot_cases(void);
+
 /* Tick at which a pixel hit word of an event was stamped, with the D_fe of its epoch, or -1 */
 int64_t mel_check_hit_stamp(uint64_t head, uint64_t hit, int64_t v_abs, int *dfe);
 

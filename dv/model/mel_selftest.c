@@ -639,14 +639,17 @@ static long scenario_reject_release(outcomes_t *prompt, outcomes_t *delayed) {
 /*
  * Hot pixels that a scenario must end with, checked against the model's
  * own counts: global counters 16 and 17, the sum of counters 3, 4, 5 and
- * 17, and the one pixel left hot (256 * source + pixel)
+ * 17, the number of pixels left hot and the first of them (256 * source +
+ * pixel), and the cases of mel_model_hot_cases that it must have met
  */
 typedef struct {
   int active;
   long long sets;
   long long discards;
   long long discard_sum;
+  int hot_pixels;
   int hot_pixel;
+  int cases;
 } hot_expect_t;
 
 static hot_expect_t hot_expect;
@@ -661,7 +664,10 @@ static void pixel_at(long accept, int dc, int addr) { add_record(accept - 6, 'P'
  * the hit accepted in 2,261 is still judged hot and the one in 2,263
  * counts from zero. Its next hit makes 2, the boundary in 4,679 clears the
  * count, and the third hit after it (4,746) makes the pixel hot again. A
- * hot write to strip group 64 changes nothing. At HOT_LIMIT 0 the hot pixel
+ * second clear reaches the unit in 2,708, and pixel 48 becomes hot with a
+ * hit accepted in 2,709, so it stays hot. Pixels 60 and 61 count in the
+ * two ticks around the boundary. A hot write to strip group 64 changes
+ * nothing. At HOT_LIMIT 0 the hot pixel
  * keeps masking and pixel 50 never counts. The two VALIDATEs at 5,440 and
  * 5,600 claim the hits around the first set, the one at 9,008 those
  * around the second.
@@ -692,6 +698,15 @@ static long scenario_hot(outcomes_t *prompt, outcomes_t *delayed) {
   tick = write_reg(tick, REG_MASK_ADDR, (64 << 8) | 0x80);
   opcode(tick, OP_READ, REG_MASK_DATA);
 
+  pixel_at(2500, 2, 48);
+  pixel_at(2520, 2, 48);
+  pixel_at(2709, 2, 48);
+  tick = write_reg(2608, REG_MASK_ADDR, (2 << 8) | MASK_ADDR_HOT | 3);
+  tick = write_reg(tick, REG_MASK_DATA, 0x0001);
+  opcode(tick, OP_READ, REG_MASK_DATA);
+
+  pixel_at(4678, 2, 60);
+  pixel_at(4679, 4, 61);
   for (int i = 0; i < 3; i++) pixel_at(4706 + 20 * i, 2, 37);
   validate(5440, 0, 2);
   validate(5600, 1, 2);
@@ -712,7 +727,7 @@ static long scenario_hot(outcomes_t *prompt, outcomes_t *delayed) {
 
   *prompt = (outcomes_t){0, 0, 0, 0, 0};
   *delayed = *prompt;
-  hot_expect = (hot_expect_t){1, 2, 5, 5, 2 * 256 + 37};
+  hot_expect = (hot_expect_t){1, 3, 5, 5, 2, 2 * 256 + 37, 1 | 2 | 8 | 16 | 32};
   return 10000;
 }
 
@@ -745,7 +760,7 @@ static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) 
   }
   *prompt = (outcomes_t){0, 0, 0, 0, 0};
   *delayed = *prompt;
-  hot_expect = (hot_expect_t){1, 1, -1, 4, 5 * 256 + 9};
+  hot_expect = (hot_expect_t){1, 1, -1, 4, 1, 5 * 256 + 9, 1 | 2};
   return 9000;
 }
 
@@ -786,13 +801,16 @@ static int check_hot(void) {
       hot_pixels += __builtin_popcount((unsigned)bits);
       if (bits && first < 0) first = 256 * src + 16 * word + __builtin_ctz((unsigned)bits);
     }
+  int cases = mel_model_hot_cases();
   if (sets == hot_expect.sets && (hot_expect.discards < 0 || discards == hot_expect.discards) &&
-      sum == hot_expect.discard_sum && hot_pixels == 1 && first == hot_expect.hot_pixel)
+      sum == hot_expect.discard_sum && hot_pixels == hot_expect.hot_pixels && first == hot_expect.hot_pixel &&
+      (cases & hot_expect.cases) == hot_expect.cases)
     return 0;
   snprintf(outcome_error, sizeof(outcome_error),
-           "hot sets %lld discards %lld discard sum %lld hot pixels %d first %d, expected %lld %lld %lld 1 %d", sets,
-           discards, sum, hot_pixels, first, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
-           hot_expect.hot_pixel);
+           "hot sets %lld discards %lld discard sum %lld hot pixels %d first %d cases %x, expected %lld %lld %lld %d "
+           "%d %x",
+           sets, discards, sum, hot_pixels, first, cases, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
+           hot_expect.hot_pixels, hot_expect.hot_pixel, hot_expect.cases);
   return 1;
 }
 
