@@ -89,6 +89,9 @@ int mel_tb_reject_cases(void) {
   return cases;
 }
 
+/* Hot-pixel cases since the last reset, bits as in mel_model_hot_cases */
+int mel_tb_hot_cases(void) { return mel_model_hot_cases(); }
+
 /*
  * Hot pixels as the model has them after the last tick it stepped. Pixel
  * index i of mel_tb_hot_pixel counts the hot pixels in source order and
@@ -96,8 +99,6 @@ int mel_tb_reject_cases(void) {
  * the acceptance tick of the hit that made the pixel hot, counted from the
  * last reset release, or -1 when the pixel is not hot.
  */
-int mel_tb_hot_cases(void) { return mel_model_hot_cases(); }
-
 int mel_tb_hot_word(int src, int word) { return mel_model_hot_word(src, word); }
 
 long long mel_tb_hot_since(int src, int addr) { return mel_model_hot_since(src, addr); }
