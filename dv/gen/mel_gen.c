@@ -25,11 +25,13 @@ enum {
   REG_COMP_FOCAL = 0x03,
   REG_SVC_INTERVAL = 0x04,
   REG_L2_HOLD = 0x06,
+  REG_HOT_LIMIT = 0x07,
   REG_MASK_ADDR = 0x08,
   REG_MASK_DATA = 0x09,
   REG_MON_SEL = 0x0A,
   REG_MON_DATA_LO = 0x0B,
   REG_MON_DATA_HI = 0x0C,
+  REG_HOT_INTERVAL = 0x0D,
   REG_LATENCY = 0x10,
   REG_WINDOW = 0x11,
   REG_MODE = 0x12,
@@ -82,6 +84,10 @@ typedef struct {
   int l2_hold;
   int reject_percent;
   int reject_delay_max;
+  int hot_pixels;
+  double hot_khz;
+  int hot_limit;
+  int hot_interval;
 } knobs_t;
 
 /*
@@ -174,10 +180,95 @@ static void strip(long t, int group, int index, int tot, int extra) {
   particle('S', &strip_busy[group][index], t, group, index, tot, extra);
 }
 
+/*
+ * Injected hot pixels, each hit at its own Poisson rate. They draw from a
+ * generator of their own, so the rest of the traffic keeps its draws, and
+ * their hits are merged into the clusters in time order, so the dead time
+ * of a pixel applies across both.
+ */
+#define MAX_HOT_PIXELS 8
+#define MASK_ADDR_HOT 0x40
+
+static uint64_t hot_rng_state;
+static int hot_count;
+static int hot_dc[MAX_HOT_PIXELS];
+static int hot_addr[MAX_HOT_PIXELS];
+static double hot_next[MAX_HOT_PIXELS];
+static double hot_mean;
+static long hot_restart = -1;
+static long hot_period;
+
+static double hot_exponential(double mean) {
+  return -mean * log(1.0 - (double)(xorshift(&hot_rng_state) >> 11) / 9007199254740992.0);
+}
+
+static void hot_hits_until(double until) {
+  for (;;) {
+    int first = -1;
+    for (int i = 0; i < hot_count; i++)
+      if (hot_next[i] < until && (first < 0 || hot_next[i] < hot_next[first])) first = i;
+    if (first < 0) return;
+    pixel((long)hot_next[first], hot_dc[first], hot_addr[first], 4 + (int)(xorshift(&hot_rng_state) % 60), 0);
+    hot_next[first] += hot_exponential(hot_mean);
+  }
+}
+
+/* Four distinct double columns, one pixel each, hitting from the start of the traffic */
+static void hot_pick(const knobs_t *k, long start) {
+  hot_count = k->hot_pixels;
+  hot_mean = 1.0 / (k->hot_khz * 3e-6);
+  for (int i = 0; i < hot_count; i++) {
+    int dc;
+    int taken;
+    do {
+      dc = (int)(xorshift(&hot_rng_state) % NUM_DC);
+      taken = 0;
+      for (int j = 0; j < i; j++) taken |= hot_dc[j] == dc;
+    } while (taken);
+    hot_dc[i] = dc;
+    hot_addr[i] = (int)(xorshift(&hot_rng_state) % PIXELS);
+    hot_next[i] = start + hot_exponential(hot_mean);
+    printf("HOT %d %d 0\n", hot_dc[i], hot_addr[i]);
+  }
+}
+
+/* Hot bits that the stimulus expects in one word of a double column */
+static int hot_bits(int dc, int word) {
+  int bits = 0;
+  for (int i = 0; i < hot_count; i++)
+    if (hot_dc[i] == dc && hot_addr[i] / 16 == word) bits |= 1 << (hot_addr[i] % 16);
+  return bits;
+}
+
+/* MASK_ADDR on the hot bank of the word, then a MASK_DATA read with the reply the stimulus expects */
+static void hot_read(int dc, int word) {
+  reg_write(REG_MASK_ADDR, dc << 8 | MASK_ADDR_HOT | word);
+  printf("HR %ld %04x\n", line_tick, hot_bits(dc, word));
+  reg_read(REG_MASK_DATA);
+}
+
+/* Both registers before the traffic; the HOT_LIMIT write restarts the interval eight cycles after its last bit */
+static void hot_setup(const knobs_t *k) {
+  reg_write(REG_HOT_INTERVAL, k->hot_interval);
+  reg_write(REG_HOT_LIMIT, k->hot_limit);
+  hot_restart = line_tick - 1 + 5 + 3;
+  hot_period = 1L << (10 + (k->hot_interval > 10 ? 10 : k->hot_interval));
+  printf("# hot pixels: restart at tick %ld, interval %ld cycles, limit %d\n", hot_restart - origin, hot_period,
+         k->hot_limit);
+}
+
+/* Every hot-bank word of every double column once the last hit is in */
+static void hot_scan(void) {
+  idle_until(line_tick + 2000);
+  for (int dc = 0; dc < NUM_DC; dc++)
+    for (int word = 0; word < PIXELS / 16; word++) hot_read(dc, word);
+}
+
 static void particles(const knobs_t *k, long start, long end) {
   double cluster_rate = k->pixel_mhz / 2.5 * 3e-3;
   for (double t = start + exponential(1.0 / cluster_rate); cluster_rate > 0 && t < end;
        t += exponential(1.0 / cluster_rate)) {
+    hot_hits_until(t);
     int dc = below(NUM_DC);
     int size = 1;
     while (uniform() > 1.0 / 2.5 && size < 12) size++;
@@ -190,6 +281,7 @@ static void particles(const knobs_t *k, long start, long end) {
       pixel((long)t, column, addr, 4 + below(60), 0);
     }
   }
+  hot_hits_until(end);
   double strip_rate = k->strip_khz * STRIPS * NUM_SG * 3e-6;
   for (double t = start + exponential(1.0 / strip_rate); strip_rate > 0 && t < end; t += exponential(1.0 / strip_rate))
     strip((long)t, below(NUM_SG), below(STRIPS), 1 + below(255), 0);
@@ -277,7 +369,23 @@ static void commands(const knobs_t *k, long start, long end) {
   long next_read = k->reads ? start + read_gap : end;
   long next_slip = k->slips ? start + slip_gap + 137 : end;
   long next_broken = k->broken ? start + broken_gap + 61 : end;
+
+  /*
+   * One hot-bank read per injected pixel at the end of the first interval.
+   * The last read reaches the configuration unit three cycles before the
+   * boundary, so every pixel it shows hot was set inside that interval.
+   */
+  long hot_reads_at = hot_count ? hot_restart + hot_period - 23 - (4 * hot_count - 1) * 16 : end;
   while (line_tick < end) {
+    if (line_tick >= hot_reads_at) {
+      if (line_tick != hot_reads_at) {
+        fprintf(stderr, "mel_gen: the hot-bank reads missed tick %ld\n", hot_reads_at);
+        exit(2);
+      }
+      for (int i = 0; i < hot_count; i++) hot_read(hot_dc[i], hot_addr[i] / 16);
+      hot_reads_at = end;
+      continue;
+    }
     if (line_tick >= next_slip) {
       slip();
       next_slip += slip_gap;
@@ -961,7 +1069,7 @@ static int finish(const knobs_t *k) {
 
 int main(int argc, char **argv) {
   knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
-               -1, 0, -1};
+               -1, 0, -1, 0, 500.0, 0, 0};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -984,6 +1092,10 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--l2-hold")) k.l2_hold = atoi(value);
     else if (!strcmp(key, "--reject-percent")) k.reject_percent = atoi(value);
     else if (!strcmp(key, "--reject-delay-max")) k.reject_delay_max = atoi(value);
+    else if (!strcmp(key, "--hot-pixels")) k.hot_pixels = atoi(value);
+    else if (!strcmp(key, "--hot-khz")) k.hot_khz = atof(value);
+    else if (!strcmp(key, "--hot-limit")) k.hot_limit = atoi(value);
+    else if (!strcmp(key, "--hot-interval")) k.hot_interval = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
@@ -993,11 +1105,21 @@ int main(int argc, char **argv) {
     fprintf(stderr, "mel_gen: L2_HOLD is 0 to 4095 and the reject share 0 to 100 percent\n");
     return 2;
   }
+  int plain = !strcmp(k.profile, "lossfree") || !strcmp(k.profile, "fullload") || !strcmp(k.profile, "knobs");
+  if (k.hot_pixels &&
+      (!plain || k.hot_pixels < 0 || k.hot_pixels > MAX_HOT_PIXELS || k.hot_khz <= 0 || k.hot_limit < 1 ||
+       k.hot_limit > 15 || k.hot_interval < 0 || k.hot_interval > 15)) {
+    fprintf(stderr, "mel_gen: hot pixels need the lossfree, fullload or knobs profile, 1 to %d pixels, a rate, "
+                    "HOT_LIMIT 1 to 15 and HOT_INTERVAL 0 to 15\n", MAX_HOT_PIXELS);
+    return 2;
+  }
   if (k.reject_delay_max < 0) k.reject_delay_max = k.l2_hold > 0 ? 2 * k.l2_hold : 1024;
   rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)k.seed * 0x100000001B3ULL);
   if (!rng_state) rng_state = 1;
   reject_rng_state = 0xD1B54A32D192ED03ULL ^ ((uint64_t)k.seed * 0x9E3779B97F4A7C15ULL);
   if (!reject_rng_state) reject_rng_state = 1;
+  hot_rng_state = 0x94D049BB133111EBULL ^ ((uint64_t)k.seed * 0xBF58476D1CE4E5B9ULL);
+  if (!hot_rng_state) hot_rng_state = 1;
   memset(pixel_busy, 0xFF, sizeof(pixel_busy));
   memset(strip_busy, 0xFF, sizeof(strip_busy));
 
@@ -1010,6 +1132,9 @@ int main(int argc, char **argv) {
     printf("# Generated by mel_gen --profile %s --seed %u --ticks %ld", k.profile, k.seed, k.ticks);
   if (k.l2_hold >= 0) printf(" --l2-hold %d", k.l2_hold);
   if (k.reject_percent > 0) printf(" --reject-percent %d --reject-delay-max %d", k.reject_percent, k.reject_delay_max);
+  if (k.hot_pixels)
+    printf(" --hot-pixels %d --hot-khz %g --hot-limit %d --hot-interval %d", k.hot_pixels, k.hot_khz, k.hot_limit,
+           k.hot_interval);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
     stated_load(&k);
@@ -1018,11 +1143,11 @@ int main(int argc, char **argv) {
 
     /*
      * Loss below 0.2% at this load, and the latency target on two lanes (2 us
-     * is 666.7 cycles). The target holds with L2_HOLD at 0, so a run with the
-     * hold on only reports its latency.
+     * is 666.7 cycles). The target holds with L2_HOLD and HOT_LIMIT at 0, so
+     * a run with the hold or hot pixels on only reports its latency.
      */
     printf("CFG loss_limit_ppm 2000\n");
-    if (k.lanes == 2 && k.l2_hold <= 0) printf("CFG latency_limit 667\n");
+    if (k.lanes == 2 && k.l2_hold <= 0 && !k.hot_pixels) printf("CFG latency_limit 667\n");
   } else if (!strcmp(k.profile, "cmderr")) {
     k.error_rate = 0.02;
     k.slips = 2;
@@ -1090,10 +1215,19 @@ int main(int argc, char **argv) {
   } else if (!strcmp(k.profile, "lossfree") || !strcmp(k.profile, "fullload") || !strcmp(k.profile, "cmderr") ||
              !strcmp(k.profile, "knobs")) {
     configure(&k);
+    if (k.hot_pixels) hot_setup(&k);
     long start = line_tick + 64;
     idle_until(start);
+    if (k.hot_pixels) {
+      if (hot_restart + hot_period >= start + k.ticks) {
+        fprintf(stderr, "mel_gen: the first hot-pixel interval ends after the traffic\n");
+        return 2;
+      }
+      hot_pick(&k, start);
+    }
     particles(&k, start, start + k.ticks);
     commands(&k, start, start + k.ticks);
+    if (k.hot_pixels) hot_scan();
   } else {
     fprintf(stderr, "mel_gen: unknown profile %s\n", k.profile);
     return 2;
