@@ -68,6 +68,9 @@ package mel_tb_pkg;
   // REJECT cases the checker has resolved, bits as in mel_tb_dpi.c
   import "DPI-C" function int mel_tb_reject_cases();
 
+  // Hot-pixel cases the model has resolved since its last reset, bits as in mel_tb_dpi.c
+  import "DPI-C" function int mel_tb_hot_cases();
+
   // Checker counters, as numbered in the model header
   localparam int STAT_WORDS = 0;
   localparam int STAT_EVENTS = 1;
@@ -139,6 +142,37 @@ package mel_tb_pkg;
     int     group;
     longint values[32];
   } svc_frame_t;
+
+  // A register read on the line with the MASK_ADDR in force for it, at the
+  // tick of its frame and the cycle in which it reaches the configuration unit
+  typedef struct {
+    longint tick;
+    longint n;
+    int     addr;
+    int     mask_addr;
+  } line_read_t;
+
+  // A write of HOT_LIMIT or HOT_INTERVAL on the line
+  typedef struct {
+    longint n;
+    int     addr;
+    int     data;
+  } hot_write_t;
+
+  // Interval run of the hot-pixel rate rule from a restart cycle on
+  typedef struct {
+    longint start;
+    int     limit;
+    longint period;
+  } hot_restart_t;
+
+  // A pixel that the stimulus drives hot, and the interval after the last
+  // restart in which its counted hits must pass the limit
+  typedef struct {
+    int dc;
+    int addr;
+    int interval;
+  } hot_pixel_t;
 
   // A configuration upset deposited by the testbench
   typedef struct {

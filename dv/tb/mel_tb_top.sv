@@ -122,7 +122,7 @@ module mel_tb_top
 
   // Register replies and monitor accounting
   localparam int GlobalCounterBase = NUM_SRC_MAX * 4;
-  localparam int NumGlobalCounters = 16;
+  localparam int NumGlobalCounters = 18;
   localparam int GlobalFrameWords = (NumGlobalCounters * CNT_W + 43) / 44;
   localparam int NumCounters = GlobalCounterBase + NumGlobalCounters;
   localparam int TmrCounter = GlobalCounterBase + 12;
@@ -185,6 +185,9 @@ module mel_tb_top
   int                    cov_reject_when = -1;
   int                    cov_rejected_runs = 0;
   int                    cov_two_slots = 0;
+  int                    cov_hot_boundary = -1;
+  int                    cov_hot_outcomes = 0;
+  int                    cov_hot_access = -1;
 
   covergroup cg_event;
     cp_mode: coverpoint cov_kind {
@@ -239,10 +242,31 @@ module mel_tb_top
     cp_two_slots: coverpoint cov_two_slots {bins tag_in_two_slots = {1};}
   endgroup
 
+  // Hot pixels: hits on either side of an interval clear, outcomes from the
+  // counters and the model, and hot-bank accesses as the ports show them
+  covergroup cg_hot;
+    cp_boundary: coverpoint cov_hot_boundary {
+      bins hit_before_boundary = {0};
+      bins hit_on_boundary = {1};
+      bins hit_before_restart = {2};
+      bins hit_on_restart = {3};
+    }
+    cp_set: coverpoint cov_hot_outcomes[0] {bins hot_set = {1};}
+    cp_discard: coverpoint cov_hot_outcomes[1] {bins hot_discard = {1};}
+    cp_old_epoch: coverpoint cov_hot_outcomes[2] {bins old_epoch_discard = {1};}
+    cp_set_wins_clear: coverpoint cov_hot_outcomes[3] {bins clear_left_hot = {1};}
+    cp_access: coverpoint cov_hot_access {
+      bins nonzero_read = {0};
+      bins strip_group_read = {1};
+      bins strip_group_write = {2};
+    }
+  endgroup
+
   cg_event               event_cov = new;
   cg_refusal             refusal_cov = new;
   cg_counters            counter_cov = new;
   cg_reject              reject_cov = new;
+  cg_hot                 hot_cov = new;
 
   // Reject outcomes that the stimulus expects, each checked against the
   // service frames at the end: taken, late, unmatched (global counters 13
@@ -257,6 +281,39 @@ module mel_tb_top
   longint                reject_most           [RejectChecks] = '{default: -1};
   longint                rejected_runs = 0;
   longint                last_take = -1;
+
+  // Hot pixels
+  // Register reads in line order with the MASK_ADDR they saw, so every
+  // reply can be matched to its read, the HOT_LIMIT and HOT_INTERVAL writes
+  // and the interval runs they give in the current segment, and what the
+  // stimulus expects: pixels that turn hot (HOT records) and hot-bank reads
+  // with their replies (HR records).
+  localparam int RegHotLimit = 'h07;
+  localparam int RegMaskAddr = 'h08;
+  localparam int RegMaskData = 'h09;
+  localparam int RegHotInterval = 'h0d;
+  localparam int MaskAddrHot = 'h40;
+  localparam int MaxHotPixels = 16;
+  localparam int HotCasesOldEpoch = 2;
+  localparam int HotCasesSetWinsClear = 3;
+  line_read_t            line_reads            [          $];
+  int                    line_read_next = 0;
+  string                 line_reads_broken = "";
+  hot_write_t            hot_writes            [          $];
+  hot_restart_t          hot_restarts          [          $];
+  longint                hot_strip_writes      [          $];
+  int                    hot_strip_write_next = 0;
+  hot_pixel_t            hot_pixels            [          $];
+  longint                hot_accepts           [MaxHotPixels] [$];
+  longint                hot_seen              [MaxHotPixels] = '{default: -1};
+  int                    hot_read_bits         [   longint];
+  bit                    hot_read_answered     [   longint];
+  longint                hot_shown_n           [          $];
+  int                    hot_shown_pixel       [          $];
+  bit                    hot_shown_set         [          $];
+  int                    hot_cases = 0;
+  bit                    model_started = 0;
+  string                 hot_result = "";
 
   // Hang watchdog
   longint                units_expected = 0;
@@ -435,6 +492,19 @@ module mel_tb_top
           if (tokens.size() != 2) fail($sformatf("%s line %0d: bad end", stim_file, line_number));
           end_tick = number(tokens[1]);
         end
+        "HOT": begin
+          if (tokens.size() != 4 || number(tokens[1]) >= longint'(NUM_DC) || number(tokens[2]) > 255 ||
+              hot_pixels.size() == MaxHotPixels)
+            fail($sformatf("%s line %0d: bad hot pixel", stim_file, line_number));
+          else
+            hot_pixels.push_back('{dc: int'(number(tokens[1])), addr: int'(number(tokens[2])),
+                                 interval: int'(number(tokens[3]))});
+        end
+        "HR": begin
+          if (tokens.size() != 3 || $sscanf(tokens[2], "%h", value) != 1)
+            fail($sformatf("%s line %0d: bad hot-bank read", stim_file, line_number));
+          else hot_read_bits[number(tokens[1])] = value & 'hffff;
+        end
         default:
         fail($sformatf("%s line %0d: unknown record %s", stim_file, line_number, tokens[0]));
       endcase
@@ -448,6 +518,81 @@ module mel_tb_top
     resets.sort with (item.tick);
     upsets.sort with (item.tick);
     if (reg_track) decode_register_commands();
+    decode_line_commands();
+    check_hot_records();
+  endfunction
+
+  // Reads, MASK_ADDR and the hot-pixel registers from the F records, decoded
+  // as on a locked line. A reset clears MASK_ADDR.
+  function automatic void decode_line_commands();
+    int open_addr;
+    int data_count;
+    int data;
+    int mask_addr;
+    int reset_index;
+    open_addr = -1;
+    data_count = 0;
+    data = 0;
+    mask_addr = 0;
+    reset_index = 0;
+    foreach (frames[tick]) begin
+      logic [FRAME_W-1:0] frame;
+      logic [2:0] opcode;
+      int payload;
+      longint n;
+      frame   = frames[tick];
+      opcode  = frame[14:12];
+      payload = int'(frame[11:4]);
+      n       = tick + longint'(FRAME_W) - 1 + DecodeDelay;
+      while (reset_index < resets.size() && resets[reset_index].tick <= tick) begin
+        mask_addr = 0;
+        reset_index++;
+      end
+      if (!frame_crc_ok(frame) || frame[FRAME_W-1] || opcode != OP_DATA) begin
+        open_addr  = -1;
+        data_count = 0;
+      end
+      if (!frame_crc_ok(frame) || frame[FRAME_W-1]) continue;
+      case (opcode)
+        OP_REG_WRITE: open_addr = payload;
+        OP_EPOCH_SWITCH: open_addr = 256;
+        OP_REG_READ: line_reads.push_back('{tick: tick, n: n, addr: payload, mask_addr: mask_addr});
+        OP_DATA:
+        if (open_addr >= 0) begin
+          data = (data << 8 | payload) & 'hffff;
+          data_count++;
+          if (data_count == 2) begin
+            if (open_addr == RegMaskAddr) mask_addr = data;
+            if (open_addr == RegHotLimit || open_addr == RegHotInterval)
+              hot_writes.push_back('{n: n, addr: open_addr, data: data});
+            if (open_addr == RegMaskData && (mask_addr & MaskAddrHot) != 0 &&
+                (mask_addr >> 8 & 'h7f) >= int'(NUM_DC_MAX) &&
+                (mask_addr >> 8 & 'h7f) < int'(NUM_DC_MAX + NUM_SG))
+              hot_strip_writes.push_back(n);
+            open_addr  = -1;
+            data_count = 0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Every HR record names a hot-bank MASK_DATA read on the line, and HOT
+  // records need one segment, since the testbench follows their counts
+  // through it
+  function automatic void check_hot_records();
+    foreach (hot_read_bits[tick]) begin
+      bit found;
+      found = 0;
+      foreach (line_reads[i])
+      if (line_reads[i].tick == tick && line_reads[i].addr == RegMaskData &&
+          (line_reads[i].mask_addr & MaskAddrHot) != 0)
+        found = 1;
+      if (!found) fail($sformatf("%s: HR record at tick %0d names no hot-bank MASK_DATA read", stim_file, tick));
+    end
+    if (hot_pixels.size() > 0 && resets.size() > 0)
+      fail($sformatf("%s: HOT records in a stimulus with resets", stim_file));
   endfunction
 
   // Register commands of a cleanly framed line, in order
@@ -631,6 +776,9 @@ module mel_tb_top
 
   // Register bits that a double upset of a global field left flipped at a read
   function automatic int upset_deviation(int addr, longint tick);
+    // Global fields from the low end of the struct
+    int field_widths[7] = '{HOT_INTERVAL_W, HOT_LIMIT_W, L2_HOLD_W, 16, 16, COMP_W, COMP_W};
+    int field_addrs[7] = '{RegHotInterval, RegHotLimit, 'h06, 'h05, 'h04, 'h03, 'h02};
     int deviation;
     deviation = 0;
     foreach (upsets[i]) begin
@@ -642,23 +790,14 @@ module mel_tb_top
       // Two copies of one bit in one cycle, counted once
       if (upset_copies(i) != 2) continue;
 
-      // Global fields from the low end: L2_HOLD, SVC_MAX_DEFER, SVC_INTERVAL,
-      // COMP_FOCAL, COMP_GAMMA
-      field_bit = upsets[i].position - GlobalFieldBase;
-      if (field_bit < L2_HOLD_W) begin
-        field_addr = 'h06;
-      end else if (field_bit < L2_HOLD_W + 16) begin
-        field_addr = 'h05;
-        field_bit -= L2_HOLD_W;
-      end else if (field_bit < L2_HOLD_W + 32) begin
-        field_addr = 'h04;
-        field_bit -= L2_HOLD_W + 16;
-      end else if (field_bit < L2_HOLD_W + 32 + COMP_W) begin
-        field_addr = 'h03;
-        field_bit -= L2_HOLD_W + 32;
-      end else begin
-        field_addr = 'h02;
-        field_bit -= L2_HOLD_W + 32 + COMP_W;
+      field_bit  = upsets[i].position - GlobalFieldBase;
+      field_addr = -1;
+      foreach (field_widths[f]) begin
+        if (field_bit < field_widths[f]) begin
+          field_addr = field_addrs[f];
+          break;
+        end
+        field_bit -= field_widths[f];
       end
       if (field_addr != addr) continue;
 
@@ -718,7 +857,10 @@ module mel_tb_top
     else if (running) check_time_bus();
     if (k == seg_origin) begin
       check_replies(1);
+      if (model_started) hot_cases |= mel_tb_hot_cases();
+      model_started = 1;
       mel_model_reset(int'(NUM_DC), int'(NUM_SG));
+      hot_segment_start();
       rx.reset();
       col_accepted = '0;
       in_event = 0;
@@ -749,7 +891,13 @@ module mel_tb_top
         if (!running) fail($sformatf("column %0d accepted a hit in reset", dc));
         mel_model_hit(k, dc, int'(col_hit[dc].addr), int'(col_hit[dc].epoch_idx),
                       int'(col_hit[dc].t), int'(col_hit[dc].tot));
+        if (running) hot_hit(dc, int'(col_hit[dc].addr), k);
       end
+    end
+    while (hot_strip_write_next < hot_strip_writes.size() &&
+           hot_strip_writes[hot_strip_write_next] <= k) begin
+      if (running && hot_strip_writes[hot_strip_write_next] >= seg_origin) sample_hot(-1, 0, 2);
+      hot_strip_write_next++;
     end
     for (int g = 0; g < NUM_SG; g++) begin
       if (strip_valid[g] && strip_ready[g]) begin
@@ -879,7 +1027,8 @@ module mel_tb_top
 
   function automatic int counter_of(int mon_sel);
     int source;
-    if (mon_sel[9]) return GlobalCounterBase + int'(mon_sel[3:0]);
+    if (mon_sel[9])
+      return int'(mon_sel[4:0]) < NumGlobalCounters ? GlobalCounterBase + int'(mon_sel[4:0]) : -1;
     source = (mon_sel >> 2) & 'h7f;
     if (source >= int'(NUM_SRC_MAX)) return -1;
     return source * 4 + (mon_sel & 3);
@@ -931,6 +1080,8 @@ module mel_tb_top
     if (svc_group == 15) begin
       for (int index = 0; index < NumGlobalCounters; index++)
       svc_sum[GlobalCounterBase+index] += longint'(svc_bits[24*index+:24]);
+      if (svc_bits[24*16+:24] != 0 || svc_bits[24*17+:24] != 0)
+        sample_hot(-1, int'(svc_bits[24*16+:24] != 0) | int'(svc_bits[24*17+:24] != 0) << 1, -1);
     end else begin
       for (int position = 0; position < 8; position++) begin
         int source;
@@ -1037,6 +1188,10 @@ module mel_tb_top
       if (finished) return;
       check_rejects();
       if (finished) return;
+      check_hot_pixels();
+      if (finished) return;
+      hot_cases |= mel_tb_hot_cases();
+      sample_hot(-1, hot_cases & (1 << HotCasesOldEpoch | 1 << HotCasesSetWinsClear), -1);
       cov_switch_refused = int'(svc_sum[GlobalCounterBase+10] > 0);
       cov_access_refused = int'(svc_sum[GlobalCounterBase+11] > 0);
       counter_cov.sample();
@@ -1442,6 +1597,8 @@ module mel_tb_top
     if (finished) return;
     if (word_type inside {WT_SVC_HEAD, WT_SVC_DATA}) service_word(item);
     if (word_type == WT_REG_READ) begin
+      line_reply(item.word);
+      if (finished) return;
       replies.push_back(item.word);
       check_replies(0);
       return;
@@ -1502,6 +1659,237 @@ module mel_tb_top
       end
       default: ;
     endcase
+  endfunction
+
+  function automatic void sample_hot(int boundary, int outcomes, int access);
+    cov_hot_boundary = boundary;
+    cov_hot_outcomes = outcomes;
+    cov_hot_access = access;
+    hot_cov.sample();
+  endfunction
+
+  // Interval runs of this segment. Reset restarts with both registers at 0,
+  // and every HOT_LIMIT or HOT_INTERVAL write reaching the unit in cycle n
+  // restarts in n + 3 with the values it leaves. HOT_INTERVAL stores the
+  // whole data word clamped to 10.
+  function automatic void hot_segment_start();
+    int limit;
+    int interval;
+    longint next_reset;
+    limit = 0;
+    interval = 0;
+    next_reset = reset_next < resets.size() ? resets[reset_next].tick : Never;
+    hot_restarts.delete();
+    hot_restarts.push_back('{start: seg_origin, limit: 0, period: 1 << HOT_INTERVAL_BASE});
+    foreach (hot_writes[i]) begin
+      if (hot_writes[i].n < seg_origin || hot_writes[i].n >= next_reset) continue;
+      if (hot_writes[i].addr == RegHotLimit) limit = hot_writes[i].data & 'hf;
+      else interval = hot_writes[i].data > int'(HOT_INTERVAL_MAX) ? int'(HOT_INTERVAL_MAX) : hot_writes[i].data;
+      hot_restarts.push_back('{start: hot_writes[i].n + 3, limit: limit,
+                             period: longint'(1) << (int'(HOT_INTERVAL_BASE) + interval)});
+    end
+  endfunction
+
+  // Run in force in a cycle, or -1
+  function automatic int hot_restart_at(longint c);
+    int index;
+    index = -1;
+    foreach (hot_restarts[i]) if (hot_restarts[i].start <= c) index = i;
+    return index;
+  endfunction
+
+  // An accepted pixel hit: the cover of hits next to a clear, and the
+  // acceptance cycles of the pixels that the stimulus drives hot
+  // A hit in the last two cycles of an interval still has its count update
+  // in flight when the counts clear, which the ports cannot show, so the
+  // cover takes the acceptance cycle against the clear that R1 and R2 give.
+  function automatic void hot_hit(int dc, int addr, longint a);
+    int r;
+    longint into;
+    longint next_clear;
+    bit next_restart;
+    foreach (hot_pixels[p])
+    if (hot_pixels[p].dc == dc && hot_pixels[p].addr == addr) hot_accepts[p].push_back(a);
+    r = hot_restart_at(a);
+    if (r < 0 || hot_restarts[r].limit == 0) return;
+    into = (a - hot_restarts[r].start) % hot_restarts[r].period;
+    if (a == hot_restarts[r].start) sample_hot(3, 0, -1);
+    else if (into == 0) sample_hot(1, 0, -1);
+    next_clear = a - into + hot_restarts[r].period;
+    next_restart = 0;
+    if (r + 1 < hot_restarts.size() && hot_restarts[r+1].start <= next_clear) begin
+      next_clear   = hot_restarts[r+1].start;
+      next_restart = 1;
+    end
+    if (next_clear - a <= 2) sample_hot(next_restart ? 2 : 0, 0, -1);
+  endfunction
+
+  // A register-read reply against the read it answers, in line order
+  // Hot-bank replies must match the HR records, and a strip group answers
+  // a hot read with zero. Once a reply names another register than its read
+  // (a read lost on a broken line), later replies are no longer matched, and
+  // the test fails if it has HR or HOT records.
+  function automatic void line_reply(word_t word);
+    line_read_t read;
+    int source;
+    int data;
+    if (line_reads_broken != "") return;
+    while (line_read_next < line_reads.size() && line_reads[line_read_next].n < seg_origin)
+      line_read_next++;
+    if (line_read_next >= line_reads.size()) begin
+      line_reads_broken = $sformatf("reply %h with no read left on the line", word);
+      return;
+    end
+    read = line_reads[line_read_next++];
+    if (int'(word[39:32]) != read.addr) begin
+      line_reads_broken = $sformatf("reply %h for address %02h, the read at tick %0d was of %02h", word,
+                                    word[39:32], read.tick, read.addr);
+      return;
+    end
+    if (read.addr != RegMaskData || (read.mask_addr & MaskAddrHot) == 0) return;
+    source = read.mask_addr >> 8 & 'h7f;
+    data = int'(word[15:0]);
+
+    // Strip groups present answer zero
+    if (source >= int'(NUM_DC_MAX) && source < int'(NUM_DC_MAX + NUM_SG)) begin
+      if (word[16] || data != 0)
+        fail($sformatf("hot-bank read of strip group %0d answered %h, not data 0 with the invalid flag clear",
+                       source - int'(NUM_DC_MAX), word));
+      sample_hot(-1, 0, 1);
+      return;
+    end
+    if (source < int'(NUM_DC) && !word[16] && data != 0) sample_hot(-1, 0, 0);
+
+    if (hot_read_bits.exists(read.tick)) begin
+      hot_read_answered[read.tick] = 1;
+      if (word[16] || data != hot_read_bits[read.tick])
+        fail($sformatf(
+             "hot-bank read of double column %0d word %0d at tick %0d answered %h, the stimulus expects %04h",
+             source,
+             read.mask_addr & 'hf,
+             read.tick - seg_origin,
+             word,
+             hot_read_bits[read.tick]
+             ));
+    end
+    foreach (hot_pixels[p])
+    if (source == hot_pixels[p].dc && (read.mask_addr & 'hf) == hot_pixels[p].addr / 16) begin
+      hot_shown_n.push_back(read.n);
+      hot_shown_pixel.push_back(p);
+      hot_shown_set.push_back(data[hot_pixels[p].addr%16]);
+      if (data[hot_pixels[p].addr%16] && hot_seen[p] < 0) hot_seen[p] = read.n;
+    end
+  endfunction
+
+  // Acceptance cycle of the hit that takes a pixel hot under R1 to R3, or -1
+  // HOT records promise no mask, no clear and no late hit on their pixels,
+  // so every accepted hit counts until the pixel is hot.
+  function automatic longint hot_set_cycle(int p);
+    int counts[longint];
+    for (int i = 0; i < hot_accepts[p].size(); i++) begin
+      longint a;
+      longint key;
+      int r;
+      a = hot_accepts[p][i];
+      r = hot_restart_at(a);
+      if (r < 0 || hot_restarts[r].limit == 0) continue;
+      key = longint'(r) << 32 | (a - hot_restarts[r].start) / hot_restarts[r].period;
+      counts[key] = counts.exists(key) ? counts[key] + 1 : 1;
+      if (counts[key] > hot_restarts[r].limit) return a;
+    end
+    return -1;
+  endfunction
+
+  // Interval of a cycle, counted from the start of its run
+  function automatic longint hot_interval_of(longint c);
+    int r;
+    r = hot_restart_at(c);
+    return r < 0 ? -1 : (c - hot_restarts[r].start) / hot_restarts[r].period;
+  endfunction
+
+  // Pixels driven hot and the hot-bank reads, against the stimulus and the
+  // rule, and global counters 16 and 17 against the hits at the ports
+  function automatic void check_hot_pixels();
+    longint discards;
+    if (hot_pixels.size() == 0 && hot_read_bits.size() == 0) return;
+    if (line_reads_broken != "") begin
+      fail($sformatf("hot-bank reads: %s", line_reads_broken));
+      return;
+    end
+    foreach (hot_read_bits[tick])
+    if (!hot_read_answered.exists(tick)) begin
+      fail($sformatf("hot-bank read at tick %0d got no reply", tick - seg_origin));
+      return;
+    end
+    if (hot_pixels.size() == 0) return;
+
+    discards = 0;
+    hot_result = "";
+    foreach (hot_pixels[p]) begin
+      longint set;
+      int r;
+      set = hot_set_cycle(p);
+      if (set < 0) begin
+        fail($sformatf("pixel %0d of double column %0d: its %0d accepted hits never pass the limit",
+                       hot_pixels[p].addr, hot_pixels[p].dc, hot_accepts[p].size()));
+        return;
+      end
+      r = hot_restart_at(set);
+      if (hot_interval_of(set) != longint'(hot_pixels[p].interval)) begin
+        fail($sformatf("pixel %0d of double column %0d passes the limit at tick %0d, in interval %0d, not %0d",
+                       hot_pixels[p].addr, hot_pixels[p].dc, set - seg_origin, hot_interval_of(set),
+                       hot_pixels[p].interval));
+        return;
+      end
+      if (hot_seen[p] < 0) begin
+        fail($sformatf("pixel %0d of double column %0d was never read back hot", hot_pixels[p].addr,
+                       hot_pixels[p].dc));
+        return;
+      end
+      if (hot_interval_of(hot_seen[p] - 1) != longint'(hot_pixels[p].interval) ||
+          hot_restart_at(hot_seen[p] - 1) != r) begin
+        fail($sformatf("pixel %0d of double column %0d was first read back hot in cycle %0d, after interval %0d",
+                       hot_pixels[p].addr, hot_pixels[p].dc, hot_seen[p] - seg_origin,
+                       hot_pixels[p].interval));
+        return;
+      end
+      for (int i = 0; i < hot_accepts[p].size(); i++) if (hot_accepts[p][i] > set) discards++;
+      hot_result = {
+        hot_result,
+        $sformatf(
+            "%s%0d/%0d:%0d@%0d",
+            hot_result == "" ? " hot_pixels=" : ",",
+            hot_pixels[p].dc,
+            hot_pixels[p].addr,
+            set - hot_restarts[r].start,
+            hot_seen[p] - hot_restarts[r].start
+        )
+      };
+    end
+
+    // A read in cycle n shows the sets of hits accepted up to n - 1
+    foreach (hot_shown_n[i]) begin
+      int p;
+      bit expected;
+      p = hot_shown_pixel[i];
+      expected = hot_shown_n[i] - 1 >= hot_set_cycle(p);
+      if (hot_shown_set[i] != expected) begin
+        fail($sformatf("hot-bank read in cycle %0d shows pixel %0d of double column %0d %s, it passes the limit at tick %0d",
+                       hot_shown_n[i] - seg_origin, hot_pixels[p].addr, hot_pixels[p].dc,
+                       hot_shown_set[i] ? "hot" : "not hot", hot_set_cycle(p) - seg_origin));
+        return;
+      end
+    end
+
+    if (svc_sum[GlobalCounterBase+16] != longint'(hot_pixels.size()))
+      fail($sformatf("global counter 16 reported %0d pixels turning hot, the stimulus drives %0d",
+                     svc_sum[GlobalCounterBase+16], hot_pixels.size()));
+    else if (svc_sum[GlobalCounterBase+17] != discards)
+      fail($sformatf("global counter 17 reported %0d hot discards, %0d hits of the hot pixels came after their sets",
+                     svc_sum[GlobalCounterBase+17], discards));
+    hot_result = {
+      $sformatf(" hot_sets=%0d hot_discards=%0d", svc_sum[GlobalCounterBase+16], discards), hot_result
+    };
   endfunction
 
   function automatic void sample_reject(int outcome, int when, int runs, int two_slots);
@@ -1763,7 +2151,7 @@ module mel_tb_top
         )
       };
     if (sizes.size() > 0) stats = {stats, " event_hits_histogram=", size_histogram(sizes)};
-    stats = {stats, counter_result};
+    stats = {stats, hot_result, counter_result};
     dump_latencies(expected, missing);
     if (finished) return;
 
