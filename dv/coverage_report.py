@@ -5,6 +5,28 @@ import sys
 
 TARGET = 90.0
 
+# Bins of the test plan's cover points, which must be in the data as well as hit
+REQUIRED_BINS = (
+    "cg_event.cp_mode.validated", "cg_event.cp_mode.self_validation", "cg_event.cp_mode.triggerless",
+    "cg_event.cp_lanes.one", "cg_event.cp_lanes.two", "cg_event.cp_lanes.three", "cg_event.cp_lanes.four",
+    "cg_event.cp_wrap.window_across_wrap", "cg_event.cp_first_edge.hit_on_first_tick",
+    "cg_event.cp_last_edge.hit_on_last_tick", "cg_event.cp_same_tick.same_v_as_previous",
+    "cg_event.cp_open_switch.claims_two_epochs", "cg_event.cp_hit_epochs.hits_of_both_epochs",
+    "cg_event.cp_full_buffer.double_column", "cg_event.cp_full_buffer.strip_group",
+    "cg_event.cp_truncated.truncated",
+    "cg_refusal.cp_run_full.table_full", "cg_refusal.cp_run_lost.lost_on_line",
+    "cg_refusal.cp_run_no_epoch.no_epoch", "cg_refusal.cp_run_rejected.rejected",
+    "cg_counters.cp_switch_refused.refused_switch", "cg_counters.cp_access_refused.refused_access",
+    "cg_reject.cp_outcome.taken", "cg_reject.cp_outcome.late", "cg_reject.cp_outcome.unmatched",
+    "cg_reject.cp_when.before_ready", "cg_reject.cp_when.taken_after_ready", "cg_reject.cp_when.late_after_ready",
+    "cg_reject.cp_runs.rejected_then_own_runs", "cg_reject.cp_two_slots.tag_in_two_slots",
+    "cg_hot.cp_boundary.hit_before_boundary", "cg_hot.cp_boundary.hit_on_boundary",
+    "cg_hot.cp_boundary.hit_before_restart", "cg_hot.cp_boundary.hit_on_restart",
+    "cg_hot.cp_set.hot_set", "cg_hot.cp_discard.hot_discard", "cg_hot.cp_old_epoch.old_epoch_discard",
+    "cg_hot.cp_set_wins_clear.clear_left_hot", "cg_hot.cp_access.nonzero_read",
+    "cg_hot.cp_access.strip_group_read", "cg_hot.cp_access.strip_group_write",
+)
+
 
 def covergroup_bins(paths):
     """Hit count of every covergroup bin, summed over the runs."""
@@ -35,7 +57,10 @@ def report_cover_points(paths):
     missed = [name for name in sorted(bins) if bins[name] == 0]
     print(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit"
           + (f", not hit: {' '.join(missed)}" if missed else ""))
-    return not missed
+    absent = [name for name in REQUIRED_BINS if name not in bins]
+    if absent:
+        print(f"cover points: not in the coverage data: {' '.join(absent)}")
+    return not missed and not absent
 
 
 def main():
