@@ -42,6 +42,8 @@ reject_lost_tag reject_sent_tag reject_tag_twice reject_refused_tag reject_self_
 reject_truncated reject_loss_words reject_with_runs reject_epoch_switch reject_release
 reject_switch_end_of_epoch reject_ts_reset reject_table_full reject_service_frame
 reject_crc_error reject_bad_bits l2_hold_write
+hot_limit_edge hot_spread_boundary hot_boundary_sweep_1 hot_boundary_sweep_15 hot_restart_sweep_1
+hot_restart_sweep_15 hot_interval_clamp hot_limit_zero hot_counter_select hot_strip_group_access
 "
 
 size_of() {
@@ -259,6 +261,16 @@ scripted reject_service_frame reject_service_frame 1
 scripted reject_crc_error reject_crc_error 1
 scripted reject_bad_bits reject_bad_bits 1
 scripted l2_hold_write l2_hold_write 1
+scripted hot_limit_edge hot_limit_edge 1
+scripted hot_spread_boundary hot_spread_boundary 1
+scripted hot_boundary_sweep_1 hot_boundary_sweep_1 1
+scripted hot_boundary_sweep_15 hot_boundary_sweep_15 1
+scripted hot_restart_sweep_1 hot_restart_sweep_1 1
+scripted hot_restart_sweep_15 hot_restart_sweep_15 1
+scripted hot_interval_clamp hot_interval_clamp 1
+scripted hot_limit_zero hot_limit_zero 1
+scripted hot_counter_select hot_counter_select 1
+scripted hot_strip_group_access hot_strip_group_access 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -2,6 +2,9 @@
 """Directed top-level stimulus: mel_stim.py <scenario> <seed> [--dc N --sg N]"""
 
 import argparse
+import glob
+import importlib
+import os
 import random
 import sys
 
@@ -1487,7 +1490,17 @@ SCENARIOS = {
 }
 
 
+# Scenarios kept in modules of their own (mel_stim_<topic>.py), each with a
+# SCENARIOS table
+def load_scenario_modules():
+    folder = os.path.dirname(os.path.abspath(__file__))
+    for path in sorted(glob.glob(os.path.join(folder, 'mel_stim_*.py'))):
+        module = importlib.import_module(os.path.splitext(os.path.basename(path))[0])
+        SCENARIOS.update(module.SCENARIOS)
+
+
 def main():
+    load_scenario_modules()
     parser = argparse.ArgumentParser()
     parser.add_argument('scenario', choices=sorted(SCENARIOS))
     parser.add_argument('seed', type=int)
