@@ -136,7 +136,12 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``reject_epoch_switch``, ``reject_release``,
   ``reject_switch_end_of_epoch``, ``reject_ts_reset``, ``reject_table_full``,
   ``reject_service_frame``, ``reject_crc_error``, ``reject_bad_bits`` and
-  ``l2_hold_write``.
+  ``l2_hold_write``;
+- tests of automatic hot-pixel masking ``hot_limit_edge``,
+  ``hot_spread_boundary``, ``hot_boundary_sweep_1``,
+  ``hot_boundary_sweep_15``, ``hot_restart_sweep_1``,
+  ``hot_restart_sweep_15``, ``hot_interval_clamp``, ``hot_limit_zero``,
+  ``hot_counter_select`` and ``hot_strip_group_access``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -711,6 +716,72 @@ only the other.
      - L2_HOLD written between VALIDATEs on the line, during a shadow lock
        and with bits 15:12 set. Each slot must wait for the value in force
        at its placement, and a readback shows bits 15:12 as zero
+   * - ``hot_limit_edge``
+     - One pixel driven to ``HOT_LIMIT`` and one past it in one interval, at
+       limit 4 and then at 15. The pixel at the limit must stay clear, the
+       other must turn hot on the hit that passes the limit, which is still
+       stored, and every later hit of it, also after the restart that the
+       second write makes, must be a hot discard. At limit 15 the sixteenth
+       hit must set the bit although the count saturates at 15. A neighbour
+       in the same hot word keeps its hits
+   * - ``hot_spread_boundary``
+     - At limit 6 and 1,024-cycle intervals, seven hits in one interval set
+       the pixel, seven hits split over a boundary in each of the six
+       possible proportions set none, and a pixel with six hits in each of
+       four intervals stays clear until it gets seven in the fifth
+   * - ``hot_boundary_sweep_1``, ``hot_boundary_sweep_15``
+     - Three rounds around three boundaries at limit 1 and at 15, in which
+       double column ``4 + d`` takes a hit in cycle ``B + d`` for ``d`` from
+       -4 to 3. Before that hit its pixel has the limit in the old interval
+       (first round) or one hit fewer (second and third), the third round
+       adds a second hit in ``B + d + 2``, and enough new-interval hits
+       follow to pass the limit only when the edge hits counted there. Hot
+       words read after the edge hits and at the end of each round, and
+       counters 16 and 17, show for every offset which interval each hit
+       counted in, and that an old-interval count written back in or after
+       the clear cycle is lost while its hot set stays
+   * - ``hot_restart_sweep_1``, ``hot_restart_sweep_15``
+     - The same rounds around restarts at ``n + 3`` of writes of HOT_LIMIT
+       and HOT_INTERVAL with their own values, and a fourth round across a
+       HOT_LIMIT write that changes the limit (1 to 2, and 15 to 14). Edge
+       hits up to ``n + 2`` must be judged with the old limit and old
+       counts, and hits from ``n + 3`` with the new limit from zero
+   * - ``hot_interval_clamp``
+     - HOT_INTERVAL writes of 11 to 16, 0x00FA, 0x8003 and 0xFFFF, each read
+       back as 10, and writes of 10, 9, 3 and 0 read back as written. Writes
+       with high bits to HOT_LIMIT, MASK_ADDR and MON_SEL read back with
+       only their fields. After a write of 15, hit pairs at limit 1 around
+       cycle ``s + 2^19`` must count together, and pairs in the last and
+       first cycles around ``s + 2^20`` must count in the interval of each
+       hit, so the boundary falls exactly 2^20 cycles after the restart
+   * - ``hot_limit_zero``
+     - HOT_LIMIT set to 0 with two hot pixels. They must keep discarding
+       hits across boundaries, a pixel with ten hits in one interval must
+       stay clear, and a cleared pixel must keep its hits. A hit in ``n +
+       2`` of the write still sets a pixel at the old limit, and one in
+       ``n + 3`` does not. Set back to 2, counting starts from zero
+   * - ``hot_counter_select``
+     - MON_DATA reads of global counters 0 to 31 through MON_SEL bit 9, with
+       16 and 17 moved by five hot pixels and six hot discards, 18 to 31
+       reading zero, and counters 0 to 11 moved by validations, lost tags,
+       late, masked and no-epoch hits, frame errors and refusals, so a
+       decode of four index bits reads a different value. MON_SEL values
+       with bits 8:5 set must select the counter of bits 4:0. Service frames
+       run while the first pixels turn hot, so the 18-counter global frame
+       is checked too
+   * - ``hot_strip_group_access``
+     - Hot clears of all ones and hot reads addressed to strip groups 64
+       and 65 while the shadow is locked, before the switch tick (when the
+       shadow is the next epoch's bank) and after it (when the shadow is
+       the old epoch's live bank), with strips on masked and unmasked
+       positions of both epochs and VALIDATEs that claim them. Both
+       configured mask banks must read back as written, hot reads must
+       answer zero with the invalid flag clear, counter 4 must count only
+       the configured masks, the events must carry the strips unchanged,
+       and only the ordinary mask write in the lock may count as refused.
+       Hot accesses to double column 8 and strip group 66, which the build
+       lacks, must answer with the invalid flag and must not clear the hot
+       pixel of double column 0
    * - ``fullload_reject``
      - At full size, the stated load on two lanes with L2_HOLD at 1,667
        ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
@@ -746,6 +817,143 @@ CRC, and walks the lock rules of the specification through every slip of 1
 to 15 bits over every SYNC and IDLE mix. The walk is a model of those rules,
 not of the RTL. The decoder itself meets slips in ``cmd_slips`` and
 ``cmd_slips_2``.
+
+Reference model readings
+------------------------
+
+The model follows the interface specification. Where the specification
+leaves a choice open, or where the ports do not show what the block decided,
+the model and the checker read it as below.
+
+Model and checker
+~~~~~~~~~~~~~~~~~
+
+**Drop records.** Records are said to go at release, but nothing says
+whether a record expires earlier. The model keeps every record to the
+release, so its records give an upper bound, and the checker accepts an
+overflow count between the drops that lie inside the window and the sum of
+the records of the claimed epochs that overlap it.
+
+**Full table.** Whether a slot is free depends on the lanes. The model
+refuses a validation as full only when sixteen slots cannot have been freed
+(none of them has reached completeness plus one tick, or an older one is in
+that state). When the table may be full, it expects an event, and the
+checker also accepts the number inside a run with the full reason.
+
+**Runs of one slot.** The model merges a refusal into the run of the
+youngest slot when that slot cannot have been started, and otherwise gives
+it a run of its own. The checker compares runs number by number, so either
+split is accepted. A slot with runs of two kinds sends them in kind order,
+whatever order they opened in.
+
+**Cluster table.** The chip keeps a closed cluster's entry until it drains,
+one per cycle from the cycle after its closing tick, and frees the entry in
+the cycle after that. The model frees it earlier, for a strip accepted on
+the closing tick. The chip therefore never drops a strip that the model
+stores, and where the chip stores a strip that the model dropped, the
+checker accepts the hit in loss-covered mode as one that may be present.
+
+**Old-epoch windows past the epoch's end.** A VALIDATE or a self-validation
+claims every live epoch of its mode, also an old epoch whose window starts
+after that epoch's last tick. Such a window holds no hit and overlaps no
+drop record, but the slot is complete only once that window is, at
+``V - L + D_fe + M_IN`` with the old epoch's values. Without that window
+the model would expect the event several hundred ticks early after a switch
+that raised the latency (``switch_window_past_end``). Every claim is tied to
+its epoch, so a later epoch on the same index is never claimed through it,
+and a claim of a released index is dropped from ``r + 4``.
+
+**Self-validation across a switch.** The claims are made at pin tick plus 5
+and the header epoch is taken at pin tick plus 3, so an event can hold hits
+of the epoch after its header's epoch. The checker accepts such a hit under
+that later epoch's window.
+
+**Expired hits.** The model counts an unclaimed hit as expired on the first
+tick at which the Expiry horizon rule lets the chip drop it: the bound of
+the hit's epoch mode has passed ``T`` and no slot that is not yet final
+claims a window of that epoch starting at or before ``T``. The chip counts
+the same hit on that tick or later, so service-frame sums never pass the
+model's count.
+
+**Replies on a full response queue.** When the queue is full is not visible
+at the ports, because the framer takes replies only between events. The
+checker judges each reply when the next one arrives. It expects the reply
+while fewer than four earlier replies are still unreceived at its entry
+tick (read tick plus 3), and it expects no reply when four earlier replies
+entered after the header of one event arrived and that event's trailer
+arrived at least 1,024 ticks after the entry, so the framer was surely
+inside the event throughout. Otherwise it accepts either. Every reply it
+finds missing adds one to the model's count of global counter 11.
+
+**Release tick in the gap.** The model keeps the release tick ``r`` of an
+old epoch as an interval, from the first tick that the old epoch's own
+bounds and its completed slots allow to the arrival of the last trailer that
+holds it, and narrows it from what the ports show. The testbench hands over
+``time_bus`` of every cycle (``mel_model_time_bus_seen``), so a switch or a
+timestamp reset in the gap is decided by the toggle at ``X`` (or at the
+request tick plus 3), and the old-epoch hits counted as late since an
+accepted request move to the no-epoch counter. A toggle anywhere else, or a
+missing one, fails. The generators do not keep requests clear of the gap.
+
+Testbench
+~~~~~~~~~
+
+**Ready in tick 0.** ``col_ready`` and ``strip_ready`` stay low up to and
+including tick 0, the first cycle after the synchronized release, and from
+tick 1 on ``col_ready`` is the inverse of the previous cycle's acceptance.
+A hit that waits through a reset is accepted in tick 1 at the earliest.
+
+**Reset and the model.** The tick count of the model inputs keeps running
+through a reset. ``mel_model_reset`` is called in the first cycle after
+each release (the cycle in which ``time_bus`` shows 0 again), before any
+other call for that cycle. Command bits, prompt bits and hits of cycles in
+reset are not passed to the model. Words received before the reset stay
+checked, and the receiver starts over with lane count one.
+
+**Front ends across a reset.** The front-end models are not reset with the
+block. A particle in reset captures ``time_bus`` = 0, and hits that are
+waiting are offered again once ``col_ready`` or ``strip_ready`` rises.
+
+**Strobe stalls.** ``CFG lanes_stall n`` lengthens one strobe interval in
+four on every lane by 1 to ``n`` cycles, drawn from the test seed. ``CFG
+lane_skew s`` (default 5) places the first strobe of lane ``l`` at cycle
+``(l * s) mod 16``, so lane phases differ as the Output lanes section
+allows.
+
+**Block shown between strobes.** ``lane_block`` may change at most once
+between two strobes, from an idle block to a formed block. The testbench
+skips the change in the cycle right after a strobe, because the holding
+register then shows its next block, and flags any later change that
+replaces a block other than an idle block.
+
+**Configuration upsets.** ``U <tick> <copy> <bit>`` flips bit ``bit`` of
+``u_config.u_tmr.copy_q[copy]`` in the middle of cycle ``tick``, so the vote
+at the edge that ends the cycle sees it. Every copy must hold the majority
+one cycle later, and global counter 12 must count one for every bit
+position that disagreed in that cycle. Two copies flipped at one position
+move the configuration to the flipped value and count one, so a read of the
+register returns the flipped bit until software writes it again.
+
+**Counter reads under service frames.** The chip clears a counter when a
+frame reports it and the model never does, so the testbench adds the sum
+that frames have reported for that counter to every MON_DATA reply before
+the checker compares it, and subtracts the corrections caused by upsets
+from counter 12. A test that reads counters with MON_DATA therefore reads
+them after SVC_INTERVAL is back at zero and the last frame has gone out.
+
+**Lane count of an event.** Every event header is expected over the lane
+count of its header's epoch, and an alignment round that changes the lane
+count must be followed directly by an event header, with no run, service or
+register-read word between them.
+
+**Hang watchdog.** Runs that the chip merges differently from the model
+count as outstanding for the watchdog, so a long idle stretch after such a
+run would also trip it.
+
+**Checker statistics.** ``mel_check_stat`` counts hits judged by the wrong
+epoch (``MEL_STAT_WRONG_EPOCH``) and lost validations
+(``MEL_STAT_LOST_VALIDATIONS``). Every hit or tag they count is also a
+checker error, so a passing test has zero of each.
 
 Unit tests of the match core
 ----------------------------
