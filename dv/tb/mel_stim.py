@@ -1491,12 +1491,18 @@ SCENARIOS = {
 
 
 # Scenarios kept in modules of their own (mel_stim_<topic>.py), each with a
-# SCENARIOS table
+# table named SCENARIOS or ending in _SCENARIOS. A module without one fails.
 def load_scenario_modules():
     folder = os.path.dirname(os.path.abspath(__file__))
     for path in sorted(glob.glob(os.path.join(folder, 'mel_stim_*.py'))):
-        module = importlib.import_module(os.path.splitext(os.path.basename(path))[0])
-        SCENARIOS.update(module.SCENARIOS)
+        name = os.path.splitext(os.path.basename(path))[0]
+        module = importlib.import_module(name)
+        tables = [value for key, value in vars(module).items()
+                  if key.endswith('SCENARIOS') and isinstance(value, dict)]
+        if not tables:
+            raise ImportError('%s has no scenario table' % name)
+        for table in tables:
+            SCENARIOS.update(table)
 
 
 def main():
