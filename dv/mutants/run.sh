@@ -81,7 +81,15 @@ reject_with_runs:reject_with_runs reject_epoch_switch:reject_epoch_switch
 reject_release:reject_release reject_switch_end_of_epoch:reject_switch_end_of_epoch
 reject_ts_reset:reject_ts_reset reject_table_full:reject_table_full
 reject_service_frame:reject_service_frame reject_crc_error:reject_crc_error
-reject_bad_bits:reject_bad_bits l2_hold_write:l2_hold_write"
+reject_bad_bits:reject_bad_bits l2_hold_write:l2_hold_write
+hot_limit_edge:hot_limit_edge hot_spread_boundary:hot_spread_boundary
+hot_boundary_sweep_1:hot_boundary_sweep_1 hot_boundary_sweep_15:hot_boundary_sweep_15
+hot_restart_sweep_1:hot_restart_sweep_1 hot_restart_sweep_15:hot_restart_sweep_15
+hot_interval_clamp:hot_interval_clamp hot_limit_zero:hot_limit_zero
+hot_counter_select:hot_counter_select hot_strip_group_access:hot_strip_group_access
+hot_gap_sweep:hot_gap_sweep hot_read_clear:hot_read_clear hot_clear_locked:hot_clear_locked
+hot_and_mask:hot_and_mask hot_old_epoch_window:hot_old_epoch_window hot_ts_reset:hot_ts_reset
+hot_reset_mid_interval:hot_reset_mid_interval"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
