@@ -32,6 +32,7 @@ PLUSARG_BLOCK = """\
 TESTBENCH_TOPS = [
     ("dv/tb/mel_tb_top.sv", "mel_tb_top"),
     ("dv/unit/match_buffer/mel_match_buffer_tb.sv", "mel_match_buffer_tb"),
+    ("dv/unit/hot_pixels/mel_dc_buffer_hot_tb.sv", "mel_dc_buffer_hot_tb"),
 ]
 
 TOKEN = re.compile(r"""
@@ -333,14 +334,17 @@ def edit_unit_makefile(path):
     """Unit tests take the selector as a plusarg and each run its own log folder."""
     text = path.read_text()
     edits = [
-        ("UNIT_MB_SV := rtl/mel_pkg.sv", "UNIT_MB_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv"),
-        ("@mkdir -p $(UNIT_BUILD)/logs;", "@mkdir -p $(UNIT_LOGS);"),
-        ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/"),
-        ("+cycles=$$4 ", "+cycles=$$4 $(UNIT_PLUSARGS) "),
+        ("UNIT_MB_SV := rtl/mel_pkg.sv", "UNIT_MB_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv", 1),
+        ("UNIT_HOT_SV := rtl/mel_pkg.sv", "UNIT_HOT_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv", 1),
+        ("@mkdir -p $(UNIT_BUILD)/logs;", "@mkdir -p $(UNIT_LOGS);", 1),
+        ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/", 2),
+        ("+cycles=$$4 ", "+cycles=$$4 $(UNIT_PLUSARGS) ", 1),
+        ("+cycles=$$3 ", "+cycles=$$3 $(UNIT_PLUSARGS) ", 1),
     ]
-    for old, new in edits:
-        if text.count(old) != 1:
-            sys.exit(f"schemata: {path} does not hold exactly one '{old}'")
+    # One edit for each testbench, the match core's and the hot-pixel stage's
+    for old, new, count in edits:
+        if text.count(old) != count:
+            sys.exit(f"schemata: {path} does not hold '{old}' exactly {count} times")
         text = text.replace(old, new)
     text = text.replace("UNIT_BUILD ?= build/unit\n",
                         "UNIT_BUILD ?= build/unit\nUNIT_LOGS ?= $(UNIT_BUILD)/logs\n", 1)
