@@ -267,10 +267,11 @@ def scenario_hot_clear_locked(stim):
     hit(stim, tick + 80, 0, 2)
     tick, _ = hot_read(stim, tick + 200, 0, 0)
 
-    # Last clear before the release, and the STATUS read in its frame grid
+    # Last clear before the release, with STATUS read in the frame before it
     start = 7476 - 52
-    if stim.slot(start - 3 * FRAME, 6) != start - 3 * FRAME:
+    if stim.slot(start - 4 * FRAME, 7) != start - 4 * FRAME:
         raise ValueError('no free slot for the clear before the release')
+    stim.read(start - 4 * FRAME, STATUS)
     tick, written = hot_clear(stim, start - 3 * FRAME, 0, 0, 0x0004)
     if written != 7476:
         raise ValueError('hot clear in cycle %d, not 7,476' % written)
@@ -341,15 +342,16 @@ def scenario_hot_and_mask(stim):
 # limit 2. Epoch 0 (L 4,095, W 332) ends at X = 1,500 and epoch 1 has L 600
 # and W 200. Double column 3 pixel 20 (P) is stamped at 1,400, 1,410 and
 # 1,420, and the third hit makes it hot. Its later hits are hot discards in
-# either epoch: old-epoch hits before and after X, new-epoch ones. Pixel 21
-# (Q) is a control, and pixel 22 (R) gets two old-epoch hits and becomes
-# hot with its first new-epoch hit, because counts belong to no epoch.
+# either epoch: old-epoch hits before and after X, new-epoch ones. Pixel 22
+# (R) gets two old-epoch hits and becomes hot with its first new-epoch hit,
+# because counts belong to no epoch. Pixels 21, 23 and 24 are controls with
+# at most two counted hits each.
 #
 # A VALIDATE at V = 2,300 claims the epoch-1 window [1,500, 1,700], which
-# holds R's new-epoch hits, and one at V = 5,594 claims the epoch-0 window
-# [1,167, 1,499] and the epoch-1 window [4,794, 4,994]. The second opens a
-# release gap that closes with its trailer, so old-epoch hits of P and Q
-# accepted at 9,000 are surely no-epoch discards, P's included.
+# holds R's first new-epoch hit, and one at V = 5,594 claims the epoch-0
+# window [1,167, 1,499] and the epoch-1 window [4,794, 4,994]. The second
+# opens a release gap that closes with its trailer, so old-epoch hits of P
+# and pixel 24 accepted at 9,000 are surely no-epoch discards, P's included.
 def scenario_hot_old_epoch_window(stim):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
@@ -361,7 +363,6 @@ def scenario_hot_old_epoch_window(stim):
     for stamp in (1400, 1410, 1420, 1430, 1440):
         hit(stim, stamp + 6, 3, 20, stamp=stamp)
     hit(stim, 1411, 3, 21, stamp=1405)
-    hit(stim, 1421, 3, 21, stamp=1415)
     hit(stim, 1466, 3, 22, stamp=1460)
     hit(stim, 1476, 3, 22, stamp=1470)
     hit(stim, 1700, 3, 20, stamp=1450)
@@ -371,18 +372,18 @@ def scenario_hot_old_epoch_window(stim):
     hit(stim, 1606, 3, 22, stamp=1600)
     hit(stim, 1656, 3, 22, stamp=1650)
     hit(stim, 1666, 3, 20, stamp=1660)
-    hit(stim, 1676, 3, 21, stamp=1670)
+    hit(stim, 1676, 3, 23, stamp=1670)
     validate_on(stim, 2300)
     tick, _ = hot_read(stim, 2500, 3, 1)
 
     hit(stim, 4856, 3, 20, stamp=4850)
-    hit(stim, 4866, 3, 21, stamp=4860)
+    hit(stim, 4866, 3, 23, stamp=4860)
     hit(stim, 4876, 3, 22, stamp=4870)
     validate_on(stim, 5594)
 
     # After the release of epoch 0
     hit(stim, 9000, 3, 20, stamp=1490)
-    hit(stim, 9002, 3, 21, stamp=1491)
+    hit(stim, 9002, 3, 24, stamp=1491)
     tick, _ = hot_read(stim, 9200, 3, 1)
     read_hot_counters(stim, tick, extra=(5,))
     check_offers(stim)
@@ -439,8 +440,9 @@ def scenario_hot_ts_reset(stim):
     after_switch = start + period * (-(-(x - start) // period))
     boundary_probes(after_switch, (2, 3, 4, 5), 50)
 
-    # Each probe once more: a hot discard or a stored hit
-    check_at = after_switch + 200
+    # Each probe once more, alone in the next interval: a hot discard or a
+    # stored hit
+    check_at = after_switch + period + 200
     for index, (dc, addr) in enumerate(probes):
         hit(stim, check_at + 20 * index, dc, addr)
     tick = check_at + 20 * len(probes) + 200
