@@ -94,36 +94,45 @@ def check_offers(stim):
 
 # Hot pixels with old-epoch hits accepted across a release gap. The gap
 # is the one of the 8 + 2 gap tests: epoch 0 (L 4,095, W 332) ends at the
-# switch to X = 1,201, its own bounds allow the release from 6,692, and a
-# focal-plane VALIDATE framed at 6,624 claims forty pixels stamped just
-# before X, so the release falls somewhere before that event's trailer
-# leaves, which the stalled strobes delay. Pixel 200 + c of every double
-# column c becomes hot at limit 1 before X. Its hits stamped at 1,100 are
-# then accepted every 16 cycles from 6,400 to the end of the sweep: each is
-# a hot discard before the release and a no-epoch discard from it on. A hit
-# of the new epoch on the same pixels between them is a hot discard in any
-# case.
-def gap_sweep(stim, stall, sweep_end):
+# switch to X = 1,201 and its own bounds allow the release from 6,692.
+# Without a backlog a focal-plane VALIDATE framed at 6,624 claims forty
+# pixels stamped just before X. With one, six VALIDATEs claim 240
+# old-epoch pixels while the strobes stall, so the release waits for the
+# lanes and moves with the stalls, up to the last trailer near 28,000.
+# Pixel 240 + c of every double column c becomes hot at limit 1 before X.
+# Its hits stamped at 1,100 are then accepted every `step` cycles from
+# 6,400 to the end of the sweep: each is a hot discard before the release
+# and a no-epoch discard from it on. A hit of the new epoch on the same
+# pixels between them is a hot discard in any case.
+def gap_sweep(stim, stall, sweep_end, backlog, step=16):
     stim.settings.append('lanes_stall %d' % stall)
     tick = stim.sync(0)
     tick = stim.write(tick, COMP_FOCAL, 1023)
     tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)])
     tick, _ = hot_setup(stim, tick, 1, 10)
     stim.switch(tick, GAP_X)
-    for index in range(40):
-        stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
-    stim.validate(6624, source=1)
+    if backlog:
+        for dc in range(stim.num_dc):
+            for index in range(30):
+                stim.pixel(1000 + 3 * index + dc % 3, dc, 8 * index + dc % 8, stim.rng.randint(5, 40))
+        tick = 5200
+        for _ in range(6):
+            tick = stim.validate(tick)
+    else:
+        for index in range(40):
+            stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
+        stim.validate(6624, source=1)
 
-    hot_pixels = [(dc, 200 + dc) for dc in range(stim.num_dc)]
+    hot_pixels = [(dc, 240 + dc) for dc in range(stim.num_dc)]
     for dc, addr in hot_pixels:
         hits(stim, dc, addr, 700 + 2 * dc, 2, step=20)
-        hit(stim, 1000 + 2 * dc, dc, addr)
+        hit(stim, 900 + 2 * dc, dc, addr)
 
     for dc, addr in hot_pixels:
-        for index, a in enumerate(range(6400 + 2 * dc, sweep_end, 16)):
+        for index, a in enumerate(range(6400 + 2 * dc, sweep_end, step)):
             hit(stim, a, dc, addr, stamp=1100)
             if index % 4 == 0:
-                hit(stim, a + 8, dc, addr, stamp=6300)
+                hit(stim, a + step // 2, dc, addr, stamp=6300)
 
     # Counter 17 depends on the release tick, so only the service frames
     # report it, against the model's four-counter sum
@@ -136,11 +145,15 @@ def gap_sweep(stim, stall, sweep_end):
 
 
 def scenario_hot_gap_sweep(stim):
-    return gap_sweep(stim, 40, 9400)
+    return gap_sweep(stim, 40, 9400, False)
+
+
+def scenario_hot_gap_sweep_backlog(stim):
+    return gap_sweep(stim, 40, 32000, True, step=32)
 
 
 def scenario_hot_gap_sweep_stall(stim):
-    return gap_sweep(stim, 160, 12000)
+    return gap_sweep(stim, 120, 52000, True, step=32)
 
 
 # Hot bits read and cleared at limit 3. Double column 1 word 2 holds pixels
@@ -503,6 +516,7 @@ def scenario_hot_reset_mid_interval(stim):
 
 HOT_EPOCH_SCENARIOS = {
     'hot_gap_sweep': scenario_hot_gap_sweep,
+    'hot_gap_sweep_backlog': scenario_hot_gap_sweep_backlog,
     'hot_gap_sweep_stall': scenario_hot_gap_sweep_stall,
     'hot_read_clear': scenario_hot_read_clear,
     'hot_clear_locked': scenario_hot_clear_locked,
