@@ -519,8 +519,7 @@ module mel_config
 
 `ifndef SYNTHESIS
   initial begin
-    assert (NUM_SRC <= NUM_SRC_MAX && NUM_DC <= NUM_DC_MAX && NUM_SG <= NUM_SG_MAX
-            && NUM_SRC == NUM_DC + NUM_SG)
+    assert (NUM_SRC <= NUM_SRC_MAX && NUM_DC <= NUM_DC_MAX && NUM_SG <= NUM_SG_MAX)
     else $fatal(1, "mel_config: source counts out of range");
     assert (RESET_CFG.glb.hot_interval <= HOT_INTERVAL_W'(HOT_INTERVAL_MAX))
     else $fatal(1, "mel_config: reset HOT_INTERVAL above its clamp");

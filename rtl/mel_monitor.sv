@@ -465,8 +465,8 @@ module mel_monitor
   assert property (@(posedge clk) disable iff (!rst_n)
     build && group_q == GLOBAL_GROUP |=> head_words_q == 8'(GLB_WORDS));
 
-  // A hot discard excludes the other outcomes of the check cycle, and the
-  // hit that sets a pixel hot is kept
+  // A hot discard is the only outcome of its check cycle, and strip groups
+  // never report hot events
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_hot_check
     if (s < NUM_DC) begin : g_dc
       a_hot_one_outcome :
