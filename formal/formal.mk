@@ -12,7 +12,7 @@ FORMAL_MB_RTL := rtl/mel_pkg.sv rtl/prim/mel_prio_enc.sv rtl/mel_match_buffer.sv
 FORMAL_MB_DEFS := +define+CHECK_INVARIANTS +define+CHECK_QUEUE +define+CHECK_HOLD \
                   +define+CHECK_PENDING +define+CHECK_COPY +define+CHECK_EXPIRE
 FORMAL_HO_RTL := rtl/mel_pkg.sv rtl/prim/mel_fifo.sv rtl/prim/mel_tmr_reg.sv \
-                 rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_config.sv
+                 rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_hot_timer.sv rtl/mel_config.sv
 
 FORMAL_VT_SBY := formal/validation_table/validation_table.sby
 

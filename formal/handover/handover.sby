@@ -16,8 +16,8 @@ timeout 600
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
-cover: read_slang -D SYNTHESIS -G SWITCH_LEAD=8 -G RESET_DFE=0 --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
+prove: read_slang -D SYNTHESIS --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_hot_timer.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
+cover: read_slang -D SYNTHESIS -G SWITCH_LEAD=8 -G RESET_DFE=0 --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_hot_timer.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
 prep -top mel_ho_formal
 cover: chformal -assert -remove
 
@@ -27,6 +27,7 @@ cover: chformal -assert -remove
 ../../rtl/prim/mel_tmr_reg.sv
 ../../rtl/mel_timebase.sv
 ../../rtl/mel_reconfig.sv
+../../rtl/mel_hot_timer.sv
 ../../rtl/mel_config.sv
 mel_ho_props.sv
 mel_ho_dut.sv

@@ -30,6 +30,7 @@ module mel_ho_dut
   word_t                 rd_word;
   logic                  rd_valid;
   logic      [      7:0] tmr_corr;
+  hot_tick_t             hot_tick;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mel_timebase u_timebase (
@@ -75,7 +76,8 @@ module mel_ho_dut
       .rd_valid_o     (rd_valid),
       .rd_ready_i     (rd_ready_i),
       .refused_write_o(refused_write_o),
-      .tmr_corr_o     (tmr_corr)
+      .tmr_corr_o     (tmr_corr),
+      .hot_tick_o     (hot_tick)
   );
 
   mel_ho_props #(

@@ -22,7 +22,7 @@ ifeq ($(UNIT),mel_monitor)
 export VERILOG_TOP_PARAMS = NUM_SRC 10 NUM_DC 8
 endif
 ifeq ($(UNIT),mel_config)
-export VERILOG_TOP_PARAMS = NUM_SRC 10
+export VERILOG_TOP_PARAMS = NUM_SRC 10 NUM_DC 8 NUM_SG 2
 endif
 ifeq ($(UNIT),mel_top)
 export VERILOG_TOP_PARAMS = NUM_DC 8 NUM_SG 2
