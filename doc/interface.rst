@@ -349,8 +349,9 @@ do not move the boundaries.
 The intervals restart in two cases:
 
 - After reset, ``s`` is cycle 0, the first cycle after the synchronized
-  release, in which ``time_bus`` first shows tick 0. A hit can already be
-  accepted in that cycle. A reset in mid-interval clears every count and
+  release, in which ``time_bus`` first shows tick 0. ``col_ready`` rises at
+  the end of that cycle (see Reset), so the first hit of the run is
+  accepted in cycle 1 or later. A reset in mid-interval clears every count and
   hot bit (see Reset) and starts a new run of intervals there.
 - A write of HOT_LIMIT or HOT_INTERVAL that reaches the configuration unit
   in cycle ``n`` restarts them at ``s = n + 3``, whatever value it writes,
