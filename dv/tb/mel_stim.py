@@ -18,6 +18,7 @@ LOCK_SYNCS, DECODE_DELAY, TS_RESET_DELAY, MIN_SWITCH_LEAD = 4, 5, 8, 64
 # Register addresses
 ID, STATUS, COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER, L2_HOLD = range(7)
 MASK_ADDR, MASK_DATA, MON_SEL, MON_DATA_LO, MON_DATA_HI = 0x08, 0x09, 0x0A, 0x0B, 0x0C
+HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 LATENCY, WINDOW, MODE, LANES, DFE, SLICE_LEN, SELF_DELAY, SELF_HOLDOFF = range(0x10, 0x18)
 ACTIVE = 0x08
 GLOBAL = 0x200
@@ -27,10 +28,10 @@ EPOCH_CFG_W = 70
 LATENCY_LSB = 58
 WINDOW_LSB = 48
 GLOBAL_LSB = 2 * EPOCH_CFG_W
-CFG_W = GLOBAL_LSB + 64
-SVC_INTERVAL_LSB = GLOBAL_LSB + 28
-COMP_FOCAL_LSB = GLOBAL_LSB + 44
-COMP_GAMMA_LSB = GLOBAL_LSB + 54
+CFG_W = GLOBAL_LSB + 72
+SVC_INTERVAL_LSB = GLOBAL_LSB + 36
+COMP_FOCAL_LSB = GLOBAL_LSB + 52
+COMP_GAMMA_LSB = GLOBAL_LSB + 62
 
 
 def opcode_frame(opcode, payload=0):
@@ -232,7 +233,7 @@ def scenario_tmr(stim):
     for index, position in enumerate(positions):
         stim.upset(32008 + 96 * index, index % 3, position)
     stim.read_counter(32008 + 96 * CFG_W + 500, GLOBAL | 12)
-    for addr in [COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER, L2_HOLD] + list(range(0x10, 0x20)):
+    for addr in [COMP_GAMMA, COMP_FOCAL, SVC_INTERVAL, SVC_MAX_DEFER, L2_HOLD, HOT_LIMIT, HOT_INTERVAL] + list(range(0x10, 0x20)):
         stim.read(32008 + 96 * CFG_W + 700, addr)
 
 
@@ -300,8 +301,8 @@ def scenario_registers(stim):
     # Every writable register with three patterns
     # SLICE_LEN is left to the clamp values below, because the patterns set
     # bits above its field.
-    writable = [COMP_GAMMA, COMP_FOCAL, SVC_MAX_DEFER, L2_HOLD, MASK_ADDR, MON_SEL, LATENCY, WINDOW,
-                MODE, LANES, DFE, SELF_DELAY, SELF_HOLDOFF]
+    writable = [COMP_GAMMA, COMP_FOCAL, SVC_MAX_DEFER, L2_HOLD, HOT_LIMIT, HOT_INTERVAL, MASK_ADDR,
+                MON_SEL, LATENCY, WINDOW, MODE, LANES, DFE, SELF_DELAY, SELF_HOLDOFF]
     for pattern in (0xFFFF, 0x5A5A, 0xA5A5):
         for addr in writable:
             tick = stim.write(tick, addr, pattern)
@@ -311,6 +312,7 @@ def scenario_registers(stim):
         tick = stim.write(tick, SVC_INTERVAL, 0)
         for addr in range(0x18, 0x20):
             tick = stim.read(tick + FRAME, addr)
+    tick = stim.write(tick, HOT_LIMIT, 0)
 
     # Clamp of SLICE_LEN
     for value in (100, 255, 256, 700, 1024, 1025, 2047, 512):
