@@ -66,7 +66,8 @@ def read_hot_counters(stim, tick, extra=()):
 
 # Every hit placed with hit() must be accepted in its offer cycle. A column
 # takes one hit every two cycles in offer order, so the queue of each
-# column is played here, with no hit taken while the block is in reset.
+# column is played here. No hit is taken in reset or in cycle 0 after it,
+# where col_ready is still low.
 def check_offers(stim):
     resets = []
     queues = {}
@@ -77,7 +78,7 @@ def check_offers(stim):
             queues.setdefault(dc, []).append((tick + tot + 2 + extra, tick, order))
         elif fields[0] == 'R':
             tick, cycles = int(fields[1]), int(fields[2])
-            resets.append((tick, tick + cycles + 2))
+            resets.append((tick, tick + cycles + 3))
     pinned = getattr(stim, 'pinned', set())
     for dc, queue in queues.items():
         taken = None
@@ -470,11 +471,11 @@ def scenario_hot_ts_reset(stim):
 # Reset of the block in mid-interval at limit 2, P = 1,024. Before it,
 # double column 1 pixel 5 and double column 2 pixel 7 are hot and double
 # column 1 pixel 6 is at count 2. rst_n is low for three cycles at 3,000,
-# in the middle of an interval. In the first cycle after the release pixel
-# 5 is accepted and stored, one cycle later pixel 7, and the earliest
-# command after lock is a hot read of both words, which read 0. HOT_LIMIT
-# and HOT_INTERVAL read their reset value 0. After HOT_LIMIT is written
-# again, pixel 5 becomes hot only with its third hit.
+# in the middle of an interval. Pixels 5 and 7 are accepted and stored in
+# cycle 1 after the release, the first in which col_ready is high, and the
+# earliest command after lock is a hot read of both words, which read 0.
+# HOT_LIMIT and HOT_INTERVAL read their reset value 0. After HOT_LIMIT is
+# written again, pixel 5 becomes hot only with its third hit.
 def scenario_hot_reset_mid_interval(stim):
     tick = stim.sync(0)
     tick, _ = hot_setup(stim, tick, 2, 0)
@@ -488,7 +489,7 @@ def scenario_hot_reset_mid_interval(stim):
         raise ValueError('commands run into the reset')
 
     release = stim.reset(3000, 3)
-    hit(stim, release, 1, 5, tot=0, stamp=release - 2)
+    hit(stim, release + 1, 1, 5, tot=0, stamp=release - 1)
     hit(stim, release + 1, 2, 7, tot=0, stamp=release - 1)
     hit(stim, release + 3, 1, 6, tot=0, stamp=release + 1)
 
