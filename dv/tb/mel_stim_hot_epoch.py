@@ -15,7 +15,7 @@ def carried(end):
     return end - 1 + DECODE_DELAY
 
 
-# Limit and interval, in that order, so the limit write sets the restart.
+# Interval first, then limit, so the limit write sets the restart.
 # Returns the next free tick and the restart cycle.
 def hot_setup(stim, tick, limit, interval):
     tick = stim.write(tick, HOT_INTERVAL, interval)
