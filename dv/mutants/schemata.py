@@ -312,6 +312,23 @@ def plant(numbers, lines, index, new_text):
     return "joined", list(range(first, last + 1))
 
 
+def plant_several(variants, lines, index):
+    """Rows with different faults on one whole statement: one guard for each, in a chain."""
+    old_line = lines[index]
+    indent = old_line[:len(old_line) - len(old_line.lstrip())]
+    whole = split_statement(code_of(old_line).strip())
+    if whole is None:
+        raise Refused("rows with different faults share a line that is not one whole statement")
+    chain = whole[1]
+    for numbers, new_text in reversed(variants):
+        new_whole = split_statement(new_text)
+        if new_whole is None or new_whole[0].split() != whole[0].split():
+            raise Refused("the fault changes the left-hand side")
+        chain = guard(numbers, new_whole[1], chain)
+    lines[index] = f"{indent}{whole[0]} {chain};\n"
+    return "statement", [index]
+
+
 def read_table(path):
     with open(path, newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
@@ -583,15 +600,19 @@ def main():
             plan.append((row["id"], "separate", where, reason))
             continue
         # Two rows that found the same line with the same fault share one guard
+        # and rows with different faults there share one chain of guards
         if (file, index) in taken:
             other = taken[(file, index)]
-            if other["new"].strip() != row["new"].strip():
-                plan.append((row["id"], "refused", where, f"line also holds {other['id']}"))
-                refused.append(row["id"])
+            match = [variant for variant in [other] + other["others"]
+                     if variant["new"].strip() == row["new"].strip()]
+            if match:
+                match[0]["same"].append(row["id"])
             else:
-                other["same"].append(row["id"])
+                row["same"] = [row["id"]]
+                other["others"].append(row)
             continue
         row["same"] = [row["id"]]
+        row["others"] = []
         taken[(file, index)] = row
         located.append((row, index))
 
@@ -607,25 +628,33 @@ def main():
             numbers = [int(row_id.lstrip("M")) for row_id in row["same"]]
             where = f"{file}:{index + 1}"
             trial = list(lines)
+            variants = [row] + row["others"]
+            ids = [row_id for variant in variants for row_id in variant["same"]]
             try:
-                kind, touched = plant(numbers, trial, index, row["new"])
+                if row["others"]:
+                    kind, touched = plant_several(
+                        [([int(row_id.lstrip("M")) for row_id in variant["same"]], variant["new"])
+                         for variant in variants], trial, index)
+                else:
+                    kind, touched = plant(numbers, trial, index, row["new"])
             except Refused as error:
-                if pass_joined:
-                    plan.extend((row_id, "refused", where, str(error)) for row_id in row["same"])
-                    refused.extend(row["same"])
+                if pass_joined or row["others"]:
+                    plan.extend((row_id, "refused", where, str(error)) for row_id in ids)
+                    refused.extend(ids)
+                    done.add(row["id"])
                 continue
             if (kind == "joined") != pass_joined:
                 continue
             done.add(row["id"])
             if any((file, position) in joined_lines for position in touched):
                 plan.extend((row_id, "refused", where, "its statement holds another row")
-                            for row_id in row["same"])
-                refused.extend(row["same"])
+                            for row_id in ids)
+                refused.extend(ids)
                 continue
             if kind == "joined":
                 joined_lines.update((file, position) for position in touched)
             edited[file] = trial
-            plan.extend((row_id, "guarded", where, kind) for row_id in row["same"])
+            plan.extend((row_id, "guarded", where, kind) for row_id in ids)
 
     for file, lines in edited.items():
         copy.joinpath(file).write_text("".join(lines))
