@@ -29,7 +29,7 @@ every expected word has arrived, and it fails when no word arrives for
 
 Every top-level test also compares every monitor counter with the model,
 the four counters of each source (accepted, overflow, expired, truncated)
-and the sixteen global counters. The testbench sums the counters that
+and the eighteen global counters. The testbench sums the counters that
 service frames report. After each frame no sum may be above the model's
 count, because the model counts an event on the earliest tick the chip can.
 In loss-covered mode only the global counters are checked after each frame,
@@ -723,12 +723,18 @@ only the other.
        stored, and every later hit of it, also after the restart that the
        second write makes, must be a hot discard. At limit 15 the sixteenth
        hit must set the bit although the count saturates at 15. A neighbour
-       in the same hot word keeps its hits
+       in the same hot word keeps its hits. It fails when the model is
+       changed to set a pixel at the limit, to compare the saturated count,
+       to discard the setting hit, to ignore restarts or to decode four
+       bits of the MON_SEL global index
    * - ``hot_spread_boundary``
      - At limit 6 and 1,024-cycle intervals, seven hits in one interval set
        the pixel, seven hits split over a boundary in each of the six
        possible proportions set none, and a pixel with six hits in each of
-       four intervals stays clear until it gets seven in the fifth
+       four intervals stays clear until it gets seven in the fifth. It
+       fails when the model never clears counts, has intervals twice or
+       half as long, ignores restarts, sets a pixel at the limit or
+       discards the setting hit
    * - ``hot_boundary_sweep_1``, ``hot_boundary_sweep_15``
      - Three rounds around three boundaries at limit 1 and at 15, in which
        double column ``4 + d`` takes a hit in cycle ``B + d`` for ``d`` from
@@ -739,13 +745,22 @@ only the other.
        words read after the edge hits and at the end of each round, and
        counters 16 and 17, show for every offset which interval each hit
        counted in, and that an old-interval count written back in or after
-       the clear cycle is lost while its hot set stays
+       the clear cycle is lost while its hot set stays. Both fail when the
+       model puts the boundary one cycle early or late, lets an old count
+       written back after the clear carry into the new interval, never
+       clears counts, restarts at ``n + 2`` or ``n + 4``, has intervals
+       twice as long, sets a pixel at the limit or discards the setting
+       hit, and at limit 15 also when it compares the saturated count
    * - ``hot_restart_sweep_1``, ``hot_restart_sweep_15``
      - The same rounds around restarts at ``n + 3`` of writes of HOT_LIMIT
        and HOT_INTERVAL with their own values, and a fourth round across a
        HOT_LIMIT write that changes the limit (1 to 2, and 15 to 14). Edge
        hits up to ``n + 2`` must be judged with the old limit and old
-       counts, and hits from ``n + 3`` with the new limit from zero
+       counts, and hits from ``n + 3`` with the new limit from zero. Both
+       fail when the model restarts at ``n + 2`` or ``n + 4``, applies a
+       new limit from ``n + 1``, restarts only on a changed value, lets an
+       old count carry over, never clears counts or sets a pixel at the
+       limit, and at limit 15 also when it compares the saturated count
    * - ``hot_interval_clamp``
      - HOT_INTERVAL writes of 11 to 16, 0x00FA, 0x8003 and 0xFFFF, each read
        back as 10, and writes of 10, 9, 3 and 0 read back as written. Writes
@@ -753,13 +768,20 @@ only the other.
        only their fields. After a write of 15, hit pairs at limit 1 around
        cycle ``s + 2^19`` must count together, and pairs in the last and
        first cycles around ``s + 2^20`` must count in the interval of each
-       hit, so the boundary falls exactly 2^20 cycles after the restart
+       hit, so the boundary falls exactly 2^20 cycles after the restart.
+       It fails when the model keeps bits 3:0 of the write, clamps bits 3:0
+       instead of the whole word, drops MASK_ADDR bit 6 from the readback,
+       has intervals twice or half as long or puts the boundary one cycle
+       early or late
    * - ``hot_limit_zero``
      - HOT_LIMIT set to 0 with two hot pixels. They must keep discarding
        hits across boundaries, a pixel with ten hits in one interval must
        stay clear, and a cleared pixel must keep its hits. A hit in ``n +
        2`` of the write still sets a pixel at the old limit, and one in
-       ``n + 3`` does not. Set back to 2, counting starts from zero
+       ``n + 3`` does not. Set back to 2, counting starts from zero. It
+       fails when the model ignores hot bits or keeps counting while the
+       limit is 0, applies the new limit from ``n + 1``, restarts at
+       ``n + 2`` or ``n + 4`` or never clears counts
    * - ``hot_counter_select``
      - MON_DATA reads of global counters 0 to 31 through MON_SEL bit 9, with
        16 and 17 moved by five hot pixels and six hot discards, 18 to 31
@@ -768,7 +790,8 @@ only the other.
        decode of four index bits reads a different value. MON_SEL values
        with bits 8:5 set must select the counter of bits 4:0. Service frames
        run while the first pixels turn hot, so the 18-counter global frame
-       is checked too
+       is checked too. It fails when the model decodes four index bits,
+       takes bits 8:5 into the index or discards the setting hit
    * - ``hot_strip_group_access``
      - Hot clears of all ones and hot reads addressed to strip groups 64
        and 65 while the shadow is locked, before the switch tick (when the
@@ -781,7 +804,9 @@ only the other.
        and only the ordinary mask write in the lock may count as refused.
        Hot accesses to double column 8 and strip group 66, which the build
        lacks, must answer with the invalid flag and must not clear the hot
-       pixel of double column 0
+       pixel of double column 0. It fails when the model writes a strip
+       group's hot clear into its shadow mask bank regardless of the lock,
+       or answers a strip group's hot read with its mask word
    * - ``fullload_reject``
      - At full size, the stated load on two lanes with L2_HOLD at 1,667
        ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
