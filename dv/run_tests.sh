@@ -44,6 +44,8 @@ reject_switch_end_of_epoch reject_ts_reset reject_table_full reject_service_fram
 reject_crc_error reject_bad_bits l2_hold_write
 hot_limit_edge hot_spread_boundary hot_boundary_sweep_1 hot_boundary_sweep_15 hot_restart_sweep_1
 hot_restart_sweep_15 hot_interval_clamp hot_limit_zero hot_counter_select hot_strip_group_access
+hot_gap_sweep hot_gap_sweep_stall hot_read_clear hot_clear_locked hot_and_mask hot_old_epoch_window
+hot_ts_reset hot_reset_mid_interval
 "
 
 size_of() {
@@ -271,6 +273,14 @@ scripted hot_interval_clamp hot_interval_clamp 1
 scripted hot_limit_zero hot_limit_zero 1
 scripted hot_counter_select hot_counter_select 1
 scripted hot_strip_group_access hot_strip_group_access 1
+scripted hot_gap_sweep hot_gap_sweep 1
+scripted hot_gap_sweep_stall hot_gap_sweep_stall 3
+scripted hot_read_clear hot_read_clear 1
+scripted hot_clear_locked hot_clear_locked 1
+scripted hot_and_mask hot_and_mask 1
+scripted hot_old_epoch_window hot_old_epoch_window 1
+scripted hot_ts_reset hot_ts_reset 1
+scripted hot_reset_mid_interval hot_reset_mid_interval 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then
