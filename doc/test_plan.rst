@@ -141,7 +141,10 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``hot_spread_boundary``, ``hot_boundary_sweep_1``,
   ``hot_boundary_sweep_15``, ``hot_restart_sweep_1``,
   ``hot_restart_sweep_15``, ``hot_interval_clamp``, ``hot_limit_zero``,
-  ``hot_counter_select`` and ``hot_strip_group_access``.
+  ``hot_counter_select``, ``hot_strip_group_access``, ``hot_gap_sweep``,
+  ``hot_gap_sweep_stall``, ``hot_read_clear``, ``hot_clear_locked``,
+  ``hot_and_mask``, ``hot_old_epoch_window``, ``hot_ts_reset`` and
+  ``hot_reset_mid_interval``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -807,6 +810,52 @@ only the other.
        pixel of double column 0. It fails when the model writes a strip
        group's hot clear into its shadow mask bank regardless of the lock,
        or answers a strip group's hot read with its mask word
+   * - ``hot_gap_sweep``, ``hot_gap_sweep_stall``
+     - The release gap of the ``gap_`` tests with a hot pixel on every
+       double column at limit 1. Old-epoch hits of those pixels are
+       accepted every 16 cycles across the gap, each a hot discard before
+       the release and a no-epoch discard from it on, with new-epoch hits of
+       the same pixels between them, which are hot discards in any case.
+       Stalled strobes (40 and 160 cycles) move the release. Counter 17
+       depends on the release tick, so the service frames check it through
+       the sum of counters 3, 4, 5 and 17
+   * - ``hot_read_clear``
+     - Hot words read and cleared at limit 3. A clear of a hot pixel and of
+       one at count 2 leaves a third pixel hot and restarts both counts
+       from zero. Clears that meet hits of the cleared pixels in ``n - 2``
+       to ``n + 3``, where a set in ``n`` or ``n + 1`` wins over the clear
+       and a count written then is lost, and reads that meet a set in
+       ``n - 1`` (seen) and ``n`` (not seen)
+   * - ``hot_clear_locked``
+     - Hot clears while an accepted switch keeps the shadow locked, before
+       ``X``, after it and in the last write slot before the release. Every
+       clear is carried out, and only the configured mask write and the
+       WINDOW write in the lock count as refused (counter 11 reads 2)
+   * - ``hot_and_mask``
+     - Hot and configured masks on the same pixels across two switches at
+       limit 1. The configured mask is checked first, so a masked hit of a
+       hot pixel counts in counter 4, its old-epoch hits after ``X`` are hot
+       discards, and masked hits do not count toward the rate
+   * - ``hot_old_epoch_window``
+     - A pixel made hot by old-epoch hits just before a switch, whose later
+       hits are hot discards in either epoch, and a pixel whose old-epoch
+       and new-epoch hits add to one count, because counts belong to no
+       epoch. VALIDATEs claim windows of both epochs, and old-epoch hits
+       accepted after the gap are no-epoch discards, also those of the hot
+       pixel
+   * - ``hot_ts_reset``
+     - A timestamp reset in the middle of an interval and a later switch at
+       limit 1 and 1,024-cycle intervals, which must not move the
+       boundaries. Hit pairs in the cycles ``(b - 3, b - 1)``, ``(b - 2,
+       b)``, ``(b - 1, b + 1)`` and ``(b, b + 2)`` around each later
+       boundary ``b``, and pairs across the first tick of the new timeline
+       and across ``X``
+   * - ``hot_reset_mid_interval``
+     - ``rst_n`` low for three cycles in the middle of an interval, with two
+       hot pixels and one at count 2 before it. Hits accepted in the first
+       two cycles after the release are stored, the first hot reads after
+       lock return 0, HOT_LIMIT and HOT_INTERVAL read 0, and after HOT_LIMIT
+       is written again a pixel becomes hot only with its third hit
    * - ``fullload_reject``
      - At full size, the stated load on two lanes with L2_HOLD at 1,667
        ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
