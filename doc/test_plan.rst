@@ -852,9 +852,9 @@ only the other.
        and across ``X``
    * - ``hot_reset_mid_interval``
      - ``rst_n`` low for three cycles in the middle of an interval, with two
-       hot pixels and one at count 2 before it. Hits accepted in the first
-       two cycles after the release are stored, the first hot reads after
-       lock return 0, HOT_LIMIT and HOT_INTERVAL read 0, and after HOT_LIMIT
+       hot pixels and one at count 2 before it. Hits of the two hot pixels
+       accepted in the first cycles after the release are stored, the
+       first hot reads after lock return 0, HOT_LIMIT and HOT_INTERVAL read 0, and after HOT_LIMIT
        is written again a pixel becomes hot only with its third hit
    * - ``fullload_reject``
      - At full size, the stated load on two lanes with L2_HOLD at 1,667
