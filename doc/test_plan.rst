@@ -790,10 +790,10 @@ only the other.
        16 and 17 moved by five hot pixels and six hot discards, 18 to 31
        reading zero, and counters 0, 2 to 7, 10 and 11 moved by validations,
        lost tags, late, masked and no-epoch hits, frame errors and
-       refusals, so a decode of four index bits reads a different value. MON_SEL values
-       with bits 8:5 set must select the counter of bits 4:0. Service frames
-       run while the first pixels turn hot, so the 18-counter global frame
-       is checked too. It fails when the model decodes four index bits,
+       refusals, so a decode of four index bits reads a different value.
+       MON_SEL values with bits 8:5 set must select the counter of bits
+       4:0. Service frames run while the first pixels turn hot, so the
+       18-counter global frame is checked too. It fails when the model decodes four index bits,
        takes bits 8:5 into the index or discards the setting hit
    * - ``hot_strip_group_access``
      - Hot clears of all ones and hot reads addressed to strip groups 64
