@@ -142,6 +142,7 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``hot_boundary_sweep_15``, ``hot_restart_sweep_1``,
   ``hot_restart_sweep_15``, ``hot_interval_clamp``, ``hot_limit_zero``,
   ``hot_counter_select``, ``hot_strip_group_access``, ``hot_gap_sweep``,
+  ``hot_gap_sweep_backlog``, ``hot_gap_sweep_backlog_2``,
   ``hot_gap_sweep_stall``, ``hot_read_clear``, ``hot_clear_locked``,
   ``hot_and_mask``, ``hot_old_epoch_window``, ``hot_ts_reset`` and
   ``hot_reset_mid_interval``.
@@ -810,15 +811,19 @@ only the other.
        pixel of double column 0. It fails when the model writes a strip
        group's hot clear into its shadow mask bank regardless of the lock,
        or answers a strip group's hot read with its mask word
-   * - ``hot_gap_sweep``, ``hot_gap_sweep_stall``
+   * - ``hot_gap_sweep``, ``hot_gap_sweep_backlog``,
+       ``hot_gap_sweep_backlog_2``, ``hot_gap_sweep_stall``
      - The release gap of the ``gap_`` tests with a hot pixel on every
        double column at limit 1. Old-epoch hits of those pixels are
-       accepted every 16 cycles across the gap, each a hot discard before
+       accepted at a fixed step across the gap, each a hot discard before
        the release and a no-epoch discard from it on, with new-epoch hits of
        the same pixels between them, which are hot discards in any case.
-       Stalled strobes (40 and 160 cycles) move the release. Counter 17
-       depends on the release tick, so the service frames check it through
-       the sum of counters 3, 4, 5 and 17
+       In ``hot_gap_sweep`` one 40-hit event holds the gap. In the other
+       three six VALIDATEs claim 240 old-epoch pixels on stalled lanes, so
+       the release moves with the strobes, with stalls of up to 40 cycles
+       on seeds 1 and 2 and of up to 120 cycles in ``hot_gap_sweep_stall``.
+       Counter 17 depends on the release tick, so the service
+       frames check it through the sum of counters 3, 4, 5 and 17
    * - ``hot_read_clear``
      - Hot words read and cleared at limit 3. A clear of a hot pixel and of
        one at count 2 leaves a third pixel hot and restarts both counts

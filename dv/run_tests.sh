@@ -44,8 +44,8 @@ reject_switch_end_of_epoch reject_ts_reset reject_table_full reject_service_fram
 reject_crc_error reject_bad_bits l2_hold_write
 hot_limit_edge hot_spread_boundary hot_boundary_sweep_1 hot_boundary_sweep_15 hot_restart_sweep_1
 hot_restart_sweep_15 hot_interval_clamp hot_limit_zero hot_counter_select hot_strip_group_access
-hot_gap_sweep hot_gap_sweep_stall hot_read_clear hot_clear_locked hot_and_mask hot_old_epoch_window
-hot_ts_reset hot_reset_mid_interval
+hot_gap_sweep hot_gap_sweep_backlog hot_gap_sweep_backlog_2 hot_gap_sweep_stall hot_read_clear
+hot_clear_locked hot_and_mask hot_old_epoch_window hot_ts_reset hot_reset_mid_interval
 "
 
 size_of() {
@@ -274,6 +274,8 @@ scripted hot_limit_zero hot_limit_zero 1
 scripted hot_counter_select hot_counter_select 1
 scripted hot_strip_group_access hot_strip_group_access 1
 scripted hot_gap_sweep hot_gap_sweep 1
+scripted hot_gap_sweep_backlog hot_gap_sweep_backlog 1
+scripted hot_gap_sweep_backlog_2 hot_gap_sweep_backlog 2
 scripted hot_gap_sweep_stall hot_gap_sweep_stall 3
 scripted hot_read_clear hot_read_clear 1
 scripted hot_clear_locked hot_clear_locked 1
