@@ -870,6 +870,17 @@ only the other.
        Like ``fullload_2`` it is a pool, here of one run
        (``fullload_reject_1``, seed 31, 800,000 ticks), so the run and the
        pool each report a result
+   * - ``fullload_hot``
+     - At full size, the stated load of ``fullload_1`` for 400,000 ticks on
+       seed 41 with four injected pixels on four double columns at 500 kHz
+       each, HOT_LIMIT 15 and HOT_INTERVAL 6 (65,536 cycles), where the
+       ordinary pixels stay far below 15 hits in an interval. Apart from the
+       model, the testbench requires every injected pixel to pass the limit
+       in the first interval, to be read back hot at its end, and every hot
+       word read after the traffic to show exactly the injected pixels, each
+       from the cycle after its setting hit. The loss limit of ``fullload_2``
+       applies to the remaining hits, and the result line reports the set
+       cycles and the hot discards
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
