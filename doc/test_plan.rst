@@ -1149,6 +1149,19 @@ stream and from the model's placement of the event that the checker matched.
    * - ``cg_counters``
      - A refused epoch switch and a refused register access, from the
        counters read out at the end
+   * - ``cg_hot.cp_boundary``
+     - A hit accepted at a nonzero limit within two cycles before a
+       boundary and one accepted in the boundary cycle, and the same around
+       a restart by a register write
+   * - ``cg_hot.cp_set``, ``cp_discard``, ``cp_old_epoch``
+     - Counters 16 and 17 moved in a global service frame, and a hot
+       discard of an old-epoch hit as the model counted it
+   * - ``cg_hot.cp_set_wins_clear``
+     - A hot clear that leaves its pixel hot, because a hit set it while
+       the clear was on its way, as the model counted it
+   * - ``cg_hot.cp_access``
+     - A hot-bank read with a bit set, and a hot read and a hot write
+       addressed to a strip group
 
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each
