@@ -59,6 +59,10 @@ counters 13 and 14 must agree with what the stream showed. Because skip and drai
 the same in the stream, per-source counter 2 is then accepted with or
 without the hits that only the rejected slot claimed.
 
+The tests at the stated load and the reconfiguration test keep HOT_LIMIT
+at 0, so their loss, latency and reconfiguration figures are taken with
+automatic masking off. Only ``fullload_hot`` runs that load with hot pixels.
+
 Tests that track register writes also check when service frames leave.
 The testbench follows the due times that the SVC_INTERVAL writes give,
 including a change from one nonzero interval to another, which keeps the
