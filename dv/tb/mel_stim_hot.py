@@ -352,7 +352,12 @@ def scenario_hot_limit_zero(stim):
     accept_run(stim, start + 110, 30, limit + 1, 3, 21)
     accept(stim, start + 120, 0, 3)
     accept_run(stim, start + 130, 30, limit, 1, 130)
-    tick = read_words(stim, start + 300, [(0, 0), (1, 8), (2, 1), (3, 1), (5, 4)])
+
+    # A hit in the restart cycle itself is judged by the new limit, so it
+    # and two more make the pixel hot
+    accept(stim, start, 6, 90)
+    accept_run(stim, start + 40, 30, limit, 6, 90)
+    tick = read_words(stim, start + 300, [(0, 0), (1, 8), (2, 1), (3, 1), (5, 4), (6, 5)])
     read_hot_counters(stim, tick)
     return 3000
 
