@@ -270,7 +270,9 @@ fi
 
 # Sequential miter for ABC
 # Every flip-flop must be a rising-edge one on the shared clock, because
-# formalff then lets them all step together.
+# formalff then lets them all step together. An indexed read that techmap
+# expands (count_q[in_index_q] in the hot-pixel stage) leaves x constants
+# for the out-of-range indices, and those read as zero too.
 cat > aig.ys << EOF
 read_rtlil gold.il
 read_rtlil gate.il
@@ -292,6 +294,7 @@ aigmap
 opt_clean
 select -assert-none proof/t:\$assert proof/t:\$assume proof/t:\$anyseq proof/t:\$anyconst
 select -assert-none proof/t:* proof/t:\$_AND_ proof/t:\$_NOT_ proof/t:\$_FF_ proof/t:\$scopeinfo %u %u %u %d
+setundef -zero
 write_aiger -zinit proof.aig
 EOF
 timeout -k 10 "$(left)" yosys -q -l aig.log aig.ys > /dev/null 2>&1 ||
