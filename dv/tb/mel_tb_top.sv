@@ -1854,11 +1854,14 @@ module mel_tb_top
         return;
       end
       for (int i = 0; i < hot_accepts[p].size(); i++) if (hot_accepts[p][i] > set) discards++;
+
+      // Double column/pixel:set@first read showing it, in cycles after the restart
+      if (hot_result == "") hot_result = " hot_pixels=";
+      else hot_result = {hot_result, ","};
       hot_result = {
         hot_result,
         $sformatf(
-            "%s%0d/%0d:%0d@%0d",
-            hot_result == "" ? " hot_pixels=" : ",",
+            "%0d/%0d:%0d@%0d",
             hot_pixels[p].dc,
             hot_pixels[p].addr,
             set - hot_restarts[r].start,
@@ -1888,7 +1891,14 @@ module mel_tb_top
       fail($sformatf("global counter 17 reported %0d hot discards, %0d hits of the hot pixels came after their sets",
                      svc_sum[GlobalCounterBase+17], discards));
     hot_result = {
-      $sformatf(" hot_sets=%0d hot_discards=%0d", svc_sum[GlobalCounterBase+16], discards), hot_result
+      $sformatf(
+          " hot_sets=%0d hot_discards=%0d hot_restart=%0d hot_interval=%0d",
+          svc_sum[GlobalCounterBase+16],
+          discards,
+          hot_restarts[hot_restarts.size()-1].start - seg_origin,
+          hot_restarts[hot_restarts.size()-1].period
+      ),
+      hot_result
     };
   endfunction
 
