@@ -11,7 +11,9 @@ collects the copies in validation order, and the framer sends them as
 scrambled 64b/66b blocks on one to four lanes. Configuration changes at epoch
 boundaries while data flows, and every hit is judged by the configuration of
 the epoch in which it was stamped. A second-level trigger can remove a
-validated event that is still queued for output with a REJECT command.
+validated event that is still queued for output with a REJECT command, and a
+pixel that fires faster than a programmed rate is masked by the block
+itself.
 
 The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
 3 ns timestamp tick.
@@ -23,7 +25,7 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
                [configuration] <-> [reconfiguration]
                   |        |
                   |        +---- register replies -----------------------+
-                  | mask bus                                             |
+                  | mask bus, hot-pixel interval tick                    |
                   v                                                      |
  col_hit -----> [DC buffer x64] --- nonempty, credits --> [validation    |
  strip_hit, --> [strip group x8] -- nonempty, credits,      table]       |
@@ -67,6 +69,12 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   with the rejected reason in place of its event. The youngest slot that
   holds the tag is taken, a record per tag tells a late REJECT from an
   unmatched one, and three global counters count the outcomes.
+- Automatic hot-pixel masking: every pixel counts its hits in a rate
+  interval of 2^10 to 2^20 cycles (`HOT_INTERVAL`), a pixel that passes
+  `HOT_LIMIT` hits in one interval becomes hot, and its later hits are
+  discarded. Software reads and clears the hot bits through the mask access
+  (`MASK_ADDR` bit 6), and two global counters count the pixels that became
+  hot and the hits they lost.
 
 The interface, register map and every record are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` describes how the units talk
@@ -96,7 +104,7 @@ make ci
 It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
-driven net), `unit-test` (the match-core testbench), `test` (`make
+driven net), `unit-test` (the match-core and hot-pixel testbenches), `test` (`make
 test-full`, which runs the command-line slip check, the checker self-tests
 and the top-level tests that run at full size, among them the load and
 reconfiguration measurements),
