@@ -656,9 +656,9 @@ static void hot_clear_request(int64_t n, int src, int word, int bits);
 static void reg_write(int64_t n, int addr, int data) {
   int src = (m.mask_addr >> 8) & 0x7F;
 
-  /* The hot bank of a present source is decoded apart from the masks and never refused */
-  if (addr == 0x09 && (m.mask_addr & MASK_ADDR_HOT) && src_present(src)) {
-    if (src < 64) hot_clear_request(n, src, m.mask_addr & 0xF, data & 0xFFFF);
+  /* A hot clear is never refused, and only a present double column has hot bits */
+  if (addr == 0x09 && (m.mask_addr & MASK_ADDR_HOT)) {
+    if (src < 64 && src_present(src)) hot_clear_request(n, src, m.mask_addr & 0xF, data & 0xFFFF);
     return;
   }
   if (addr == 0x07 || addr == 0x0D) hot_restart(n, addr, data);

@@ -738,7 +738,11 @@ static long scenario_hot(outcomes_t *prompt, outcomes_t *delayed) {
  * its old-epoch hits are accepted from 7,806 on, after the slot is
  * complete. Behind a 5,000-tick lane they are hot discards or no-epoch
  * discards, and the sum of counters 3, 4, 5 and 17 is four either way.
- * With read set, a MON_DATA_LO read of counter 17 at 8,068 narrows the gap.
+ * While the switch holds the lock, a hot clear of the pixel reaches the
+ * unit in 900 and one to the missing source 100 follows, neither refused.
+ * The pixel's hits in 1,156 and 1,176 make it hot again, which a read in
+ * 1,268 shows. With read set, a MON_DATA_LO read of counter 17 at 8,068
+ * narrows the gap.
  */
 static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) {
   long tick = sync_line();
@@ -751,6 +755,14 @@ static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) 
   pixel_at(606, 5, 9);
   pixel_at(626, 5, 9);
   pixel_at(706, 5, 9);
+  tick = write_reg(800, REG_MASK_ADDR, (5 << 8) | MASK_ADDR_HOT);
+  write_reg(tick, REG_MASK_DATA, 0x0200);
+  tick = write_reg(1008, REG_MASK_ADDR, (100 << 8) | MASK_ADDR_HOT);
+  write_reg(tick, REG_MASK_DATA, 0xFFFF);
+  pixel_at(1156, 5, 9);
+  pixel_at(1176, 5, 9);
+  tick = write_reg(1200, REG_MASK_ADDR, (5 << 8) | MASK_ADDR_HOT);
+  opcode(tick, OP_READ, REG_MASK_DATA);
   for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
   for (int i = 0; i < 3; i++) add_record(1100 + 20 * i, 'P', 5, 9, 4, 6700);
   send(6624, frame_of((1 << 11) | (1 << 10)));
@@ -760,7 +772,7 @@ static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) 
   }
   *prompt = (outcomes_t){0, 0, 0, 0, 0};
   *delayed = *prompt;
-  hot_expect = (hot_expect_t){1, 1, -1, 4, 1, 5 * 256 + 9, 1 | 2};
+  hot_expect = (hot_expect_t){1, 2, -1, 4, 1, 5 * 256 + 9, 1 | 2};
   return 9000;
 }
 
@@ -802,14 +814,15 @@ static int check_hot(void) {
       if (bits && first < 0) first = 256 * src + 16 * word + __builtin_ctz((unsigned)bits);
     }
   int cases = mel_model_hot_cases();
-  if (sets == hot_expect.sets && (hot_expect.discards < 0 || discards == hot_expect.discards) &&
+  long long refused = mel_model_counter(base + 11);
+  if (!refused && sets == hot_expect.sets && (hot_expect.discards < 0 || discards == hot_expect.discards) &&
       sum == hot_expect.discard_sum && hot_pixels == hot_expect.hot_pixels && first == hot_expect.hot_pixel &&
       (cases & hot_expect.cases) == hot_expect.cases)
     return 0;
   snprintf(outcome_error, sizeof(outcome_error),
-           "hot sets %lld discards %lld discard sum %lld hot pixels %d first %d cases %x, expected %lld %lld %lld %d "
-           "%d %x",
-           sets, discards, sum, hot_pixels, first, cases, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
+           "hot sets %lld discards %lld discard sum %lld hot pixels %d first %d cases %x refused accesses %lld, "
+           "expected %lld %lld %lld %d %d %x 0",
+           sets, discards, sum, hot_pixels, first, cases, refused, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
            hot_expect.hot_pixels, hot_expect.hot_pixel, hot_expect.cases);
   return 1;
 }
