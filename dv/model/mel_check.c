@@ -229,18 +229,19 @@ static int claimed_mode(int kind, const mel_epoch *e) {
   return e->cfg.mode == mode_of_kind[kind];
 }
 
-/*
- * The window also places the hit on the tick count, and it must have been
- * stamped while its epoch was current. An index names two epochs over time,
- * so this tells a hit of a released epoch from one of a later epoch that
- * took its index. The tick of V is v_abs.
- */
+/* Tick at which a hit was stamped, from the header's V */
 static int64_t stamped_tick(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
   if (kind == KIND_SLICE) return v_abs + ((t - v) & 0xFFFF);
   int ve = (int)((v + he->base - e->base) & 0xFFFF);
   return v_abs - e->cfg.latency - ((ve - e->cfg.latency - t) & 0xFFFF);
 }
 
+/*
+ * The window also places the hit on the tick count, and it must have been
+ * stamped while its epoch was current. An index names two epochs over time,
+ * so this tells a hit of a released epoch from one of a later epoch that
+ * took its index. The tick of V is v_abs.
+ */
 static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
   int64_t stamped = stamped_tick(kind, he, e, v, t, v_abs);
   return stamped >= e->first_tick && stamped < e->end_tick;
