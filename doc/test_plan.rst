@@ -29,7 +29,7 @@ every expected word has arrived, and it fails when no word arrives for
 
 Every top-level test also compares every monitor counter with the model,
 the four counters of each source (accepted, overflow, expired, truncated)
-and the sixteen global counters. The testbench sums the counters that
+and the eighteen global counters. The testbench sums the counters that
 service frames report. After each frame no sum may be above the model's
 count, because the model counts an event on the earliest tick the chip can.
 In loss-covered mode only the global counters are checked after each frame,
@@ -58,6 +58,10 @@ run word in place of the event means taken and the event means late, and
 counters 13 and 14 must agree with what the stream showed. Because skip and drain look
 the same in the stream, per-source counter 2 is then accepted with or
 without the hits that only the rejected slot claimed.
+
+The tests at the stated load and the reconfiguration test keep HOT_LIMIT
+at 0, so their loss, latency and reconfiguration figures are taken with
+automatic masking off. Only ``fullload_hot`` runs that load with hot pixels.
 
 Tests that track register writes also check when service frames leave.
 The testbench follows the due times that the SVC_INTERVAL writes give,
@@ -141,7 +145,11 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``hot_spread_boundary``, ``hot_boundary_sweep_1``,
   ``hot_boundary_sweep_15``, ``hot_restart_sweep_1``,
   ``hot_restart_sweep_15``, ``hot_interval_clamp``, ``hot_limit_zero``,
-  ``hot_counter_select`` and ``hot_strip_group_access``.
+  ``hot_counter_select``, ``hot_strip_group_access``, ``hot_gap_sweep``,
+  ``hot_gap_sweep_backlog``, ``hot_gap_sweep_backlog_2``,
+  ``hot_gap_sweep_stall``, ``hot_read_clear``, ``hot_clear_locked``,
+  ``hot_and_mask``, ``hot_old_epoch_window``, ``hot_ts_reset`` and
+  ``hot_reset_mid_interval``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -723,12 +731,18 @@ only the other.
        stored, and every later hit of it, also after the restart that the
        second write makes, must be a hot discard. At limit 15 the sixteenth
        hit must set the bit although the count saturates at 15. A neighbour
-       in the same hot word keeps its hits
+       in the same hot word keeps its hits. It fails when the model is
+       changed to set a pixel at the limit, to compare the saturated count,
+       to discard the setting hit, to ignore restarts or to decode four
+       bits of the MON_SEL global index
    * - ``hot_spread_boundary``
      - At limit 6 and 1,024-cycle intervals, seven hits in one interval set
        the pixel, seven hits split over a boundary in each of the six
        possible proportions set none, and a pixel with six hits in each of
-       four intervals stays clear until it gets seven in the fifth
+       four intervals stays clear until it gets seven in the fifth. It
+       fails when the model never clears counts, has intervals twice or
+       half as long, ignores restarts, sets a pixel at the limit or
+       discards the setting hit
    * - ``hot_boundary_sweep_1``, ``hot_boundary_sweep_15``
      - Three rounds around three boundaries at limit 1 and at 15, in which
        double column ``4 + d`` takes a hit in cycle ``B + d`` for ``d`` from
@@ -739,13 +753,22 @@ only the other.
        words read after the edge hits and at the end of each round, and
        counters 16 and 17, show for every offset which interval each hit
        counted in, and that an old-interval count written back in or after
-       the clear cycle is lost while its hot set stays
+       the clear cycle is lost while its hot set stays. Both fail when the
+       model puts the boundary one cycle early or late, lets an old count
+       written back after the clear carry into the new interval, never
+       clears counts, restarts at ``n + 2`` or ``n + 4``, has intervals
+       twice as long, sets a pixel at the limit or discards the setting
+       hit, and at limit 15 also when it compares the saturated count
    * - ``hot_restart_sweep_1``, ``hot_restart_sweep_15``
      - The same rounds around restarts at ``n + 3`` of writes of HOT_LIMIT
        and HOT_INTERVAL with their own values, and a fourth round across a
        HOT_LIMIT write that changes the limit (1 to 2, and 15 to 14). Edge
        hits up to ``n + 2`` must be judged with the old limit and old
-       counts, and hits from ``n + 3`` with the new limit from zero
+       counts, and hits from ``n + 3`` with the new limit from zero. Both
+       fail when the model restarts at ``n + 2`` or ``n + 4``, applies a
+       new limit from ``n + 1``, restarts only on a changed value, lets an
+       old count carry over, never clears counts or sets a pixel at the
+       limit, and at limit 15 also when it compares the saturated count
    * - ``hot_interval_clamp``
      - HOT_INTERVAL writes of 11 to 16, 0x00FA, 0x8003 and 0xFFFF, each read
        back as 10, and writes of 10, 9, 3 and 0 read back as written. Writes
@@ -753,22 +776,30 @@ only the other.
        only their fields. After a write of 15, hit pairs at limit 1 around
        cycle ``s + 2^19`` must count together, and pairs in the last and
        first cycles around ``s + 2^20`` must count in the interval of each
-       hit, so the boundary falls exactly 2^20 cycles after the restart
+       hit, so the boundary falls exactly 2^20 cycles after the restart.
+       It fails when the model keeps bits 3:0 of the write, clamps bits 3:0
+       instead of the whole word, drops MASK_ADDR bit 6 from the readback,
+       has intervals twice or half as long or puts the boundary one cycle
+       early or late
    * - ``hot_limit_zero``
      - HOT_LIMIT set to 0 with two hot pixels. They must keep discarding
        hits across boundaries, a pixel with ten hits in one interval must
        stay clear, and a cleared pixel must keep its hits. A hit in ``n +
        2`` of the write still sets a pixel at the old limit, and one in
-       ``n + 3`` does not. Set back to 2, counting starts from zero
+       ``n + 3`` does not. Set back to 2, counting starts from zero. It
+       fails when the model ignores hot bits or keeps counting while the
+       limit is 0, applies the new limit from ``n + 1``, restarts at
+       ``n + 2`` or ``n + 4`` or never clears counts
    * - ``hot_counter_select``
      - MON_DATA reads of global counters 0 to 31 through MON_SEL bit 9, with
        16 and 17 moved by five hot pixels and six hot discards, 18 to 31
-       reading zero, and counters 0 to 11 moved by validations, lost tags,
-       late, masked and no-epoch hits, frame errors and refusals, so a
-       decode of four index bits reads a different value. MON_SEL values
-       with bits 8:5 set must select the counter of bits 4:0. Service frames
-       run while the first pixels turn hot, so the 18-counter global frame
-       is checked too
+       reading zero, and counters 0, 2 to 7, 10 and 11 moved by validations,
+       lost tags, late, masked and no-epoch hits, frame errors and
+       refusals, so a decode of four index bits reads a different value.
+       MON_SEL values with bits 8:5 set must select the counter of bits
+       4:0. Service frames run while the first pixels turn hot, so the
+       18-counter global frame is checked too. It fails when the model decodes four index bits,
+       takes bits 8:5 into the index or discards the setting hit
    * - ``hot_strip_group_access``
      - Hot clears of all ones and hot reads addressed to strip groups 64
        and 65 while the shadow is locked, before the switch tick (when the
@@ -781,7 +812,59 @@ only the other.
        and only the ordinary mask write in the lock may count as refused.
        Hot accesses to double column 8 and strip group 66, which the build
        lacks, must answer with the invalid flag and must not clear the hot
-       pixel of double column 0
+       pixel of double column 0. It fails when the model writes a strip
+       group's hot clear into its shadow mask bank regardless of the lock,
+       or answers a strip group's hot read with its mask word
+   * - ``hot_gap_sweep``, ``hot_gap_sweep_backlog``,
+       ``hot_gap_sweep_backlog_2``, ``hot_gap_sweep_stall``
+     - The release gap of the ``gap_`` tests with a hot pixel on every
+       double column at limit 1. Old-epoch hits of those pixels are
+       accepted at a fixed step across the gap, each a hot discard before
+       the release and a no-epoch discard from it on, with new-epoch hits of
+       the same pixels between them, which are hot discards in any case.
+       In ``hot_gap_sweep`` one 40-hit event holds the gap. In the other
+       three six VALIDATEs claim 240 old-epoch pixels on stalled lanes, so
+       the release moves with the strobes, with stalls of up to 40 cycles
+       on seeds 1 and 2 and of up to 120 cycles in ``hot_gap_sweep_stall``.
+       Counter 17 depends on the release tick, so the service
+       frames check it through the sum of counters 3, 4, 5 and 17
+   * - ``hot_read_clear``
+     - Hot words read and cleared at limit 3. A clear of a hot pixel and of
+       one at count 2 leaves a third pixel hot and restarts both counts
+       from zero. Clears that meet hits of the cleared pixels in ``n - 2``
+       to ``n + 3``, where a set in ``n`` or ``n + 1`` wins over the clear
+       and a count written then is lost, and reads that meet a set in
+       ``n - 1`` (seen) and ``n`` (not seen)
+   * - ``hot_clear_locked``
+     - Hot clears while an accepted switch keeps the shadow locked, before
+       ``X``, after it and in the last write slot before the release. Every
+       clear is carried out, and only the configured mask write and the
+       WINDOW write in the lock count as refused (counter 11 reads 2)
+   * - ``hot_and_mask``
+     - Hot and configured masks on the same pixels across two switches at
+       limit 1. The configured mask is checked first, so a masked hit of a
+       hot pixel counts in counter 4, its old-epoch hits after ``X`` are hot
+       discards, and masked hits do not count toward the rate
+   * - ``hot_old_epoch_window``
+     - A pixel made hot by old-epoch hits just before a switch, whose later
+       hits are hot discards in either epoch, and a pixel whose old-epoch
+       and new-epoch hits add to one count, because counts belong to no
+       epoch. VALIDATEs claim windows of both epochs, and old-epoch hits
+       accepted after the gap are no-epoch discards, also those of the hot
+       pixel
+   * - ``hot_ts_reset``
+     - A timestamp reset in the middle of an interval and a later switch at
+       limit 1 and 1,024-cycle intervals, which must not move the
+       boundaries. Hit pairs in the cycles ``(b - 3, b - 1)``, ``(b - 2,
+       b)``, ``(b - 1, b + 1)`` and ``(b, b + 2)`` around each later
+       boundary ``b``, and pairs across the first tick of the new timeline
+       and across ``X``
+   * - ``hot_reset_mid_interval``
+     - ``rst_n`` low for three cycles in the middle of an interval, with two
+       hot pixels and one at count 2 before it. Hits of the two hot pixels
+       accepted in the first cycles after the release are stored, the
+       first hot reads after lock return 0, HOT_LIMIT and HOT_INTERVAL read 0, and after HOT_LIMIT
+       is written again a pixel becomes hot only with its third hit
    * - ``fullload_reject``
      - At full size, the stated load on two lanes with L2_HOLD at 1,667
        ticks (5 us) and 30% of VALIDATEs rejected at random delays inside
@@ -791,6 +874,17 @@ only the other.
        Like ``fullload_2`` it is a pool, here of one run
        (``fullload_reject_1``, seed 31, 800,000 ticks), so the run and the
        pool each report a result
+   * - ``fullload_hot``
+     - At full size, the stated load of ``fullload_1`` for 400,000 ticks on
+       seed 41 with four injected pixels on four double columns at 500 kHz
+       each, HOT_LIMIT 15 and HOT_INTERVAL 6 (65,536 cycles), where the
+       ordinary pixels stay far below 15 hits in an interval. Apart from the
+       model, the testbench requires every injected pixel to pass the limit
+       in the first interval, to be read back hot at its end, and every hot
+       word read after the traffic to show exactly the injected pixels, each
+       from the cycle after its setting hit. The loss limit of ``fullload_2``
+       applies to the remaining hits, and the result line reports the set
+       cycles and the hot discards
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
@@ -1059,6 +1153,19 @@ stream and from the model's placement of the event that the checker matched.
    * - ``cg_counters``
      - A refused epoch switch and a refused register access, from the
        counters read out at the end
+   * - ``cg_hot.cp_boundary``
+     - A hit accepted at a nonzero limit within two cycles before a
+       boundary and one accepted in the boundary cycle, and the same around
+       a restart by a register write
+   * - ``cg_hot.cp_set``, ``cp_discard``, ``cp_old_epoch``
+     - Counters 16 and 17 moved in a global service frame, and a hot
+       discard of an old-epoch hit as the model counted it
+   * - ``cg_hot.cp_set_wins_clear``
+     - A hot clear that leaves its pixel hot, because a hit set it while
+       the clear was on its way, as the model counted it
+   * - ``cg_hot.cp_access``
+     - A hot-bank read with a bit set, and a hot read and a hot write
+       addressed to a strip group
 
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each

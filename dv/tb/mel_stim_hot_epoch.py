@@ -15,7 +15,7 @@ def carried(end):
     return end - 1 + DECODE_DELAY
 
 
-# Limit and interval, in that order, so the limit write sets the restart.
+# Interval first, then limit, so the limit write sets the restart.
 # Returns the next free tick and the restart cycle.
 def hot_setup(stim, tick, limit, interval):
     tick = stim.write(tick, HOT_INTERVAL, interval)
@@ -66,7 +66,8 @@ def read_hot_counters(stim, tick, extra=()):
 
 # Every hit placed with hit() must be accepted in its offer cycle. A column
 # takes one hit every two cycles in offer order, so the queue of each
-# column is played here, with no hit taken while the block is in reset.
+# column is played here. No hit is taken in reset or in cycle 0 after it,
+# where col_ready is still low.
 def check_offers(stim):
     resets = []
     queues = {}
@@ -77,7 +78,7 @@ def check_offers(stim):
             queues.setdefault(dc, []).append((tick + tot + 2 + extra, tick, order))
         elif fields[0] == 'R':
             tick, cycles = int(fields[1]), int(fields[2])
-            resets.append((tick, tick + cycles + 2))
+            resets.append((tick, tick + cycles + 3))
     pinned = getattr(stim, 'pinned', set())
     for dc, queue in queues.items():
         taken = None
@@ -94,36 +95,45 @@ def check_offers(stim):
 
 # Hot pixels with old-epoch hits accepted across a release gap. The gap
 # is the one of the 8 + 2 gap tests: epoch 0 (L 4,095, W 332) ends at the
-# switch to X = 1,201, its own bounds allow the release from 6,692, and a
-# focal-plane VALIDATE framed at 6,624 claims forty pixels stamped just
-# before X, so the release falls somewhere before that event's trailer
-# leaves, which the stalled strobes delay. Pixel 200 + c of every double
-# column c becomes hot at limit 1 before X. Its hits stamped at 1,100 are
-# then accepted every 16 cycles from 6,400 to the end of the sweep: each is
-# a hot discard before the release and a no-epoch discard from it on. A hit
-# of the new epoch on the same pixels between them is a hot discard in any
-# case.
-def gap_sweep(stim, stall, sweep_end):
+# switch to X = 1,201 and its own bounds allow the release from 6,692.
+# Without a backlog a focal-plane VALIDATE framed at 6,624 claims forty
+# pixels stamped just before X. With one, six VALIDATEs claim 240
+# old-epoch pixels while the strobes stall, so the release waits for the
+# lanes and moves with the stalls, up to the last trailer near 28,000.
+# Pixel 240 + c of every double column c becomes hot at limit 1 before X.
+# Its hits stamped at 1,100 are then accepted every `step` cycles from
+# 6,400 to the end of the sweep: each is a hot discard before the release
+# and a no-epoch discard from it on. A hit of the new epoch on the same
+# pixels between them is a hot discard in any case.
+def gap_sweep(stim, stall, sweep_end, backlog, step=16):
     stim.settings.append('lanes_stall %d' % stall)
     tick = stim.sync(0)
     tick = stim.write(tick, COMP_FOCAL, 1023)
     tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)])
     tick, _ = hot_setup(stim, tick, 1, 10)
     stim.switch(tick, GAP_X)
-    for index in range(40):
-        stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
-    stim.validate(6624, source=1)
+    if backlog:
+        for dc in range(stim.num_dc):
+            for index in range(30):
+                stim.pixel(1000 + 3 * index + dc % 3, dc, 8 * index + dc % 8, stim.rng.randint(5, 40))
+        tick = 5200
+        for _ in range(6):
+            tick = stim.validate(tick)
+    else:
+        for index in range(40):
+            stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
+        stim.validate(6624, source=1)
 
-    hot_pixels = [(dc, 200 + dc) for dc in range(stim.num_dc)]
+    hot_pixels = [(dc, 240 + dc) for dc in range(stim.num_dc)]
     for dc, addr in hot_pixels:
         hits(stim, dc, addr, 700 + 2 * dc, 2, step=20)
-        hit(stim, 1000 + 2 * dc, dc, addr)
+        hit(stim, 900 + 2 * dc, dc, addr)
 
     for dc, addr in hot_pixels:
-        for index, a in enumerate(range(6400 + 2 * dc, sweep_end, 16)):
+        for index, a in enumerate(range(6400 + 2 * dc, sweep_end, step)):
             hit(stim, a, dc, addr, stamp=1100)
             if index % 4 == 0:
-                hit(stim, a + 8, dc, addr, stamp=6300)
+                hit(stim, a + step // 2, dc, addr, stamp=6300)
 
     # Counter 17 depends on the release tick, so only the service frames
     # report it, against the model's four-counter sum
@@ -136,11 +146,15 @@ def gap_sweep(stim, stall, sweep_end):
 
 
 def scenario_hot_gap_sweep(stim):
-    return gap_sweep(stim, 40, 9400)
+    return gap_sweep(stim, 40, 9400, False)
+
+
+def scenario_hot_gap_sweep_backlog(stim):
+    return gap_sweep(stim, 40, 32000, True, step=32)
 
 
 def scenario_hot_gap_sweep_stall(stim):
-    return gap_sweep(stim, 160, 12000)
+    return gap_sweep(stim, 120, 52000, True, step=32)
 
 
 # Hot bits read and cleared at limit 3. Double column 1 word 2 holds pixels
@@ -267,10 +281,11 @@ def scenario_hot_clear_locked(stim):
     hit(stim, tick + 80, 0, 2)
     tick, _ = hot_read(stim, tick + 200, 0, 0)
 
-    # Last clear before the release, and the STATUS read in its frame grid
+    # Last clear before the release, with STATUS read in the frame before it
     start = 7476 - 52
-    if stim.slot(start - 3 * FRAME, 6) != start - 3 * FRAME:
+    if stim.slot(start - 4 * FRAME, 7) != start - 4 * FRAME:
         raise ValueError('no free slot for the clear before the release')
+    stim.read(start - 4 * FRAME, STATUS)
     tick, written = hot_clear(stim, start - 3 * FRAME, 0, 0, 0x0004)
     if written != 7476:
         raise ValueError('hot clear in cycle %d, not 7,476' % written)
@@ -341,15 +356,16 @@ def scenario_hot_and_mask(stim):
 # limit 2. Epoch 0 (L 4,095, W 332) ends at X = 1,500 and epoch 1 has L 600
 # and W 200. Double column 3 pixel 20 (P) is stamped at 1,400, 1,410 and
 # 1,420, and the third hit makes it hot. Its later hits are hot discards in
-# either epoch: old-epoch hits before and after X, new-epoch ones. Pixel 21
-# (Q) is a control, and pixel 22 (R) gets two old-epoch hits and becomes
-# hot with its first new-epoch hit, because counts belong to no epoch.
+# either epoch: old-epoch hits before and after X, new-epoch ones. Pixel 22
+# (R) gets two old-epoch hits and becomes hot with its first new-epoch hit,
+# because counts belong to no epoch. Pixels 21, 23 and 24 are controls with
+# at most two counted hits each.
 #
 # A VALIDATE at V = 2,300 claims the epoch-1 window [1,500, 1,700], which
-# holds R's new-epoch hits, and one at V = 5,594 claims the epoch-0 window
-# [1,167, 1,499] and the epoch-1 window [4,794, 4,994]. The second opens a
-# release gap that closes with its trailer, so old-epoch hits of P and Q
-# accepted at 9,000 are surely no-epoch discards, P's included.
+# holds R's first new-epoch hit, and one at V = 5,594 claims the epoch-0
+# window [1,167, 1,499] and the epoch-1 window [4,794, 4,994]. The second
+# opens a release gap that closes with its trailer, so old-epoch hits of P
+# and pixel 24 accepted at 9,000 are surely no-epoch discards, P's included.
 def scenario_hot_old_epoch_window(stim):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
@@ -361,7 +377,6 @@ def scenario_hot_old_epoch_window(stim):
     for stamp in (1400, 1410, 1420, 1430, 1440):
         hit(stim, stamp + 6, 3, 20, stamp=stamp)
     hit(stim, 1411, 3, 21, stamp=1405)
-    hit(stim, 1421, 3, 21, stamp=1415)
     hit(stim, 1466, 3, 22, stamp=1460)
     hit(stim, 1476, 3, 22, stamp=1470)
     hit(stim, 1700, 3, 20, stamp=1450)
@@ -371,18 +386,18 @@ def scenario_hot_old_epoch_window(stim):
     hit(stim, 1606, 3, 22, stamp=1600)
     hit(stim, 1656, 3, 22, stamp=1650)
     hit(stim, 1666, 3, 20, stamp=1660)
-    hit(stim, 1676, 3, 21, stamp=1670)
+    hit(stim, 1676, 3, 23, stamp=1670)
     validate_on(stim, 2300)
     tick, _ = hot_read(stim, 2500, 3, 1)
 
     hit(stim, 4856, 3, 20, stamp=4850)
-    hit(stim, 4866, 3, 21, stamp=4860)
+    hit(stim, 4866, 3, 23, stamp=4860)
     hit(stim, 4876, 3, 22, stamp=4870)
     validate_on(stim, 5594)
 
     # After the release of epoch 0
     hit(stim, 9000, 3, 20, stamp=1490)
-    hit(stim, 9002, 3, 21, stamp=1491)
+    hit(stim, 9002, 3, 24, stamp=1491)
     tick, _ = hot_read(stim, 9200, 3, 1)
     read_hot_counters(stim, tick, extra=(5,))
     check_offers(stim)
@@ -439,8 +454,9 @@ def scenario_hot_ts_reset(stim):
     after_switch = start + period * (-(-(x - start) // period))
     boundary_probes(after_switch, (2, 3, 4, 5), 50)
 
-    # Each probe once more: a hot discard or a stored hit
-    check_at = after_switch + 200
+    # Each probe once more, alone in the next interval: a hot discard or a
+    # stored hit
+    check_at = after_switch + period + 200
     for index, (dc, addr) in enumerate(probes):
         hit(stim, check_at + 20 * index, dc, addr)
     tick = check_at + 20 * len(probes) + 200
@@ -455,11 +471,11 @@ def scenario_hot_ts_reset(stim):
 # Reset of the block in mid-interval at limit 2, P = 1,024. Before it,
 # double column 1 pixel 5 and double column 2 pixel 7 are hot and double
 # column 1 pixel 6 is at count 2. rst_n is low for three cycles at 3,000,
-# in the middle of an interval. In the first cycle after the release pixel
-# 5 is accepted and stored, one cycle later pixel 7, and the earliest
-# command after lock is a hot read of both words, which read 0. HOT_LIMIT
-# and HOT_INTERVAL read their reset value 0. After HOT_LIMIT is written
-# again, pixel 5 becomes hot only with its third hit.
+# in the middle of an interval. Pixels 5 and 7 are accepted and stored in
+# cycle 1 after the release, the first in which col_ready is high, and the
+# earliest command after lock is a hot read of both words, which read 0.
+# HOT_LIMIT and HOT_INTERVAL read their reset value 0. After HOT_LIMIT is
+# written again, pixel 5 becomes hot only with its third hit.
 def scenario_hot_reset_mid_interval(stim):
     tick = stim.sync(0)
     tick, _ = hot_setup(stim, tick, 2, 0)
@@ -473,7 +489,7 @@ def scenario_hot_reset_mid_interval(stim):
         raise ValueError('commands run into the reset')
 
     release = stim.reset(3000, 3)
-    hit(stim, release, 1, 5, tot=0, stamp=release - 2)
+    hit(stim, release + 1, 1, 5, tot=0, stamp=release - 1)
     hit(stim, release + 1, 2, 7, tot=0, stamp=release - 1)
     hit(stim, release + 3, 1, 6, tot=0, stamp=release + 1)
 
@@ -501,6 +517,7 @@ def scenario_hot_reset_mid_interval(stim):
 
 HOT_EPOCH_SCENARIOS = {
     'hot_gap_sweep': scenario_hot_gap_sweep,
+    'hot_gap_sweep_backlog': scenario_hot_gap_sweep_backlog,
     'hot_gap_sweep_stall': scenario_hot_gap_sweep_stall,
     'hot_read_clear': scenario_hot_read_clear,
     'hot_clear_locked': scenario_hot_clear_locked,
