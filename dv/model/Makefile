@@ -2,6 +2,8 @@
 BUILD ?= ../../build/model
 CC = gcc
 CFLAGS = -std=c11 -O2 -Wall -Wextra -Werror
+# The generator is built as the top-level test build builds it
+GEN_CFLAGS = -std=gnu11 -O2 -Wall
 CASES = $(wildcard ../tests/cases/*.stim)
 SEEDS = ../tests/cases/seeds.txt
 PROFILES = lossfree cmderr fullload self slices corner_edges corner_same_tick corner_full_buffer corner_late \
@@ -84,7 +86,7 @@ $(BUILD)/mel_selftest: mel_selftest.c mel_model.c mel_check.c mel_crc.h mel_mode
 	$(CC) $(CFLAGS) -o $@ mel_selftest.c mel_model.c mel_check.c
 
 $(BUILD)/mel_gen: ../gen/mel_gen.c mel_crc.h | $(BUILD)
-	$(CC) $(CFLAGS) -I. -o $@ $< -lm
+	$(CC) $(GEN_CFLAGS) -I. -I../gen -o $@ $< -lm
 
 $(BUILD):
 	mkdir -p $@
