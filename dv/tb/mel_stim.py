@@ -326,10 +326,10 @@ def scenario_registers(stim):
         tick = stim.write(tick, addr, value)
 
     # Read-only and unmapped writes are refused
-    for addr in (ID, STATUS, MON_DATA_LO, MON_DATA_HI, 0x18, 0x1B, 0x1F, 0x07, 0x0D, 0x0E, 0x0F,
+    for addr in (ID, STATUS, MON_DATA_LO, MON_DATA_HI, 0x18, 0x1B, 0x1F, 0x0E, 0x0F,
                  0x20, 0x80, 0xFF):
         tick = stim.write(tick, addr, 0x0F0F)
-    for addr in (ID, STATUS, 0x18, 0x1B, 0x1F, 0x07):
+    for addr in (ID, STATUS, 0x18, 0x1B, 0x1F, 0x0E):
         tick = stim.read(tick, addr)
 
     # Mask words of a double column and a strip group, both banks
@@ -2223,9 +2223,9 @@ def scenario_ignored_accesses(stim):
     # Read-only and unmapped writes, then reads of the same addresses
     tick = stim.write(tick, MON_SEL, GLOBAL | 11)
     tick = stim.read(tick, MON_DATA_LO)
-    for addr in (MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x07, 0x0D, 0x20, 0xFF):
+    for addr in (MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x0E, 0x0F, 0x20, 0xFF):
         tick = stim.write(tick, addr, 0xFFFF)
-    for addr in (MON_DATA_HI, MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x07, 0x0D,
+    for addr in (MON_DATA_HI, MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x0E, 0x0F,
                  0x20, 0xFF):
         tick = stim.read(tick, addr)
 
