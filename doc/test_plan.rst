@@ -1046,6 +1046,29 @@ request tick plus 3), and the old-epoch hits counted as late since an
 accepted request move to the no-epoch counter. A toggle anywhere else, or a
 missing one, fails. The generators do not keep requests clear of the gap.
 
+**Hot-pixel counters.** The model counts a hot set (global counter 16) and a
+hot discard (counter 17) in the cycle in which it accepts the hit, as it
+does for the masked, late and no-epoch counters, so it runs a few cycles
+ahead of the block there too.
+
+**Hot pixels in the release gap.** An old-epoch hit of a hot pixel accepted
+in the gap is a hot discard before ``r`` and a no-epoch discard from ``r``
+on, so the checker compares the sum of counters 3, 4, 5 and 17 for the hits
+of the gap, and a MON_DATA_LO read of one of these four counters inside the
+gap gets one expected reply for each range of release ticks that gives the
+same value. The checker keeps at most 4,096 such hits, 64 hit thresholds
+and 16 candidate replies per read. Past those limits it takes the hits as
+decided, so a longer sweep of hits across a gap could fail falsely.
+
+**A hit of a hot pixel.** Besides comparing the stream, the checker fails a
+received pixel hit when the model has its pixel hot over the hit's whole
+possible acceptance range, from its ``T`` to ``T + D_fe``.
+
+**Upsets of the hot-pixel registers.** The model does not follow a double
+upset of HOT_LIMIT or HOT_INTERVAL, which would move the limit or the
+period without a write. The upset tests therefore keep hot-pixel traffic
+away from double upsets of those bits.
+
 Testbench
 ~~~~~~~~~
 
