@@ -168,10 +168,16 @@ module mel_ho_props
   cfg_t                    cfg_expected;
   logic [             1:0] live_prev_q;
 
+  // A MASK_DATA write while locked is refused unless MASK_ADDR selects the
+  // hot bank, which these props do not track, so the refusal count is
+  // checked for epoch fields only and mask writes by what reaches the bus.
+  logic locked_mask_write;
+
   assign shadow_write = reg_req_i.valid && reg_req_i.write &&
-                        ((reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]) ||
-                         (reg_req_i.addr == ADDR_MASK_DATA));
+                        (reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]);
   assign locked_write = shadow_write && lock_now;
+  assign locked_mask_write = reg_req_i.valid && reg_req_i.write &&
+                             (reg_req_i.addr == ADDR_MASK_DATA) && lock_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +189,7 @@ module mel_ho_props
       live_prev_q        <= '0;
     end else begin
       locked_write_q     <= {locked_write_q[REFUSE_DELAY-2:0], locked_write};
-      locked_mask_q      <= locked_write && (reg_req_i.addr == ADDR_MASK_DATA);
+      locked_mask_q      <= locked_mask_write;
       release_prev_q     <= epoch_ctl_i.release_valid;
       release_idx_prev_q <= epoch_ctl_i.release_idx;
       cfg_prev_q         <= cfg_i;
@@ -264,7 +270,8 @@ module mel_ho_props
     (!locked_write_q[0] || (cfg_i == cfg_expected)));
 
   a_locked_mask_ignored :
-  assert property (@(posedge clk) disable iff (!rst_n) (!locked_mask_q || !mask_req_i.write));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!locked_mask_q || !mask_req_i.write || mask_req_i.hot));
 
   a_locked_write_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
