@@ -228,9 +228,15 @@ jitter does not enter it. Every row was measured with this SDC.
 
 The second-level reject changed the command decoder, the configuration,
 the monitor, the event builder and the validation table, and these five
-were laid out again on the RTL as it is now. The other units' files are
-unchanged since their layouts. The package gained fields for the reject
-that they do not use (the configuration struct's `L2_HOLD` among them).
+were laid out again on its RTL. Automatic hot-pixel masking then changed
+the DC buffer, the configuration and the monitor, and the strip group only
+where it ties the new hot input of the shared input checks to zero. The
+configuration and the monitor were laid out again on the RTL as it is now,
+sharing the machine with the tests, and the DC buffer and the strip group
+were not (Known issues). The files of the other units are unchanged since
+their layouts, and the package gained fields that they do not use (the
+configuration struct's `L2_HOLD`, `HOT_LIMIT` and `HOT_INTERVAL` among
+them).
 
 Two rows were laid out on RTL that has been edited since without a change
 of logic. The slot ring's wires were renamed, the broadcast unit lost the
@@ -246,16 +252,16 @@ concerns.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,536 | +1,525.2 ps | +8.2 ps | 0 | Met (every one of 6,449 nets routed, 612 copy flops for 204 voted bits) | current, with the reject | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_monitor` | 15,575 | +1,338.5 ps | +15.2 ps | 0 | Met (every one of 17,235 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 28,745 | +1,087.2 ps | +8.1 ps | 0 | Met (every one of 30,225 nets routed, from 7,127 violations after the first iteration to 0 after five; 87 hold buffers) | before the match-core edit, proved equivalent | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 41,238 | +626.0 ps | +5.0 ps | 0 | Met (every one of 46,012 nets routed) | current, with the reject | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,751 | +1,561.7 ps | +8.9 ps | 0 | Met (every one of 6,717 nets routed, 636 copy flops for 212 voted bits) | current, with hot-pixel masking | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking | `make pnr-unit UNIT=mel_monitor` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 28,745 | +1,087.2 ps | +8.1 ps | 0 | Met (every one of 30,225 nets routed, from 7,127 violations after the first iteration to 0 after five; 87 hold buffers) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, which this layout lacks | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_validation_table` | 41,238 | +626.0 ps | +5.0 ps | 0 | Met (every one of 46,012 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
