@@ -412,13 +412,16 @@ weakness found by a test, a proof or by reading the design.
   state. The command line keeps the two at least nine cycles apart, and an
   assertion and the formal harness hold that, but the logic does not bypass
   it (Design review, L7).
-- The mutant rows drawn on the reject's lines (M155 to M174) fell on the
-  decoder, the builder and the validation table's four files. The new
-  lines of the configuration and the monitor got no row of their own.
-- `make mutants-schemata-check` has not been run for the rows M155 to M174
-  or for the older rows of the files that the reject changed, and `make
-  mutants-all` not on the reject's RTL. Each new row was run in a copy of
-  its own and in the table copy, and the whole table runs in `.ci/run`.
+- The reject's lines of the configuration and the monitor are plain
+  assignments and case items, which the draw script's operators did not
+  reach, so their rows M175 to M180 come from an added operator that
+  inverts the right-hand side of a statement (`--invert-statements`). The
+  configuration had two such lines and the monitor four.
+- `make mutants-all` has not been run on the reject's RTL or on the
+  current RTL. Each row since M155 was run in a copy of its own and in the
+  table copy, and the whole table runs in `.ci/run`. `make
+  mutants-schemata-check` did not check M152 to M154 in the top on the
+  current RTL, whose lines did not change.
 - The release that drops a slot's claim of its index got no mutant row of
   its own. Its test, `self_claim_released`, fails on the RTL before the
   change, where the self-validation event carried the later epoch's hits.
