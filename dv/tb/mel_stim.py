@@ -2322,6 +2322,14 @@ def gap_setup(stim, backlog, bank=()):
     stim.switch(tick, GAP_X)
     if backlog:
         stim.settings.append('lanes_stall 40')
+    gap_hold(stim, backlog)
+    return GAP_AFTER[backlog]
+
+
+# Old-epoch hits and the validations that hold the gap: one 40-hit event, or
+# six 240-hit events behind it as a backlog
+def gap_hold(stim, backlog):
+    if backlog:
         for dc in range(stim.num_dc):
             for index in range(30):
                 stim.pixel(1000 + 3 * index + dc % 3, dc, 8 * index + dc % 8, stim.rng.randint(5, 40))
@@ -2332,7 +2340,6 @@ def gap_setup(stim, backlog, bank=()):
         for index in range(40):
             stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
         stim.validate(6624, source=1)
-    return GAP_AFTER[backlog]
 
 
 # Service frames while a switch waits for its tick, then new-epoch hits and

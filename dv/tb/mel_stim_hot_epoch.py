@@ -1,8 +1,8 @@
 # Hot-pixel scenarios around epochs, clears, timestamp resets and resets
 
 from mel_stim import (COMP_FOCAL, DECODE_DELAY, FRAME, GAP_X, GLOBAL, LATENCY, MASK_ADDR, MASK_DATA,
-                      OP_TS_RESET, STATUS, WINDOW, early_lock, opcode_frame, switch_lead,
-                      validate_on)
+                      OP_TS_RESET, STATUS, WINDOW, early_lock, gap_hold, opcode_frame,
+                      switch_lead, validate_on)
 
 HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 HOT_BANK = 0x40
@@ -112,17 +112,7 @@ def gap_sweep(stim, stall, sweep_end, backlog, step=16):
     tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)])
     tick, _ = hot_setup(stim, tick, 1, 10)
     stim.switch(tick, GAP_X)
-    if backlog:
-        for dc in range(stim.num_dc):
-            for index in range(30):
-                stim.pixel(1000 + 3 * index + dc % 3, dc, 8 * index + dc % 8, stim.rng.randint(5, 40))
-        tick = 5200
-        for _ in range(6):
-            tick = stim.validate(tick)
-    else:
-        for index in range(40):
-            stim.pixel(1190 + index % 10, index % stim.num_dc, 3 * index, stim.rng.randint(5, 40))
-        stim.validate(6624, source=1)
+    gap_hold(stim, backlog)
 
     hot_pixels = [(dc, 240 + dc) for dc in range(stim.num_dc)]
     for dc, addr in hot_pixels:
