@@ -203,7 +203,7 @@ hot-pixel stage, as their rows say.
 | Top-level tests on the 2 + 1 netlist (177,091 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 47 minutes (2,794 s): formal 852 s on one job beside lint, elab, unit-test and coverage (350 s), then test 1,938 s beside the mutant stage 1,894 s; every stage passed, 157 passed and 0 failed. `make synth`, `make gls`, `make gls-test` and `make measure` ran on the other six cores (pinned there) during its first 25 minutes, and one mutant proof that was not pinned during its first 7 | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 30 minutes (1,815 s): test 1,812 s on four jobs, mutant stage 1,492 s on two, coverage 536 s on two, unit-test 338 s, elab 136 s and lint 68 s; 183 passed and 0 failed. The formal stage failed after 257 s on the handover property that the props change since has fixed (SymbiYosys proofs row), so the run as a whole failed. The machine was shared throughout with the layout of the monitor (two threads), mutant runs outside CI (two jobs) and, for its last 11 minutes, the two-core run, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
 
 ### Layout
