@@ -194,7 +194,7 @@ hot-pixel stage, as their rows say.
 | SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached; 883 s on one job in the two-core run. In the eight-core run the handover induction failed on `a_locked_write_counted`, which took every locked `MASK_DATA` write as refused, before the props were changed for the hot clear that is never refused (`formal/README.rst`). The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
 | Mutants, whole table in CI (200 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 192 killed (the 6 rows M175 to M180 on the reject's lines of the configuration and the monitor, and the 20 rows M181 to M200 on the hot-pixel lines among them), 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 1,492 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
-| Mutants, every row in a copy of its own | as above | on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
+| Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the current RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 440,124 cells and 61,799 flops (the full size, composed unit by unit, 2,744,745 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
@@ -417,11 +417,8 @@ weakness found by a test, a proof or by reading the design.
   reach, so their rows M175 to M180 come from an added operator that
   inverts the right-hand side of a statement (`--invert-statements`). The
   configuration had two such lines and the monitor four.
-- `make mutants-all` has not been run on the reject's RTL or on the
-  current RTL. Each row since M155 was run in a copy of its own and in the
-  table copy, and the whole table runs in `.ci/run`. `make
-  mutants-schemata-check` did not check M152 to M154 in the top on the
-  current RTL, whose lines did not change.
+- `make mutants-schemata-check` did not check M152 to M154 in the top on
+  the current RTL, whose lines did not change.
 - The release that drops a slot's claim of its index got no mutant row of
   its own. Its test, `self_claim_released`, fails on the RTL before the
   change, where the self-validation event carried the later epoch's hits.
