@@ -168,8 +168,9 @@ Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 the RTL as it is now, with automatic hot-pixel masking. That run's formal
 stage failed on a property of the handover harness that the hot clear
 broke, and the `make formal` row comes from the two-core `.ci/run` of the
-tree with the harness fixed. `make synth`, `make gls`, `make gls-test` and
-`make mutants-schemata-check` ran on the current RTL too. `make measure`
+tree with the harness fixed. `make synth`, `make gls`, `make gls-test`,
+`make mutants-all` and `make mutants-schemata-check` ran on the current RTL
+too. `make measure`
 and the proofs of M02, M14 and the 64-entry M40 ran on the RTL before the
 hot-pixel stage, as their rows say.
 
