@@ -7,9 +7,9 @@ pattern=${2:-.}
 jobs=${TEST_JOBS:-${JOBS:-2}}
 sizes=${TEST_SIZES:-full small}
 gen=$build/gen/mel_gen
-cases=dv/tests/cases
+cases=tests/cases
 seed_list=${SEED_LIST:-$cases/seeds.txt}
-known=dv/tests/known_failures.txt
+known=dv/known_failures.txt
 
 # Full-size build, and the 8 + 2 coverage build with its coverage data
 declare -A sim_of work_of

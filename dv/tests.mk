@@ -105,4 +105,4 @@ test-full: slip-check checker-test tb-full tb-gen
 
 # The stated load on one and on four lanes, outside CI
 measure: tb-full tb-gen
-	SEED_LIST=dv/tests/cases/measure.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^measure_'
+	SEED_LIST=tests/cases/measure.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^measure_'

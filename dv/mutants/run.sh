@@ -110,11 +110,11 @@ make_stimulus() {
     if [[ $entry == *:* ]]; then
       python3 dv/tb/mel_stim.py "${entry#*:}" 1 --dc 8 --sg 2 > "$stim/$name.full" || return 1
       fold_stim "$stim/$name.full" "$stim/$name.stim"
-    elif [ -f "dv/tests/cases/$name.stim" ]; then
-      fold_stim "dv/tests/cases/$name.stim" "$stim/$name.stim"
+    elif [ -f "tests/cases/$name.stim" ]; then
+      fold_stim "tests/cases/$name.stim" "$stim/$name.stim"
     else
       local profile seed options
-      read -r _ profile seed options < <(awk -v n="$name" '$1 == n' dv/tests/cases/seeds.txt)
+      read -r _ profile seed options < <(awk -v n="$name" '$1 == n' tests/cases/seeds.txt)
       [ -n "${profile:-}" ] || return 1
       # shellcheck disable=SC2086
       build/tb/gen/mel_gen --profile "$profile" --seed "$seed" $options > "$stim/$name.full" || return 1

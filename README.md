@@ -87,7 +87,8 @@ and in the RTL and what covers each one. The register header for software is
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `mel.f` as the file list of every build |
-| `dv/` | Testbench, C reference model and checker, stimulus generators, directed cases, unit testbench, mutants |
+| `dv/` | Testbench, C reference model and checker, stimulus generators, unit testbench, mutants |
+| `tests/cases/` | Directed stimulus files and the seed lists of the generated tests |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | Elaboration check, synthesis, static timing, netlist tests, place-and-route configuration |
 | `doc/` | Specification and design documents |
