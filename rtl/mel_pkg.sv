@@ -37,8 +37,21 @@ package mel_pkg;
   localparam int unsigned HOT_CNT_W = 4;
   localparam int unsigned HOT_PERIOD_W = HOT_INTERVAL_BASE + HOT_INTERVAL_MAX + 1;
 
+  // Fine time
+  // A pixel hit's time is T + F/16 ticks. Each region of REGION_PIXELS pixels
+  // (one mask word) has an offset in 1/16 tick per epoch bank, and an epoch
+  // with FINE_EN set keeps OFF_MARGIN ticks of margin for the correction.
+  localparam int unsigned FINE_W = 4;
+  localparam int unsigned OFFSET_W = 8;
+  localparam int unsigned OFF_MARGIN = 8;
+  localparam int unsigned REGION_PIXELS = 16;
+  localparam int unsigned REGIONS_PER_DC = 16;
+  localparam int unsigned REGION_W = 4;
+
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [TSX_W-1:0] tsx_t;
+  typedef logic [FINE_W-1:0] fine_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
 
   // Fixed pipeline depths of the specification
   // M_IN bounds the ticks from a hit's last legal acceptance (T + D_fe) until
@@ -173,6 +186,7 @@ package mel_pkg;
     logic [PIX_ADDR_W-1:0]        addr;
     logic                         epoch_idx;
     ts_t                          t;
+    fine_t                        fine;
     logic [TOT_W-1:0]             tot;
   } col_hit_t;
 
@@ -204,7 +218,7 @@ package mel_pkg;
     logic [SRC_W-1:0]             src;
     logic [PIX_ADDR_W-1:0]        addr;
     logic                         epoch_idx;
-    logic [3:0]                   rsvd;
+    fine_t                        fine;
     logic [TOT_W-1:0]             tot;
     ts_t                          t;
   } pixel_word_t;
@@ -281,6 +295,7 @@ package mel_pkg;
     logic [SLICE_W-1:0]           slice_len;
     logic [SELF_DELAY_W-1:0]      self_delay;
     logic [HOLDOFF_W-1:0]         self_holdoff;
+    logic                         fine_en;
   } epoch_cfg_t;
 
   typedef struct packed {
@@ -306,7 +321,8 @@ package mel_pkg;
     dfe:          DFE_W'(DFE_DEFAULT),
     slice_len:    SLICE_W'(512),
     self_delay:   SELF_DELAY_W'(4200),
-    self_holdoff: HOLDOFF_W'(64)
+    self_holdoff: HOLDOFF_W'(64),
+    fine_en:      1'b0
   };
 
   localparam global_cfg_t GLOBAL_CFG_DEFAULT = '{
@@ -434,6 +450,7 @@ package mel_pkg;
   typedef struct packed {
     logic [1:0]                   live;
     logic [1:0][DFE_W-1:0]        dfe;
+    logic [1:0]                   fine_en;
   } src_cfg_t;
 
   // Rate interval start toward the double columns: every pixel count clears,
@@ -475,6 +492,7 @@ package mel_pkg;
     logic                         write;
     logic [SRC_W-1:0]             src;
     logic                         hot;
+    logic                         offset;
     logic                         bank;
     logic [MASK_WADDR_W-1:0]      waddr;
     logic [MASK_WORD_W-1:0]       data;

@@ -140,6 +140,7 @@ module mel_top
   assign src_cfg.live    = time_info.live;
   assign src_cfg.dfe[0]  = cfg.bank[0].dfe;
   assign src_cfg.dfe[1]  = cfg.bank[1].dfe;
+  assign src_cfg.fine_en = {cfg.bank[1].fine_en, cfg.bank[0].fine_en};
   assign release_cmd.valid = epoch_ctl.release_valid;
   assign release_cmd.idx   = epoch_ctl.release_idx;
 
