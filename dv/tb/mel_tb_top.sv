@@ -2004,6 +2004,7 @@ module mel_tb_top
             addr: PIX_ADDR_W'(entry.index),
             epoch_idx: entry.epoch_idx,
             t: entry.t,
+            fine: '0,
             tot: TOT_W'(entry.tot)
         };
       end
