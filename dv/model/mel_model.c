@@ -2407,7 +2407,9 @@ void mel_model_cmd_bit(long long tick, int bit) {
   m.bits[index] = (int8_t)(bit & 1);
 }
 
-void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot) {
+void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot,
+                   int fine) {
+  (void)fine;
   m.hits = grow(m.hits, &m.cap_hits, m.num_hits + 1, sizeof(*m.hits));
   m.hits[m.num_hits].tick = local_tick(tick);
   m.hits[m.num_hits].src = src;

@@ -15,7 +15,8 @@ extern "C" {
 /* Reference model */
 void mel_model_reset(int num_dc, int num_sg);
 void mel_model_cmd_bit(long long tick, int bit);
-void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot);
+void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot,
+                   int fine);
 void mel_model_prompt(long long tick, int group, int bits);
 void mel_model_advance(long long tick);
 int mel_model_next_word(long long *word);

@@ -996,7 +996,7 @@ int main(int argc, char **argv) {
         if (o->src >= 64 && !taken_sg[o->src - 64]) take = taken_sg[o->src - 64] = 1;
       }
       if (take)
-        mel_model_hit(tick, o->src, o->addr, o->epoch_idx, o->t, o->tot);
+        mel_model_hit(tick, o->src, o->addr, o->epoch_idx, o->t, o->tot, 0);
       else
         offers[kept++] = *o;
     }

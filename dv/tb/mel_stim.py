@@ -140,8 +140,12 @@ class Stimulus:
         return self.validate(tick, self.rng.randrange(2), self.rng.randrange(16))
 
     # Particles and other records
-    def pixel(self, tick, dc, addr, tot, extra=0):
-        self.records.append((tick, 'P %d %d %d %d %d' % (tick, dc, addr, tot, extra)))
+    def pixel(self, tick, dc, addr, tot, extra=0, fine=0):
+        if fine:
+            line = 'P %d %d %d %d %d %d' % (tick, dc, addr, tot, extra, fine)
+        else:
+            line = 'P %d %d %d %d %d' % (tick, dc, addr, tot, extra)
+        self.records.append((tick, line))
         self.end = max(self.end, tick + tot + extra + 4)
 
     def strip(self, tick, group, strip, tot, extra=0):

@@ -17,7 +17,8 @@ package mel_tb_pkg;
     input int addr_or_strip,
     input int epoch_idx,
     input int t,
-    input int tot
+    input int tot,
+    input int fine
   );
   import "DPI-C" function void mel_model_prompt(
     input longint tick,

@@ -890,7 +890,7 @@ module mel_tb_top
         hits_accepted++;
         if (!running) fail($sformatf("column %0d accepted a hit in reset", dc));
         mel_model_hit(k, dc, int'(col_hit[dc].addr), int'(col_hit[dc].epoch_idx),
-                      int'(col_hit[dc].t), int'(col_hit[dc].tot));
+                      int'(col_hit[dc].t), int'(col_hit[dc].tot), int'(col_hit[dc].fine));
         if (running) hot_hit(dc, int'(col_hit[dc].addr), k);
       end
     end
@@ -904,7 +904,7 @@ module mel_tb_top
         hits_accepted++;
         if (!running) fail($sformatf("strip group %0d accepted a hit in reset", g));
         mel_model_hit(k, int'(NUM_DC_MAX) + g, int'(strip_hit[g].strip),
-                      int'(strip_hit[g].epoch_idx), int'(strip_hit[g].t), int'(strip_hit[g].tot));
+                      int'(strip_hit[g].epoch_idx), int'(strip_hit[g].t), int'(strip_hit[g].tot), 0);
       end
     end
 
