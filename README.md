@@ -165,15 +165,12 @@ the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
-`make coverage` and `make mutants-ci` come from the eight-core `.ci/run` of
-the RTL as it is now, with automatic hot-pixel masking. That run's formal
-stage failed on a property of the handover harness that the hot clear
-broke, and the `make formal` row comes from the two-core `.ci/run` of the
-tree with the harness fixed. `make synth`, `make gls`, `make gls-test`,
-`make mutants-all` and `make mutants-schemata-check` ran on the current RTL
-too. `make measure`
-and the proofs of M02, M14 and the 64-entry M40 ran on the RTL before the
-hot-pixel stage, as their rows say.
+`make coverage`, `make formal` and `make mutants-ci` come from the eight-core
+`.ci/run` of the release 1.2 RTL, with automatic hot-pixel masking. `make
+synth`, `make gls`, `make gls-test`, `make mutants-all`, `make
+mutants-schemata-check` and the layout of the DC buffer ran on that RTL
+too. `make measure` and the proofs of M02, M14 and the 64-entry M40 ran on
+the RTL before the hot-pixel stage, as their rows say.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -193,7 +190,7 @@ hot-pixel stage, as their rows say.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.8% of branches over the 102 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes and the hot-pixel outcomes | every bin hit | 41 of 41 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached; 883 s on one job in the two-core run. In the eight-core run the handover induction failed on `a_locked_write_counted`, which took every locked `MASK_DATA` write as refused, before the props were changed for the hot clear that is never refused (`formal/README.rst`). The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached; 560 s on two jobs in the eight-core run, 883 s on one job in the two-core run. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
 | Mutants, whole table in CI (200 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 192 killed (the 6 rows M175 to M180 on the reject's lines of the configuration and the monitor, and the 20 rows M181 to M200 on the hot-pixel lines among them), 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 1,492 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
@@ -205,8 +202,8 @@ hot-pixel stage, as their rows say.
 | Top-level tests on the 2 + 1 netlist (177,091 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 30 minutes (1,815 s): test 1,812 s on four jobs, mutant stage 1,492 s on two, coverage 536 s on two, unit-test 338 s, elab 136 s and lint 68 s; 183 passed and 0 failed. The formal stage failed after 257 s on the handover property that the props change since has fixed (SymbiYosys proofs row), so the run as a whole failed. The machine was shared throughout with the layout of the monitor (two threads), mutant runs outside CI (two jobs) and, for its last 11 minutes, the two-core run, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the release 1.2 RTL, before the last edits of documents, the mutant proof script and one stimulus helper (the stimulus it makes is byte-identical): 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 26 minutes (1,563 s): test 1,558 s on four jobs, mutant stage 1,047 s on two, formal 560 s on two, coverage 384 s on two, unit-test 265 s, elab 68 s and lint 25 s; every stage passed, 183 passed and 0 failed. The machine was shared throughout with seven other builds and test runs of two jobs or fewer each, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -221,8 +218,9 @@ core utilization of 45 % and a placement density of 0.60. `make pnr` runs
 because each large unit needs the machine to itself, so every row below is
 its own `make pnr-unit` run. The detailed routing of the strip group took
 71 minutes on seven threads and 15 GB of memory, that of the validation
-table with the reject 22 minutes and 14.3 GB, and that of the DC buffer 19
-minutes and 11 GB.
+table with the reject 22 minutes and 14.3 GB, and that of the DC buffer
+with the hot-pixel stage 20 minutes on six threads and 12.1 GB (32 minutes
+for its whole flow).
 
 The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
 hold, because a hold check compares one clock edge with itself and cycle
@@ -232,23 +230,25 @@ The second-level reject changed the command decoder, the configuration,
 the monitor, the event builder and the validation table, and these five
 were laid out again on its RTL. Automatic hot-pixel masking then changed
 the DC buffer, the configuration and the monitor, and the strip group only
-where it ties the new hot input of the shared input checks to zero. The
-configuration and the monitor were laid out again on the RTL as it is now,
-sharing the machine with the tests, and the DC buffer and the strip group
-were not (Known issues). The files of the other units are unchanged since
-their layouts, and the package gained fields that they do not use (the
-configuration struct's `L2_HOLD`, `HOT_LIMIT` and `HOT_INTERVAL` among
-them).
+where it ties the new hot input of the shared input checks to zero. These
+three were laid out again on the release 1.2 RTL. The strip group of that
+RTL was proved equivalent to the RTL before the hot-pixel stage: both sides
+flattened in Yosys with every flip-flop starting at zero, the mask bus's
+hot flag held at zero (the configuration unit never sends a hot access to
+a strip group), and a miter of every output, the two hot event bits
+against zero included, proved by ABC `dprove` in 2 s; the same miter with
+one planted fault in the strip group was found unequal in frame 7. The files
+of the other units are unchanged since their layouts, and the package
+gained fields that they do not use (the configuration struct's `L2_HOLD`,
+`HOT_LIMIT` and `HOT_INTERVAL` among them).
 
-Two rows were laid out on RTL that has been edited since without a change
-of logic. The slot ring's wires were renamed, the broadcast unit lost the
-ports that only its assertions read, the slot windows became one struct,
-two delay lines became one primitive, and the match core now exports its
-write pulse to the readout. The DC buffer and the strip group of that RTL
-were each proved equivalent, flattened, to the RTL of their layout with
-Yosys (`equiv_make`, `equiv_simple`, `equiv_induct`), as was the
-validation table then, whose check failed as it must with one planted
-fault. Assertions added since at the end of
+The strip group's row was laid out on RTL that has been edited since
+without a change of logic. The match core now exports its write pulse to
+the readout, among edits of names elsewhere. The strip group and the DC
+buffer of the edited RTL were each proved equivalent, flattened, to the RTL
+of their layouts with Yosys (`equiv_make`, `equiv_simple`,
+`equiv_induct`), as was the validation table then, whose check failed as
+it must with one planted fault. Assertions added since at the end of
 four modules are not synthesized. The column "RTL" says which rows this
 concerns.
 
@@ -261,8 +261,8 @@ concerns.
 | `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 28,745 | +1,087.2 ps | +8.1 ps | 0 | Met (every one of 30,225 nets routed, from 7,127 violations after the first iteration to 0 after five; 87 hold buffers) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, which this layout lacks | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, to which the release 1.2 strip group is proved equivalent | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 35,290 | +1,024.6 ps | +8.3 ps | 0 | Met (every one of 38,025 nets routed) | release 1.2, with hot-pixel masking | `make pnr-unit UNIT=mel_dc_buffer` |
 | `mel_validation_table` | 41,238 | +626.0 ps | +5.0 ps | 0 | Met (every one of 46,012 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
@@ -278,6 +278,7 @@ proof.
 | 0.4 | Triggerless and self-validation modes, the monitor | `make test` (`triggerless_256`, `triggerless_1024`, `self_validation_3`, `slices_3`, `monitor_fullload_1`, `monitor_service`) and `make pnr-unit` of every unit at 8 + 2 (Layout) | Made |
 | 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the RTL of that release, and `make pnr-unit` of every unit on that RTL or on RTL proved equivalent to it | Made |
 | 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make gls`, `make gls-test` and `make measure` (unchanged figures at `L2_HOLD` 0); and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
+| 1.2 | Automatic hot-pixel masking: per-pixel rate counts and hot bits in every double column, `HOT_LIMIT` and `HOT_INTERVAL`, the hot bank of the mask access, counters 16 and 17 | The 20 hot-pixel tests in `make coverage` and `fullload_hot` in `make test-full`, with every earlier test and target unchanged at `HOT_LIMIT` 0, the hot-pixel unit test, the mutant rows M181 to M200 and M175 to M180 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after the stage, `make gls`, `make gls-test`, `make mutants-all` and `make mutants-schemata-check`; and `make pnr-unit` of the DC buffer, the configuration and the monitor on the RTL of this release, with the strip group proved equivalent to its layout's RTL (Measured results, Layout) | Made |
 
 ## Known issues
 
@@ -295,17 +296,10 @@ weakness found by a test, a proof or by reading the design.
   35,100 cells (34 % more, against the 17 % planned), because the read
   of 1,280 stored bits needs 2,065 fan-out buffers and every stored bit a
   hold multiplexer. The full size gains about 570,000 cells.
-- The DC buffer has not been laid out on the hot-pixel RTL. At 35,100
-  cells it is past the 30,000 cells whose detailed routing needs the
-  machine to itself, and the work that brought in the hot-pixel stage
-  shared the machine with its tests and builds. Its layout row is from the
-  RTL before the stage. The strip group's RTL changed only where it ties
-  the new hot input of the shared input checks to zero, and it was neither
-  laid out nor proved equivalent again.
 - `make pnr` has not been run as one command. Every unit was laid out by
-  its own `make pnr-unit` run, and two of them (the DC buffer and the
-  strip group) on RTL that was edited afterwards without a change of
-  logic, which Yosys proved equivalent unit by unit (Layout). The same
+  its own `make pnr-unit` run, and the strip group's on RTL that was
+  edited afterwards without a change of logic, which Yosys and ABC proved
+  equivalent (Layout). The same
   check of the whole `mel_top` at 8 + 2 and at 1 + 1 went past 6 GB of
   memory in its second step and was stopped, so the top as a whole was not
   proved equivalent.
