@@ -1,8 +1,9 @@
 // Double-column buffer
 //
 // Hits leave the column bus at most every other cycle and pass the shared
-// input checks: capture, mask, hot bit and age lookup, then the no-epoch,
-// mask, hot and late checks and the extension of T to the internal timeline.
+// input checks: capture, mask, offset, hot bit and age lookup, then the
+// no-epoch, mask, hot and late checks and the extension of T to the internal
+// timeline, corrected by the region offset when the epoch has FINE_EN set.
 // Hits that survive are counted toward their pixel's rate, are written to the
 // match core, and its copier fills the readout queue with pixel words and one
 // marker per broadcast.
@@ -37,6 +38,7 @@ module mel_dc_buffer
   typedef struct packed {
     logic [PIX_ADDR_W-1:0] addr;
     logic [TOT_W-1:0]      tot;
+    fine_t                 fine;
   } dc_payload_t;
 
   // Column handshake
@@ -70,6 +72,22 @@ module mel_dc_buffer
       .bank_o    (mask_bank)
   );
 
+  // Region offsets
+  offset_t   [1:0][REGIONS_PER_DC-1:0] offset_bank;
+  mask_rsp_t                           offset_rsp;
+
+  mel_region_offsets #(
+      .SRC_ID (SRC_ID),
+      .REGIONS(REGIONS_PER_DC)
+  ) u_offsets (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mask_req_i(mask_req_i),
+      .mask_rsp_o(offset_rsp),
+      .release_i (release_i),
+      .bank_o    (offset_bank)
+  );
+
   // Hot pixels
   // A hit is read with its configured mask, and the check stage's outcome
   // comes back to decide whether it counts.
@@ -97,29 +115,31 @@ module mel_dc_buffer
       .mask_rsp_o   (hot_rsp)
   );
 
-  // A request addresses either the mask banks or the hot bank, so at most one
-  // response is valid and the idle one is zero.
-  assign mask_rsp_o = mask_rsp | hot_rsp;
+  // A request addresses one of the mask, hot and offset banks, so at most one
+  // response is valid and the idle ones are zero.
+  assign mask_rsp_o = mask_rsp | hot_rsp | offset_rsp;
 
   // Input checks
-  logic                  write_pass_q;
-  logic                  write_late_q;
-  logic                  write_masked_q;
-  logic                  write_hot_q;
-  logic                  write_no_epoch_q;
-  logic [PIX_ADDR_W-1:0] write_addr_q;
-  logic [     TOT_W-1:0] write_tot_q;
-  logic                  write_epoch_q;
-  tsx_t                  write_t_x_q;
+  logic                   write_pass_q;
+  logic                   write_late_q;
+  logic                   write_masked_q;
+  logic                   write_hot_q;
+  logic                   write_no_epoch_q;
+  logic  [PIX_ADDR_W-1:0] write_addr_q;
+  logic  [     TOT_W-1:0] write_tot_q;
+  logic                   write_epoch_q;
+  tsx_t                   write_t_x_q;
+  fine_t                  write_fine_q;
   // verilator lint_off UNUSEDSIGNAL
   // Pixels need neither the cluster close tick nor the stage count.
-  logic [           1:0] check_in_flight;
-  tsx_t                  check_close;
+  logic  [           1:0] check_in_flight;
+  tsx_t                   check_close;
   // verilator lint_on UNUSEDSIGNAL
 
   mel_source_check #(
       .MASK_BITS (PIXELS_PER_DC),
-      .CLOSE_TICK(1'b0)
+      .CLOSE_TICK(1'b0),
+      .FINE_TIME (1'b1)
   ) u_check (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -128,6 +148,8 @@ module mel_dc_buffer
       .hit_epoch_i  (col_hit_i.epoch_idx),
       .hit_t_i      (col_hit_i.t),
       .hit_tot_i    (col_hit_i.tot),
+      .hit_fine_i   (col_hit_i.fine),
+      .offset_i     (offset_bank),
       .time_info_i  (time_info_i),
       .src_cfg_i    (src_cfg_i),
       .mask_i       (mask_bank),
@@ -144,6 +166,7 @@ module mel_dc_buffer
       .tot_o        (write_tot_q),
       .epoch_o      (write_epoch_q),
       .t_x_o        (write_t_x_q),
+      .fine_o       (write_fine_q),
       .close_o      (check_close)
   );
 
@@ -175,6 +198,7 @@ module mel_dc_buffer
 
   assign write_payload.addr = write_addr_q;
   assign write_payload.tot  = write_tot_q;
+  assign write_payload.fine = write_fine_q;
 
   mel_source_readout #(
       .payload_t(dc_payload_t),
@@ -215,6 +239,7 @@ module mel_dc_buffer
     pixel_word.src       = SRC_W'(SRC_ID);
     pixel_word.addr      = cp_payload.addr;
     pixel_word.epoch_idx = cp_epoch;
+    pixel_word.fine      = cp_payload.fine;
     pixel_word.tot       = cp_payload.tot;
     pixel_word.t         = cp_t;
   end
@@ -248,7 +273,96 @@ module mel_dc_buffer
   assert property (@(posedge clk) disable iff (!rst_n) !(evt_o.hot && evt_o.hot_set));
 
   a_one_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mask_rsp.valid && hot_rsp.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {mask_rsp.valid, hot_rsp.valid, offset_rsp.valid}
+  ));
+
+  // Corrected time at the core write
+  // Each accepted hit is followed beside the input checks, and its time is
+  // formed from the column bus and the banks as the rule states it.
+  localparam int unsigned FINE_TIME_W = TSX_W + FINE_W;
+
+  logic                      follow_in_q;
+  logic                      follow_check_q;
+  ts_t                       follow_t_q;
+  fine_t                     follow_fine_q;
+  logic    [   REGION_W-1:0] follow_region_q;
+  logic                      follow_epoch_q;
+  tsx_t                      follow_now_q;
+  ts_t                       follow_ts_q;
+  offset_t                   follow_offset;
+  logic    [FINE_TIME_W-1:0] follow_raw;
+  logic    [FINE_TIME_W-1:0] follow_expect;
+  logic    [FINE_TIME_W-1:0] check_expect_q;
+  logic    [FINE_TIME_W-1:0] write_expect_q;
+  logic    [FINE_TIME_W-1:0] check_raw_q;
+  logic    [FINE_TIME_W-1:0] write_raw_q;
+  ts_t                       check_raw_age_q;
+  ts_t                       write_raw_age_q;
+  logic    [      DFE_W-1:0] check_dfe_q;
+  logic    [      DFE_W-1:0] write_dfe_q;
+  logic                      check_fine_en_q;
+  logic                      write_fine_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_in_q    <= 1'b0;
+      follow_check_q <= 1'b0;
+    end else begin
+      follow_in_q    <= col_accept;
+      follow_check_q <= follow_in_q;
+    end
+  end
+
+  // The time fields lead by one tick, so the acceptance tick is now - 1 and
+  // the raw age at the handshake is ts - 1 - T.
+  assign follow_offset = src_cfg_i.fine_en[follow_epoch_q] ?
+      offset_bank[follow_epoch_q][follow_region_q] : '0;
+  assign follow_raw = {follow_now_q - TSX_W'(ts_t'(follow_ts_q - follow_t_q)), follow_fine_q};
+  assign follow_expect = follow_raw - FINE_TIME_W'(follow_offset);
+
+  always_ff @(posedge clk) begin
+    if (col_accept) begin
+      follow_t_q      <= col_hit_i.t;
+      follow_fine_q   <= col_hit_i.fine;
+      follow_region_q <= col_hit_i.addr[PIX_ADDR_W-1-:REGION_W];
+      follow_epoch_q  <= col_hit_i.epoch_idx;
+      follow_now_q    <= time_info_i.now;
+      follow_ts_q     <= time_info_i.ts[col_hit_i.epoch_idx];
+    end
+    if (follow_in_q) begin
+      check_expect_q  <= follow_expect;
+      check_raw_q     <= follow_raw;
+      check_raw_age_q <= follow_ts_q - follow_t_q - 1'b1;
+      check_dfe_q     <= src_cfg_i.dfe[follow_epoch_q];
+      check_fine_en_q <= src_cfg_i.fine_en[follow_epoch_q];
+    end
+    if (follow_check_q) begin
+      write_expect_q  <= check_expect_q;
+      write_raw_q     <= check_raw_q;
+      write_raw_age_q <= check_raw_age_q;
+      write_dfe_q     <= check_dfe_q;
+      write_fine_en_q <= check_fine_en_q;
+    end
+  end
+
+  a_core_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_wr_valid |-> {write_t_x_q, write_fine_q} == write_expect_q &&
+      write_payload.fine == write_expect_q[FINE_W-1:0]);
+
+  a_late_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_late_q |-> write_raw_age_q > TS_W'(write_dfe_q));
+
+  a_pass_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_pass_q |-> write_raw_age_q <= TS_W'(write_dfe_q));
+
+  a_fine_en_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_pass_q && !write_fine_en_q |->
+      {write_t_x_q, write_fine_q} == write_raw_q);
 `endif
 
 endmodule

@@ -5,43 +5,53 @@
 // the liveness, mask, hot and late checks in that order and the extension of
 // T to the internal timeline. Each hit leaves with exactly one outcome. The
 // parent supplies the hot bit in the check stage, and with CLOSE_TICK set we
-// also carry the cluster close tick T_x + D_fe + CLUSTER_CLOSE.
+// also carry the cluster close tick T_x + D_fe + CLUSTER_CLOSE. With FINE_TIME
+// set (pixels) the region offset is read beside the mask bit, and t_x_o and
+// fine_o carry {T_x, F} - sext(O) while the late check keeps the raw age.
 module mel_source_check
   import mel_pkg::*;
 #(
     parameter int unsigned MASK_BITS = PIXELS_PER_DC,
     parameter bit CLOSE_TICK = 1'b0,
+    parameter bit FINE_TIME = 1'b0,
     localparam int unsigned INDEX_W = $clog2(MASK_BITS),
     localparam int unsigned STAGES = 3,
     localparam int unsigned FLIGHT_W = $clog2(STAGES + 1)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     hit_valid_i,
-    input  logic       [ INDEX_W-1:0]                hit_index_i,
-    input  logic                                     hit_epoch_i,
-    input  ts_t                                      hit_t_i,
-    input  logic       [   TOT_W-1:0]                hit_tot_i,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          hit_valid_i,
+    input  logic       [ INDEX_W-1:0]                     hit_index_i,
+    input  logic                                          hit_epoch_i,
+    input  ts_t                                           hit_t_i,
+    input  logic       [   TOT_W-1:0]                     hit_tot_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only now and the per-epoch timestamps are needed on the hit path.
-    input  time_info_t                               time_info_i,
+    // Strips carry no fine code and have no offsets.
+    input  fine_t                                         hit_fine_i,
+    input  offset_t    [         1:0][REGIONS_PER_DC-1:0] offset_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  src_cfg_t                                 src_cfg_i,
-    input  logic       [         1:0][MASK_BITS-1:0] mask_i,
-    input  logic                                     check_hot_i,
-    output logic                                     check_pass_o,
-    output logic                                     check_epoch_o,
-    output logic       [FLIGHT_W-1:0]                in_flight_o,
-    output logic                                     pass_o,
-    output logic                                     late_o,
-    output logic                                     masked_o,
-    output logic                                     hot_o,
-    output logic                                     no_epoch_o,
-    output logic       [ INDEX_W-1:0]                index_o,
-    output logic       [   TOT_W-1:0]                tot_o,
-    output logic                                     epoch_o,
-    output tsx_t                                     t_x_o,
-    output tsx_t                                     close_o
+    // verilator lint_off UNUSEDSIGNAL
+    // Only now and the per-epoch timestamps are needed on the hit path, and
+    // strips ignore FINE_EN.
+    input  time_info_t                                    time_info_i,
+    input  src_cfg_t                                      src_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       [         1:0][     MASK_BITS-1:0] mask_i,
+    input  logic                                          check_hot_i,
+    output logic                                          check_pass_o,
+    output logic                                          check_epoch_o,
+    output logic       [FLIGHT_W-1:0]                     in_flight_o,
+    output logic                                          pass_o,
+    output logic                                          late_o,
+    output logic                                          masked_o,
+    output logic                                          hot_o,
+    output logic                                          no_epoch_o,
+    output logic       [ INDEX_W-1:0]                     index_o,
+    output logic       [   TOT_W-1:0]                     tot_o,
+    output logic                                          epoch_o,
+    output tsx_t                                          t_x_o,
+    output fine_t                                         fine_o,
+    output tsx_t                                          close_o
 );
 
   // Capture stage
@@ -88,7 +98,6 @@ module mel_source_check
   logic [  TOT_W-1:0] check_tot_q;
   logic               check_epoch_q;
   ts_t                check_age_q;
-  tsx_t               check_lead_now_q;
   logic [  DFE_W-1:0] check_dfe_q;
   logic               check_masked_q;
 
@@ -102,40 +111,85 @@ module mel_source_check
 
   always_ff @(posedge clk) begin
     if (in_valid_q) begin
-      check_index_q    <= in_index_q;
-      check_tot_q      <= in_tot_q;
-      check_epoch_q    <= in_epoch_q;
-      check_age_q      <= in_age;
-      check_lead_now_q <= in_lead_now_q;
-      check_dfe_q      <= in_dfe;
-      check_masked_q   <= in_mask_bits[in_index_q];
+      check_index_q  <= in_index_q;
+      check_tot_q    <= in_tot_q;
+      check_epoch_q  <= in_epoch_q;
+      check_age_q    <= in_age;
+      check_dfe_q    <= in_dfe;
+      check_masked_q <= in_mask_bits[in_index_q];
     end
   end
 
-  // Late check and time extension
-  logic check_live;
-  logic check_kept;
-  logic check_late;
-  tsx_t check_t_x;
+  // Late check
+  logic  check_live;
+  logic  check_kept;
+  logic  check_late;
+  tsx_t  check_t_x;
+  fine_t check_fine;
 
   assign check_live = src_cfg_i.live[check_epoch_q];
   assign check_kept = check_valid_q && check_live && !check_masked_q && !check_hot_i;
   assign check_late = check_age_q > TS_W'(check_dfe_q);
-  assign check_t_x = check_lead_now_q + ~TSX_W'(check_age_q);
 
-  assign check_pass_o = check_kept && !check_late;
+  // Time extension and offset correction
+  if (FINE_TIME) begin : g_fine
+    localparam int unsigned FINE_TIME_W = TSX_W + FINE_W;
+
+    logic    [   REGION_W-1:0] in_region;
+    fine_t                     in_fine_q;
+    offset_t                   in_offset;
+    logic    [FINE_TIME_W-1:0] check_base_q;
+    logic    [FINE_TIME_W-1:0] check_fine_time;
+
+    always_ff @(posedge clk) begin
+      if (hit_valid_i) begin
+        in_fine_q <= hit_fine_i;
+      end
+    end
+
+    assign in_region = in_index_q[INDEX_W-1-:REGION_W];
+    assign in_offset = src_cfg_i.fine_en[in_epoch_q] ? offset_i[in_epoch_q][in_region] : '0;
+
+    // The offset is taken off {now, F} here and the age in the check stage,
+    // so the correction adds no stage. Adding the complement of {age, 4'hF}
+    // subtracts age + 1 ticks, the extra tick being the time_info lead.
+    always_ff @(posedge clk) begin
+      if (in_valid_q) begin
+        check_base_q <= {in_lead_now_q, in_fine_q} -
+            {{(FINE_TIME_W - OFFSET_W) {in_offset[OFFSET_W-1]}}, in_offset};
+      end
+    end
+
+    assign check_fine_time = check_base_q + ~{TSX_W'(check_age_q), {FINE_W{1'b1}}};
+    assign check_t_x       = check_fine_time[FINE_TIME_W-1:FINE_W];
+    assign check_fine      = check_fine_time[FINE_W-1:0];
+  end else begin : g_raw
+    tsx_t check_lead_now_q;
+
+    always_ff @(posedge clk) begin
+      if (in_valid_q) begin
+        check_lead_now_q <= in_lead_now_q;
+      end
+    end
+
+    assign check_t_x  = check_lead_now_q + ~TSX_W'(check_age_q);
+    assign check_fine = '0;
+  end
+
+  assign check_pass_o  = check_kept && !check_late;
   assign check_epoch_o = check_epoch_q;
 
-  logic               out_valid_q;
-  logic               out_pass_q;
-  logic               out_late_q;
-  logic               out_masked_q;
-  logic               out_hot_q;
-  logic               out_no_epoch_q;
-  logic [INDEX_W-1:0] out_index_q;
-  logic [  TOT_W-1:0] out_tot_q;
-  logic               out_epoch_q;
-  tsx_t               out_t_x_q;
+  logic                out_valid_q;
+  logic                out_pass_q;
+  logic                out_late_q;
+  logic                out_masked_q;
+  logic                out_hot_q;
+  logic                out_no_epoch_q;
+  logic  [INDEX_W-1:0] out_index_q;
+  logic  [  TOT_W-1:0] out_tot_q;
+  logic                out_epoch_q;
+  tsx_t                out_t_x_q;
+  fine_t               out_fine_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,6 +215,7 @@ module mel_source_check
       out_tot_q   <= check_tot_q;
       out_epoch_q <= check_epoch_q;
       out_t_x_q   <= check_t_x;
+      out_fine_q  <= check_fine;
     end
   end
 
@@ -199,6 +254,7 @@ module mel_source_check
   assign tot_o       = out_tot_q;
   assign epoch_o     = out_epoch_q;
   assign t_x_o       = out_t_x_q;
+  assign fine_o      = out_fine_q;
 
 `ifndef SYNTHESIS
   initial
@@ -210,11 +266,25 @@ module mel_source_check
   logic              accept_seen;
   tsx_t              out_age;
   tsx_t              out_dfe;
+  tsx_t              check_raw_now_q;
+  tsx_t              out_raw_t_x_q;
+  tsx_t              out_check_dfe_q;
 
   assign outcome     = {out_pass_q, out_late_q, out_hot_q, out_masked_q, out_no_epoch_q};
   assign accept_seen = accept_history_q[STAGES-1];
-  assign out_age     = time_info_i.now - out_t_x_q;
+  assign out_age     = time_info_i.now - out_raw_t_x_q;
   assign out_dfe     = TSX_W'(src_cfg_i.dfe[out_epoch_q]);
+
+  // Raw extended time beside the one that leaves
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      check_raw_now_q <= in_lead_now_q;
+    end
+    if (check_valid_q) begin
+      out_raw_t_x_q   <= check_raw_now_q - TSX_W'(check_age_q) - TSX_W'(TIME_LEAD);
+      out_check_dfe_q <= TSX_W'(check_dfe_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,10 +313,65 @@ module mel_source_check
     out_pass_q |-> (out_age >= TSX_W'(STAGES + TIME_LEAD)) &&
       (out_age <= out_dfe + TSX_W'(STAGES + TIME_LEAD)));
 
+  // The late outcome follows the raw age
+  a_late_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid_q && !out_no_epoch_q && !out_masked_q && !out_hot_q |->
+      out_late_q == (out_age > out_check_dfe_q + TSX_W'(STAGES + TIME_LEAD)));
+
+  if (FINE_TIME) begin : g_fine_check
+    localparam int unsigned FINE_TIME_W = TSX_W + FINE_W;
+
+    fine_t                     check_raw_fine_q;
+    offset_t                   check_offset_q;
+    logic                      check_fine_en_q;
+    fine_t                     out_raw_fine_q;
+    offset_t                   out_offset_q;
+    logic                      out_fine_en_q;
+    logic    [FINE_TIME_W-1:0] out_raw_fine_time;
+    logic    [FINE_TIME_W-1:0] out_applied;
+    tsx_t                      out_shift;
+
+    always_ff @(posedge clk) begin
+      if (in_valid_q) begin
+        check_raw_fine_q <= g_fine.in_fine_q;
+        check_offset_q   <= offset_i[in_epoch_q][g_fine.in_region];
+        check_fine_en_q  <= src_cfg_i.fine_en[in_epoch_q];
+      end
+      if (check_valid_q) begin
+        out_raw_fine_q <= check_raw_fine_q;
+        out_offset_q   <= check_offset_q;
+        out_fine_en_q  <= check_fine_en_q;
+      end
+    end
+
+    assign out_raw_fine_time = {out_raw_t_x_q, out_raw_fine_q};
+    assign out_applied = out_fine_en_q ?
+        {{(FINE_TIME_W - OFFSET_W) {out_offset_q[OFFSET_W-1]}}, out_offset_q} : '0;
+    assign out_shift = t_x_o - out_raw_t_x_q + TSX_W'(OFF_MARGIN);
+
+    // Corrected time is {T_x, F} - sext(O), and the raw one with FINE_EN clear
+    a_fine_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q |-> {t_x_o, fine_o} == out_raw_fine_time - out_applied);
+
+    a_fine_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q && !out_fine_en_q |-> t_x_o == out_raw_t_x_q && fine_o == out_raw_fine_q);
+
+    a_fine_span :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q |-> out_shift <= TSX_W'(2 * OFF_MARGIN));
+  end else begin : g_raw_check
+    a_raw_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q |-> t_x_o == out_raw_t_x_q && fine_o == '0);
+  end
+
   if (CLOSE_TICK) begin : g_close_check
     a_close_tick :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_pass_q |-> close_o == out_t_x_q + out_dfe + TSX_W'(CLUSTER_CLOSE));
+      out_pass_q |-> close_o == out_raw_t_x_q + out_dfe + TSX_W'(CLUSTER_CLOSE));
   end
 `endif
 

@@ -24,8 +24,9 @@ module mel_source_mask
   logic [MASK_WADDR_W-1:0] mask_waddr_q;
   logic [ MASK_WORD_W-1:0] mask_data_q;
 
-  // Hot-bank accesses belong to the double column's hot pixels
-  assign mask_sel = mask_req_i.valid && !mask_req_i.hot && (mask_req_i.src == SRC_W'(SRC_ID));
+  // Hot and offset accesses belong to the double column's own banks
+  assign mask_sel = mask_req_i.valid && !mask_req_i.hot && !mask_req_i.offset &&
+      (mask_req_i.src == SRC_W'(SRC_ID));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +97,19 @@ module mel_source_mask
   // Readback answers exactly two cycles after an addressed read
   a_mask_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) mask_rsp_o.valid == $past(mask_read, 2));
+
+  // Offset requests never reach the mask banks
+  a_mask_no_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_req_i.offset |-> !mask_sel);
+
+  a_mask_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      mask_sel_q && mask_write_q
+  ) && !$past(
+      release_i.valid
+  ) |-> $stable(
+      mask_q
+  ));
 
   a_mask_rsp_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !mask_rsp_o.valid |-> mask_rsp_o.data == '0);

@@ -121,20 +121,21 @@ module mel_strip_group
   assign strip_accept = strip_valid_i && strip_ready_o;
 
   // Input checks
-  logic                   table_pass_q;
-  logic                   table_late_q;
-  logic                   table_masked_q;
-  logic                   table_no_epoch_q;
-  logic [STRIP_IDX_W-1:0] table_strip_q;
-  logic [      TOT_W-1:0] table_tot_q;
-  logic                   table_epoch_q;
-  tsx_t                   table_t_x_q;
-  tsx_t                   table_close_q;
+  logic                    table_pass_q;
+  logic                    table_late_q;
+  logic                    table_masked_q;
+  logic                    table_no_epoch_q;
+  logic  [STRIP_IDX_W-1:0] table_strip_q;
+  logic  [      TOT_W-1:0] table_tot_q;
+  logic                    table_epoch_q;
+  tsx_t                    table_t_x_q;
+  tsx_t                    table_close_q;
   // verilator lint_off UNUSEDSIGNAL
-  // Strips are never masked automatically.
-  logic                   table_hot_q;
-  logic                   check_pass;
-  logic                   check_epoch;
+  // Strips are never masked automatically and carry no fine code.
+  logic                    table_hot_q;
+  logic                    check_pass;
+  logic                    check_epoch;
+  fine_t                   table_fine_q;
   // verilator lint_on UNUSEDSIGNAL
 
   mel_source_check #(
@@ -148,6 +149,8 @@ module mel_strip_group
       .hit_epoch_i  (strip_hit_i.epoch_idx),
       .hit_t_i      (strip_hit_i.t),
       .hit_tot_i    (strip_hit_i.tot),
+      .hit_fine_i   ('0),
+      .offset_i     ('0),
       .time_info_i  (time_info_i),
       .src_cfg_i    (src_cfg_i),
       .mask_i       (mask_bank),
@@ -164,6 +167,7 @@ module mel_strip_group
       .tot_o        (table_tot_q),
       .epoch_o      (table_epoch_q),
       .t_x_o        (table_t_x_q),
+      .fine_o       (table_fine_q),
       .close_o      (table_close_q)
   );
 

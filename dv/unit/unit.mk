@@ -42,16 +42,27 @@ UNIT_HOT_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS))
 # Tests as test:seed:cycles
 UNIT_HOT_TESTS := directed:1:0 random:41:30000 random:42:30000 random:43:30000 random:44:30000
 
+# Fine time and region offsets of the double-column buffer
+UNIT_FINE_DIR := dv/unit/fine_time
+UNIT_FINE_SV := rtl/mel_pkg.sv $(UNIT_FINE_DIR)/mel_dc_buffer_fine_tb.sv
+UNIT_FINE_DEPS := $(UNIT_FINE_SV) $(wildcard rtl/*.sv) $(wildcard rtl/prim/*.sv)
+UNIT_FINE_BIN := $(UNIT_BUILD)/fine/Vmel_dc_buffer_fine_tb
+UNIT_FINE_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
+                    --top-module mel_dc_buffer_fine_tb
+
+# Tests as test:seed:cycles
+UNIT_FINE_TESTS := directed:1:0 random:51:30000 random:52:30000
+
 .PHONY: unit-build unit-test
 
-unit-build: $(UNIT_MB_BINS) $(UNIT_HOT_BIN)
+unit-build: $(UNIT_MB_BINS) $(UNIT_HOT_BIN) $(UNIT_FINE_BIN)
 
 $(UNIT_BUILD)/mb_%/Vmel_match_buffer_tb: $(UNIT_MB_DEPS)
 	@mkdir -p $(@D)
 	verilator $(UNIT_VFLAGS) $(UNIT_MB_GEN_$*) -Mdir $(@D) $(UNIT_MB_SV) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-unit-test: $(UNIT_MB_BINS) $(UNIT_HOT_BIN)
+unit-test: $(UNIT_MB_BINS) $(UNIT_HOT_BIN) $(UNIT_FINE_BIN)
 	@mkdir -p $(UNIT_BUILD)/logs; \
 	pass=0; fail=0; \
 	for t in $(UNIT_TESTS); do \
@@ -76,10 +87,26 @@ unit-test: $(UNIT_MB_BINS) $(UNIT_HOT_BIN)
 	    echo "FAIL hot $$1 seed $$2 ($$log)"; fail=$$((fail + 1)); \
 	  fi; \
 	done; \
+	for t in $(UNIT_FINE_TESTS); do \
+	  set -- $$(echo $$t | tr ':' ' '); \
+	  log=$(UNIT_BUILD)/logs/fine_$$1_$$2.log; \
+	  if timeout 300 $(UNIT_FINE_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
+	       +verilator+rand+reset+2 +verilator+seed+$$2 > $$log 2>&1 \
+	     && grep -q '^RESULT PASS' $$log; then \
+	    echo "PASS fine $$1 seed $$2"; pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL fine $$1 seed $$2 ($$log)"; fail=$$((fail + 1)); \
+	  fi; \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
 $(UNIT_HOT_BIN): $(UNIT_HOT_DEPS)
 	@mkdir -p $(@D)
 	verilator $(UNIT_HOT_VFLAGS) -Mdir $(@D) $(UNIT_HOT_SV) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+$(UNIT_FINE_BIN): $(UNIT_FINE_DEPS)
+	@mkdir -p $(@D)
+	verilator $(UNIT_FINE_VFLAGS) -Mdir $(@D) $(UNIT_FINE_SV) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }

@@ -20,7 +20,25 @@ module mel_match_buffer_formal
   localparam int unsigned EXP_DEPTH = 4;
   localparam int unsigned QCNT_W = $clog2(MATCH_Q_DEPTH + 1);
 
-  typedef logic [4:0] payload_t;
+  // Entries are as wide as the DC payload with its fine code. The write
+  // sequence number sits in the low bits, and the rest holds copies of it
+  // that every copy out must bring back unchanged.
+  localparam int unsigned PAYLOAD_W = PIX_ADDR_W + TOT_W + FINE_W;
+  localparam int unsigned SEQ_W = 5;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  typedef struct packed {
+    logic [PAYLOAD_W-SEQ_W-1:0] stamp;
+    seq_t                       seq;
+  } payload_t;
+
+  function automatic payload_t payload_of(seq_t seq);
+    payload_t p;
+    p.stamp = (PAYLOAD_W - SEQ_W)'({~seq, seq, ~seq});
+    p.seq   = seq;
+    return p;
+  endfunction
 
   function automatic logic [2:0] popcount(logic [DEPTH-1:0] bits);
     logic [2:0] n;
@@ -48,7 +66,7 @@ module mel_match_buffer_formal
   logic     [LOSS_CNT_W-1:0] cp_loss;
   logic                      overflow;
   logic                      expired;
-  payload_t                  sequence_q;
+  seq_t                      sequence_q;
 
   mel_match_buffer #(
       .payload_t(payload_t),
@@ -58,7 +76,7 @@ module mel_match_buffer_formal
       .rst_n       (rst_n),
       .wr_valid_i  (wr_valid_i),
       .wr_drop_i   (wr_drop_i),
-      .wr_payload_i(sequence_q),
+      .wr_payload_i(payload_of(sequence_q)),
       .wr_t_i      (wr_t_i),
       .wr_epoch_i  (wr_epoch_i),
       .wr_stored_o (stored),
@@ -111,8 +129,8 @@ module mel_match_buffer_formal
     end
   end
 
-  // Every stored hit gets the next sequence number as payload, so buffer
-  // order is sequence order and the five bits wrap safely over four entries
+  // Every stored hit gets the next sequence number, so buffer order is
+  // sequence order and the five bits wrap safely over four entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_q <= '0;
@@ -150,21 +168,21 @@ module mel_match_buffer_formal
   end
 
   // Expected markers, one per vector with a match or a loss
-  logic     [           2:0] exp_copies_q   [EXP_DEPTH];
-  logic     [    SLOT_W-1:0] exp_slot_q     [EXP_DEPTH];
-  logic     [LOSS_CNT_W-1:0] exp_loss_q     [EXP_DEPTH];
-  logic     [           1:0] exp_rd_q;
-  logic     [           1:0] exp_wr_q;
-  logic     [           2:0] exp_count_q;
-  logic     [           2:0] copies_q;
-  logic                      exp_push;
-  logic     [           2:0] push_copies;
-  payload_t                  last_payload_q;
-  payload_t                  payload_step;
-  logic                      copied_any_q;
+  logic [           2:0] exp_copies_q   [EXP_DEPTH];
+  logic [    SLOT_W-1:0] exp_slot_q     [EXP_DEPTH];
+  logic [LOSS_CNT_W-1:0] exp_loss_q     [EXP_DEPTH];
+  logic [           1:0] exp_rd_q;
+  logic [           1:0] exp_wr_q;
+  logic [           2:0] exp_count_q;
+  logic [           2:0] copies_q;
+  logic                  exp_push;
+  logic [           2:0] push_copies;
+  seq_t                  last_payload_q;
+  seq_t                  payload_step;
+  logic                  copied_any_q;
 
   assign exp_push = dut.queue_push && dut.st4_ne_q;
-  assign payload_step = cp_payload - last_payload_q;
+  assign payload_step = cp_payload.seq - last_payload_q;
   assign push_copies = 3'(dut.st4_match_q[0]) + 3'(dut.st4_match_q[1]) +
       3'(dut.st4_match_q[2]) + 3'(dut.st4_match_q[3]);
 
@@ -190,7 +208,7 @@ module mel_match_buffer_formal
 
       if (copy_out) begin
         copies_q       <= copies_q + 1'b1;
-        last_payload_q <= cp_payload;
+        last_payload_q <= cp_payload.seq;
         copied_any_q   <= 1'b1;
       end else if (marker_out) begin
         copies_q     <= '0;
@@ -314,19 +332,19 @@ module mel_match_buffer_formal
   // markers describe.
   localparam int unsigned OWED_MAX = 12;
 
-  logic     [IDX_W-1:0] rank             [DEPTH];
-  logic     [      2:0] valid_count;
-  logic     [      3:0] credit_sum;
-  logic                 cp_copy;
-  logic                 cp_mark;
-  logic                 b_copy;
-  logic                 b_mark;
-  logic     [      2:0] first_remaining;
-  logic     [      2:0] second_remaining;
-  payload_t             seq_base;
+  logic [IDX_W-1:0] rank             [DEPTH];
+  logic [      2:0] valid_count;
+  logic [      3:0] credit_sum;
+  logic             cp_copy;
+  logic             cp_mark;
+  logic             b_copy;
+  logic             b_mark;
+  logic [      2:0] first_remaining;
+  logic [      2:0] second_remaining;
+  seq_t             seq_base;
 
-  function automatic logic in_step(payload_t step);
-    return (step != '0) && (step < payload_t'(DEPTH));
+  function automatic logic in_step(seq_t step);
+    return (step != '0) && (step < seq_t'(DEPTH));
   endfunction
 
   always_comb begin
@@ -342,7 +360,7 @@ module mel_match_buffer_formal
     b_mark = dut.b_valid_q && dut.b_marker_q;
     first_remaining = popcount(dut.queue_match_q[dut.queue_rd_q]);
     second_remaining = popcount(dut.queue_match_q[!dut.queue_rd_q]);
-    seq_base = sequence_q - payload_t'(dut.count_q);
+    seq_base = sequence_q - seq_t'(dut.count_q);
   end
 
   // Outstanding vectors in marker order: the marker in the output register,
@@ -424,7 +442,9 @@ module mel_match_buffer_formal
       assert (dut.tail_q == dut.head_q + IDX_W'(dut.count_q));
       for (int i = 0; i < DEPTH; i++) begin
         assert (dut.entry_valid_q[i] == (3'(rank[i]) < 3'(dut.count_q)));
-        assert (!dut.entry_valid_q[i] || (dut.entry_payload_q[i] == seq_base + payload_t'(rank[i])));
+        assert (!dut.entry_valid_q[i] || (dut.entry_payload_q[i] == payload_of(
+            seq_base + seq_t'(rank[i])
+        )));
       end
       assert ((dut.entry_claimed_q & ~dut.entry_valid_q) == '0);
       assert ((dut.entry_dead_q & ~dut.entry_valid_q) == '0);
@@ -458,18 +478,21 @@ module mel_match_buffer_formal
       for (int i = 0; i < DEPTH; i++) begin
         assert (!(b_copy && dut.queue_match_q[dut.queue_rd_q][i]) || rank[i] > rank[dut.b_index_q]);
         assert (!(cp_copy && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) || in_step(
-            dut.entry_payload_q[i] - cp_payload
+            dut.entry_payload_q[i].seq - cp_payload.seq
         ));
         assert (!(copied_any_q && !cp_mark && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) ||
                 in_step(
-            dut.entry_payload_q[i] - last_payload_q
+            dut.entry_payload_q[i].seq - last_payload_q
         ));
       end
-      assert (!(cp_copy && b_copy) || in_step(dut.entry_payload_q[dut.b_index_q] - cp_payload));
-      assert (!(copied_any_q && b_copy && !cp_mark) || in_step(
-          dut.entry_payload_q[dut.b_index_q] - last_payload_q
+      assert (!(cp_copy && b_copy) || in_step(
+          dut.entry_payload_q[dut.b_index_q].seq - cp_payload.seq
       ));
-      assert (!(copied_any_q && cp_copy) || in_step(cp_payload - last_payload_q));
+      assert (!(copied_any_q && b_copy && !cp_mark) || in_step(
+          dut.entry_payload_q[dut.b_index_q].seq - last_payload_q
+      ));
+      assert (!(copied_any_q && cp_copy) || in_step(cp_payload.seq - last_payload_q));
+      assert (!cp_copy || cp_payload == payload_of(cp_payload.seq));
 
       // expected markers against the outstanding vectors
       assert (exp_count_q == model_count);
@@ -519,7 +542,10 @@ module mel_match_buffer_formal
 
 `ifdef CHECK_COPY
       // copies of one vector come in buffer order, so none twice
-      assert (!(copy_out && copied_any_q && (payload_step == '0 || payload_step >= payload_t'(DEPTH))));
+      assert (!(copy_out && copied_any_q && (payload_step == '0 || payload_step >= seq_t'(DEPTH))));
+
+      // the whole entry comes back with its copy
+      assert (!(copy_out && cp_payload != payload_of(cp_payload.seq)));
 
       // copies and markers only for expected vectors
       assert (!(copy_out && exp_count_q == '0));

@@ -2,12 +2,13 @@
 package mel_match_buffer_tb_pkg;
   import mel_pkg::*;
 
-  localparam int unsigned PAYLOAD_MAX_W = 18;
+  localparam int unsigned PAYLOAD_MAX_W = 20;
   typedef logic [PAYLOAD_MAX_W-1:0] payload_bits_t;
 
   typedef struct packed {
     logic [PIX_ADDR_W-1:0] addr;
     logic [TOT_W-1:0]      tot;
+    fine_t                 fine;
   } dc_payload_t;
 
   typedef struct packed {
