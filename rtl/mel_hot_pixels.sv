@@ -58,9 +58,7 @@ module mel_hot_pixels
   logic [MASK_WADDR_W-1:0] bus_waddr_q;
   logic [ MASK_WORD_W-1:0] bus_data_q;
 
-  // The hot and offset flags together address no bank
-  assign bus_sel = mask_req_i.valid && mask_req_i.hot && !mask_req_i.offset &&
-      (mask_req_i.src == SRC_W'(SRC_ID));
+  assign bus_sel = mask_req_i.valid && mask_req_i.hot && (mask_req_i.src == SRC_W'(SRC_ID));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

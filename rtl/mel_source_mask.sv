@@ -17,6 +17,7 @@ module mel_source_mask
   localparam int unsigned WORD_IDX_W = (MASK_WORDS > 1) ? $clog2(MASK_WORDS) : 1;
 
   // Request capture
+  logic                    mask_for_banks;
   logic                    mask_sel;
   logic                    mask_sel_q;
   logic                    mask_write_q;
@@ -25,8 +26,8 @@ module mel_source_mask
   logic [ MASK_WORD_W-1:0] mask_data_q;
 
   // Hot and offset accesses belong to the double column's own banks
-  assign mask_sel = mask_req_i.valid && !mask_req_i.hot && !mask_req_i.offset &&
-      (mask_req_i.src == SRC_W'(SRC_ID));
+  assign mask_for_banks = !mask_req_i.hot && !mask_req_i.offset;
+  assign mask_sel = mask_req_i.valid && mask_for_banks && (mask_req_i.src == SRC_W'(SRC_ID));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

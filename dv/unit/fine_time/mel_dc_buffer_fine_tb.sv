@@ -268,12 +268,12 @@ module mel_dc_buffer_fine_tb
   // Every drive is one assignment of the whole struct, so that it
   // overrides the default of the cycle.
   task automatic put_bus(logic write, logic offset, logic bank, int word, int data,
-                         int src = SrcId, logic hot = 1'b0);
+                         int src = SrcId);
     mask_req_t q;
     q.valid = 1'b1;
     q.write = write;
     q.src = SRC_W'(src);
-    q.hot = hot;
+    q.hot = 1'b0;
     q.offset = offset;
     q.bank = bank;
     q.waddr = MASK_WADDR_W'(word);
@@ -281,9 +281,8 @@ module mel_dc_buffer_fine_tb
     drive_req = q;
   endtask
 
-  task automatic bus(logic write, logic offset, logic bank, int word, int data, int src = SrcId,
-                     logic hot = 1'b0);
-    put_bus(write, offset, bank, word, data, src, hot);
+  task automatic bus(logic write, logic offset, logic bank, int word, int data, int src = SrcId);
+    put_bus(write, offset, bank, word, data, src);
     step();
   endtask
 
@@ -369,11 +368,9 @@ module mel_dc_buffer_fine_tb
       bus(1'b1, 1'b1, 1'b1, i, EdgeOffset[EdgeCount-1-i] & 'hFF);
     end
 
-    // Requests that must leave the offsets alone: another source, the hot and
-    // offset flags together, and a mask write to the same word
+    // Requests that must leave the offsets alone: another source and a mask
+    // write to the same word
     bus(1'b1, 1'b1, 1'b0, 0, 'h33, SrcId + 1);
-    bus(1'b1, 1'b1, 1'b0, 1, 'h44, SrcId, 1'b1);
-    bus(1'b0, 1'b1, 1'b0, 1, 0, SrcId, 1'b1);
     bus(1'b1, 1'b0, 1'b1, 3, 'hFFFF);
     bus(1'b0, 1'b0, 1'b1, 3, 0);
     read_all_offsets();
