@@ -99,6 +99,7 @@ module mel_dc_buffer_fine_tb
   int                                    errors;
   int                                    words_checked;
   int                                    reads_checked;
+  int                                    resets;
 
   // Corners reached
   int                                    cov_later;
@@ -426,15 +427,30 @@ module mel_dc_buffer_fine_tb
     repeat (3) step();
   endtask
 
+  // Reset in mid-traffic clears both banks, and the first cycle after it
+  // already takes a read
+  task automatic reset_block();
+    rst_n <= 1'b0;
+    repeat (3) step();
+    foreach (offset_model[b, r]) offset_model[b][r] = 0;
+    mask_model = '0;
+    expect_words.delete();
+    expect_rsp.delete();
+    rst_n <= 1'b1;
+    bus(1'b0, 1'b1, 1'($urandom()), $urandom_range(0, 15), 0);
+    resets++;
+  endtask
+
   // Random rounds, with bus traffic beside the hits
   task automatic run_random();
     int start;
     int slot = 0;
     while (cycle < run_cycles) begin
       int hits = $urandom_range(1, 12);
+      logic reset_round = ($urandom_range(0, 39) == 0);
       fine_en = 2'($urandom());
       open_round(start);
-      for (int i = 0; i < hits; i++) begin
+      for (int i = 0; i < hits && !(reset_round && i == hits / 2); i++) begin
         int pixel = $urandom_range(0, PIXELS_PER_DC - 1);
         int age = ($urandom_range(0, 9) == 0) ? Dfe + $urandom_range(1, 3) :
             (($urandom_range(0, 3) == 0) ? $urandom_range(0, 1) * Dfe : $urandom_range(0, Dfe));
@@ -448,6 +464,11 @@ module mel_dc_buffer_fine_tb
         end
         send_hit(make_hit(pixel, 1'($urandom()), $urandom_range(0, 15), age),
                  $urandom_range(0, 2));
+      end
+      if (reset_round) begin
+        repeat ($urandom_range(0, 3)) step();
+        reset_block();
+        continue;
       end
       close_round(start, slot);
       slot = (slot + 1) % NUM_SLOTS;
@@ -477,6 +498,7 @@ module mel_dc_buffer_fine_tb
     // A falling edge gives the asynchronous reset an event to act on
     #1 rst_n = 1'b0;
     errors = 0;
+    resets = 0;
     cycle = -3;
     marker_seen = 1'b0;
     fine_en = 2'b00;
@@ -493,10 +515,8 @@ module mel_dc_buffer_fine_tb
     src_cfg = '0;
 
     repeat (3) step();
-    rst_n <= 1'b1;
-    step();
-
     // The first cycle after reset already takes a read
+    rst_n <= 1'b1;
     bus(1'b0, 1'b1, 1'b0, 0, 0);
 
     if (test_name == "directed") begin
@@ -522,8 +542,12 @@ module mel_dc_buffer_fine_tb
     require("masked", cov_masked);
     require("offset_minus_128", cov_extreme_neg);
     require("offset_127_fine_0", cov_extreme_pos);
-    if (test_name == "directed") require("wrap", cov_wrap);
-    else $display("COVER wrap %0d", cov_wrap);
+    if (test_name == "directed") begin
+      require("wrap", cov_wrap);
+    end else begin
+      require("resets", resets);
+      $display("COVER wrap %0d", cov_wrap);
+    end
 
     if (errors == 0) $display("RESULT PASS %s seed %0d", test_name, seed);
     else $display("RESULT FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
