@@ -1,9 +1,4 @@
 // Unit testbench of the double-column buffer's fine time and region offsets
-//
-// We write offsets and masks over the mask bus, send rounds of hits with fine
-// codes and claim each round with one wide broadcast. Every pixel word is
-// checked against the correction rule worked out here in plain integers from
-// the hit's stamp tick, and every readback against a model of the banks.
 module mel_dc_buffer_fine_tb
   import mel_pkg::*;
 ;
@@ -79,39 +74,39 @@ module mel_dc_buffer_fine_tb
   assign rq_pop = rq_valid;
 
   // Bank model
-  int                                    offset_model   [2][REGIONS_PER_DC];
-  logic      [1:0][PIXELS_PER_DC-1:0]    mask_model;
-  logic      [1:0]                       fine_en;
+  int                                 offset_model    [2]   [REGIONS_PER_DC];
+  logic      [1:0][PIXELS_PER_DC-1:0] mask_model;
+  logic      [1:0]                    fine_en;
 
   // Expectations
-  word_t                                 expect_words   [$];
-  mask_rsp_t                             expect_rsp     [int];
-  hit_plan_t                             next_hit;
-  int                                    marker_slot;
-  logic                                  marker_seen;
-  logic      [1:0][TS_W-1:0]             round_base;
+  word_t                              expect_words    [$];
+  mask_rsp_t                          expect_rsp      [int];
+  hit_plan_t                          next_hit;
+  int                                 marker_slot;
+  logic                               marker_seen;
+  logic      [1:0][         TS_W-1:0] round_base;
 
   // Run state
-  string                                 test_name;
-  int                                    seed;
-  int                                    run_cycles;
-  int                                    cycle;
-  int                                    errors;
-  int                                    words_checked;
-  int                                    reads_checked;
-  int                                    resets;
+  string                              test_name;
+  int                                 seed;
+  int                                 run_cycles;
+  int                                 cycle;
+  int                                 errors;
+  int                                 words_checked;
+  int                                 reads_checked;
+  int                                 resets;
 
   // Corners reached
-  int                                    cov_later;
-  int                                    cov_earlier;
-  int                                    cov_borrow;
-  int                                    cov_carry;
-  int                                    cov_plain;
-  int                                    cov_late;
-  int                                    cov_masked;
-  int                                    cov_wrap;
-  int                                    cov_extreme_neg;
-  int                                    cov_extreme_pos;
+  int                                 cov_later;
+  int                                 cov_earlier;
+  int                                 cov_borrow;
+  int                                 cov_carry;
+  int                                 cov_plain;
+  int                                 cov_late;
+  int                                 cov_masked;
+  int                                 cov_wrap;
+  int                                 cov_extreme_neg;
+  int                                 cov_extreme_pos;
 
   function automatic void fail(string msg);
     errors++;
@@ -126,7 +121,9 @@ module mel_dc_buffer_fine_tb
     return pixel / REGION_PIXELS;
   endfunction
 
-  // Correction rule on the hit's stamp tick, in 1/16 ticks
+  // Correction rule in plain integers from the hit's stamp tick, in 1/16
+  // ticks. Each round is claimed by one wide broadcast, so every stored hit
+  // of the round comes back as a pixel word in acceptance order.
   function automatic void judge(int c, hit_plan_t h);
     int stamp = tick_of(c) - h.age;
     int stamp_page = (stamp % (1 << TSX_W)) >> TS_W;
@@ -214,20 +211,20 @@ module mel_dc_buffer_fine_tb
     mask_rsp_t  r;
     time_info_t t = '0;
     src_cfg_t   g = '0;
-    t.now  = TSX_W'(tick_of(cycle) + 1);
-    t.ts   = {TS_W'(tick_of(cycle) + 1 + EpochShift[1]), TS_W'(tick_of(cycle) + 1)};
+    t.now = TSX_W'(tick_of(cycle) + 1);
+    t.ts = {TS_W'(tick_of(cycle) + 1 + EpochShift[1]), TS_W'(tick_of(cycle) + 1)};
     t.live = 2'b11;
     g.live = 2'b11;
-    g.dfe  = {DFE_W'(Dfe), DFE_W'(Dfe)};
+    g.dfe = {DFE_W'(Dfe), DFE_W'(Dfe)};
     g.fine_en = fine_en;
-    col_valid      <= drive_valid;
-    col_hit        <= drive_hit;
-    mask_req       <= drive_req;
-    bcast          <= drive_bcast;
-    rel            <= drive_rel;
-    horizon        <= drive_horizon;
-    time_info      <= t;
-    src_cfg        <= g;
+    col_valid <= drive_valid;
+    col_hit   <= drive_hit;
+    mask_req  <= drive_req;
+    bcast     <= drive_bcast;
+    rel       <= drive_rel;
+    horizon   <= drive_horizon;
+    time_info <= t;
+    src_cfg   <= g;
     @(posedge clk);
     if (rst_n) begin
       r = expect_rsp.exists(cycle) ? expect_rsp[cycle] : '0;
@@ -261,7 +258,7 @@ module mel_dc_buffer_fine_tb
     d.tot = TOT_W'(h.tot);
     next_hit = h;
     drive_valid = 1'b1;
-    drive_hit   = d;
+    drive_hit = d;
     step();
     repeat (spacing) step();
   endtask
@@ -446,24 +443,37 @@ module mel_dc_buffer_fine_tb
     int start;
     int slot = 0;
     while (cycle < run_cycles) begin
-      int hits = $urandom_range(1, 12);
+      int   hits = $urandom_range(1, 12);
       logic reset_round = ($urandom_range(0, 39) == 0);
       fine_en = 2'($urandom());
       open_round(start);
       for (int i = 0; i < hits && !(reset_round && i == hits / 2); i++) begin
         int pixel = $urandom_range(0, PIXELS_PER_DC - 1);
-        int age = ($urandom_range(0, 9) == 0) ? Dfe + $urandom_range(1, 3) :
-            (($urandom_range(0, 3) == 0) ? $urandom_range(0, 1) * Dfe : $urandom_range(0, Dfe));
+        int age = ($urandom_range(
+            0, 9
+        ) == 0) ? Dfe + $urandom_range(
+            1, 3
+        ) : (($urandom_range(
+            0, 3
+        ) == 0) ? $urandom_range(
+            0, 1
+        ) * Dfe : $urandom_range(
+            0, Dfe
+        ));
         if ($urandom_range(0, 2) == 0) begin
-          int value = ($urandom_range(0, 3) == 0) ? EdgeOffset[$urandom_range(0, EdgeCount-1)] :
-              $urandom_range(0, 255);
+          int value = ($urandom_range(
+              0, 3
+          ) == 0) ? EdgeOffset[$urandom_range(
+              0, EdgeCount-1
+          )] : $urandom_range(
+              0, 255
+          );
           logic offset = ($urandom_range(0, 9) != 0);
           put_bus(($urandom_range(0, 2) != 0), offset, 1'($urandom()), $urandom_range(0, 15),
-                  offset ? (value & 'hFF) : (1 << $urandom_range(0, 15)),
-                  ($urandom_range(0, 7) == 0) ? SrcId + 1 : SrcId);
+                  offset ? (value & 'hFF) : (1 << $urandom_range(0, 15)), ($urandom_range(0, 7
+                  ) == 0) ? SrcId + 1 : SrcId);
         end
-        send_hit(make_hit(pixel, 1'($urandom()), $urandom_range(0, 15), age),
-                 $urandom_range(0, 2));
+        send_hit(make_hit(pixel, 1'($urandom()), $urandom_range(0, 15), age), $urandom_range(0, 2));
       end
       if (reset_round) begin
         repeat ($urandom_range(0, 3)) step();
