@@ -39,6 +39,10 @@
 #define MEL_REG_ACT_SELF_DELAY   0x1Eu
 #define MEL_REG_ACT_SELF_HOLDOFF 0x1Fu
 
+/* Fine-time enable, shadow bank (read and write) and active bank (read only) */
+#define MEL_REG_FINE_EN          0x20u
+#define MEL_REG_ACT_FINE_EN      0x28u
+
 /* ID value */
 #define MEL_ID_VALUE             0x4D52u
 
@@ -68,6 +72,7 @@
 #define MEL_SELF_DELAY_MASK      0x1FFFu
 #define MEL_SELF_HOLDOFF_MASK    0x03FFu
 #define MEL_MON_SEL_MASK         0x03FFu
+#define MEL_FINE_EN_MASK         0x0001u
 
 /* MODE values */
 #define MEL_MODE_VALIDATED       0u
@@ -98,6 +103,7 @@
 #define MEL_RESET_SLICE_LEN      0x0200u
 #define MEL_RESET_SELF_DELAY     0x1068u
 #define MEL_RESET_SELF_HOLDOFF   0x0040u
+#define MEL_RESET_FINE_EN        0x0000u
 
 /* MASK_ADDR fields */
 #define MEL_MASK_ADDR_SRC_SHIFT  8
@@ -106,6 +112,8 @@
 #define MEL_MASK_ADDR_BANK_MASK  0x0080u
 #define MEL_MASK_ADDR_HOT_SHIFT  6
 #define MEL_MASK_ADDR_HOT_MASK   0x0040u
+#define MEL_MASK_ADDR_OFFSET_SHIFT 5
+#define MEL_MASK_ADDR_OFFSET_MASK 0x0020u
 #define MEL_MASK_ADDR_WORD_SHIFT 0
 #define MEL_MASK_ADDR_WORD_MASK  0x000Fu
 #define MEL_MASK_ADDR(src, bank, word)                                   \
@@ -116,6 +124,18 @@
 #define MEL_MASK_ADDR_HOT(src, word)                                     \
   ((((unsigned)(src) << MEL_MASK_ADDR_SRC_SHIFT) & MEL_MASK_ADDR_SRC_MASK) | \
    MEL_MASK_ADDR_HOT_MASK | ((unsigned)(word) & MEL_MASK_ADDR_WORD_MASK))
+/* Offset bank of a double column, the word field names the region */
+#define MEL_MASK_ADDR_OFFSET(src, bank, region)                          \
+  (MEL_MASK_ADDR((src), (bank), (region)) | MEL_MASK_ADDR_OFFSET_MASK)
+
+/* Region offset in MASK_DATA bits 7:0, two's complement in 1/16 tick */
+#define MEL_OFFSET_SHIFT         0
+#define MEL_OFFSET_MASK          0x00FFu
+#define MEL_OFFSET_MIN           (-128)
+#define MEL_OFFSET_MAX           127
+#define MEL_OFFSET_DATA(offset)  ((unsigned)(offset) & MEL_OFFSET_MASK)
+#define MEL_OFFSET_VALUE(data)                                           \
+  ((int)(((unsigned)(data) & MEL_OFFSET_MASK) ^ 0x80u) - 0x80)
 
 /* Source numbers as in hit words */
 #define MEL_SRC_DC(dc)           (dc)

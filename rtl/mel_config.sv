@@ -6,8 +6,8 @@
 // while the shadow is locked. Reads run through a fixed three-stage pipeline
 // (so mask readback and monitor values line up with plain registers) into a
 // four-entry response FIFO toward the framer. The hot-pixel interval timer
-// sits here too, and hot-bank accesses go out on the mask bus only for
-// double columns.
+// sits here too, and hot-bank and offset-bank accesses go out on the mask bus
+// only for double columns.
 module mel_config
   import mel_pkg::*;
 #(
@@ -65,7 +65,9 @@ module mel_config
     ADDR_MON_SEL       = 8'h0A,
     ADDR_MON_DATA_LO   = 8'h0B,
     ADDR_MON_DATA_HI   = 8'h0C,
-    ADDR_HOT_INTERVAL  = 8'h0D
+    ADDR_HOT_INTERVAL  = 8'h0D,
+    ADDR_FINE_EN       = 8'h20,
+    ADDR_ACT_FINE_EN   = 8'h28
   } reg_addr_e;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_SHADOW_BASE = 8'h10;
@@ -119,6 +121,7 @@ module mel_config
   logic                  shadow_idx;
   logic                  is_epoch_field;
   logic                  is_active_field;
+  logic                  is_shadow_field;
   logic [           2:0] field;
 
   assign req_write       = reg_req_i.valid && reg_req_i.write;
@@ -130,26 +133,32 @@ module mel_config
   assign shadow_idx      = !cur_idx;
   assign is_epoch_field  = (addr[7:3] == ADDR_SHADOW_BASE[7:3]);
   assign is_active_field = (addr[7:3] == ADDR_ACTIVE_BASE[7:3]);
+  assign is_shadow_field = is_epoch_field || addr == ADDR_FINE_EN;
   assign field           = addr[2:0];
 
   // Plain registers
   logic [       SRC_W-1:0] mask_src_q;
   logic                    mask_bank_q;
   logic                    mask_hot_q;
+  logic                    mask_offset_q;
   logic [MASK_WADDR_W-1:0] mask_word_q;
   logic [       SRC_W+2:0] mon_sel_q;
 
   assign mon_sel_o = mon_sel_q;
 
-  // Hot-bank target
-  // Strip groups have no hot bank, and their mask logic does not look at the
-  // hot flag, so we keep every hot access to a strip group number off the
-  // bus. A strip group in the build answers a hot read with zero here.
-  logic hot_off_bus;
-  logic hot_to_sg;
+  // Bank of the mask access
+  // Strip groups have no hot or offset bank, and their mask logic looks at
+  // neither flag, so we keep both kinds of access to a strip group number off
+  // the bus and answer a read of a group in the build with zero here. Bits 6
+  // and 5 together name no bank, so that access stays off the bus for every
+  // source and reads as invalid.
+  logic no_bank;
+  logic off_bus;
+  logic off_bus_zero;
 
-  assign hot_off_bus = mask_hot_q && (mask_src_q >= SG_FIRST);
-  assign hot_to_sg   = hot_off_bus && (mask_src_q < SG_END);
+  assign no_bank      = mask_hot_q && mask_offset_q;
+  assign off_bus      = no_bank || ((mask_hot_q || mask_offset_q) && (mask_src_q >= SG_FIRST));
+  assign off_bus_zero = off_bus && !no_bank && (mask_src_q < SG_END);
 
   // Write effect on the configuration
   logic write_ok;
@@ -207,6 +216,12 @@ module mel_config
         ADDR_MASK_DATA: begin
           write_ok = mask_hot_q || !shadow_locked;
         end
+        ADDR_FINE_EN: begin
+          if (!shadow_locked) begin
+            cfg_next.bank[shadow_idx].fine_en = wdata[0];
+            write_ok = 1'b1;
+          end
+        end
         default: begin
           if (is_epoch_field && !shadow_locked) begin
             write_ok = 1'b1;
@@ -235,23 +250,25 @@ module mel_config
   end
 
   assign cfg_we      = (req_write && write_ok) || epoch_ctl_i.release_valid;
-  assign mask_write  = req_write && write_ok && addr == ADDR_MASK_DATA && !hot_off_bus;
-  assign mask_read   = req_read && addr == ADDR_MASK_DATA && !hot_off_bus;
+  assign mask_write  = req_write && write_ok && addr == ADDR_MASK_DATA && !off_bus;
+  assign mask_read   = req_read && addr == ADDR_MASK_DATA && !off_bus;
   assign hot_restart = req_write && (addr == ADDR_HOT_LIMIT || addr == ADDR_HOT_INTERVAL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mask_src_q  <= '0;
-      mask_bank_q <= 1'b0;
-      mask_hot_q  <= 1'b0;
-      mask_word_q <= '0;
-      mon_sel_q   <= '0;
+      mask_src_q    <= '0;
+      mask_bank_q   <= 1'b0;
+      mask_hot_q    <= 1'b0;
+      mask_offset_q <= 1'b0;
+      mask_word_q   <= '0;
+      mon_sel_q     <= '0;
     end else if (req_write) begin
       if (addr == ADDR_MASK_ADDR) begin
-        mask_src_q  <= wdata[8+:SRC_W];
-        mask_bank_q <= wdata[7];
-        mask_hot_q  <= wdata[6];
-        mask_word_q <= wdata[MASK_WADDR_W-1:0];
+        mask_src_q    <= wdata[8+:SRC_W];
+        mask_bank_q   <= wdata[7];
+        mask_hot_q    <= wdata[6];
+        mask_offset_q <= wdata[5];
+        mask_word_q   <= wdata[MASK_WADDR_W-1:0];
       end
       if (addr == ADDR_MON_SEL) begin
         mon_sel_q <= wdata[SRC_W+2:0];
@@ -264,13 +281,14 @@ module mel_config
     if (!rst_n) begin
       mask_req_o <= '0;
     end else begin
-      mask_req_o.valid <= mask_write || mask_read;
-      mask_req_o.write <= mask_write;
-      mask_req_o.src   <= mask_src_q;
-      mask_req_o.hot   <= mask_hot_q;
-      mask_req_o.bank  <= mask_write ? shadow_idx : mask_bank_q;
-      mask_req_o.waddr <= mask_word_q;
-      mask_req_o.data  <= mask_write ? wdata : '0;
+      mask_req_o.valid  <= mask_write || mask_read;
+      mask_req_o.write  <= mask_write;
+      mask_req_o.src    <= mask_src_q;
+      mask_req_o.hot    <= mask_hot_q;
+      mask_req_o.offset <= mask_offset_q;
+      mask_req_o.bank   <= mask_write ? shadow_idx : mask_bank_q;
+      mask_req_o.waddr  <= mask_word_q;
+      mask_req_o.data   <= mask_write ? wdata : '0;
     end
   end
 
@@ -307,7 +325,8 @@ module mel_config
   end
 
   assign copy_ahead = releasing_q && epoch_ctl_i.releasing;
-  assign read_bank  = (is_active_field || copy_ahead) ? cfg.bank[cur_idx] : cfg.bank[shadow_idx];
+  assign read_bank  = (is_active_field || addr == ADDR_ACT_FINE_EN || copy_ahead) ?
+      cfg.bank[cur_idx] : cfg.bank[shadow_idx];
 
   always_comb begin
     unique case (field)
@@ -343,17 +362,20 @@ module mel_config
       ADDR_L2_HOLD:       read_data = 16'(cfg.glb.l2_hold);
       ADDR_HOT_LIMIT:     read_data = 16'(cfg.glb.hot_limit);
       ADDR_HOT_INTERVAL:  read_data = 16'(cfg.glb.hot_interval);
+      ADDR_FINE_EN, ADDR_ACT_FINE_EN: begin
+        read_data = 16'(read_bank.fine_en);
+      end
       ADDR_MASK_ADDR: begin
         read_data[8+:SRC_W]         = mask_src_q;
         read_data[7]                = mask_bank_q;
         read_data[6]                = mask_hot_q;
+        read_data[5]                = mask_offset_q;
         read_data[MASK_WADDR_W-1:0] = mask_word_q;
       end
       ADDR_MASK_DATA: begin
-        // Hot reads of strip group numbers answer as plain registers, zero
-        // when the group is present and invalid when it is not
-        if (hot_off_bus) begin
-          read_invalid = !hot_to_sg;
+        // Accesses kept off the bus answer as plain registers
+        if (off_bus) begin
+          read_invalid = !off_bus_zero;
         end else begin
           read_src = SRC_MASK;
         end
@@ -533,12 +555,12 @@ module mel_config
 
   a_release_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_ctl_i.release_valid && !(req_write && write_ok && is_epoch_field) |=>
+    epoch_ctl_i.release_valid && !(req_write && write_ok && is_shadow_field) |=>
       cfg_o.bank[0] == cfg_o.bank[1]);
 
   a_write_after_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_ctl_i.release_valid && req_write && is_epoch_field |-> write_ok);
+    epoch_ctl_i.release_valid && req_write && is_shadow_field |-> write_ok);
 
   a_snapshot_only_on_low_read :
   assert property (@(posedge clk) disable iff (!rst_n) !snapshot_take |=> $stable(mon_snapshot_q));
@@ -608,18 +630,76 @@ module mel_config
 
   a_hot_strip_no_bus :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reg_req_i.valid && addr == ADDR_MASK_DATA && hot_off_bus |=>
+    reg_req_i.valid && addr == ADDR_MASK_DATA && mask_hot_q && mask_src_q >= SG_FIRST |=>
       !mask_req_o.valid);
 
-  a_hot_strip_read_zero :
+  a_strip_bank_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_read && addr == ADDR_MASK_DATA && hot_to_sg |=> stage1_q.src == SRC_PLAIN
+    req_read && addr == ADDR_MASK_DATA && (mask_hot_q != mask_offset_q)
+      && mask_src_q >= SG_FIRST && mask_src_q < SG_END |=> stage1_q.src == SRC_PLAIN
       && !stage1_q.invalid && stage1_q.data == '0);
 
   a_mask_bus_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reg_req_i.valid && addr == ADDR_MASK_DATA && !mask_hot_q && (req_read || write_ok) |=>
-      mask_req_o.valid && !mask_req_o.hot);
+    reg_req_i.valid && addr == ADDR_MASK_DATA && !mask_hot_q && !mask_offset_q
+      && (req_read || write_ok) |=> mask_req_o.valid && !mask_req_o.hot && !mask_req_o.offset);
+
+  // Offset bank
+  a_offset_never_to_strip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mask_req_o.valid && mask_req_o.offset |-> mask_req_o.src < SG_FIRST && !mask_req_o.hot);
+
+  a_offset_write_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mask_req_o.valid && mask_req_o.write && mask_req_o.offset |-> $past(
+      !shadow_locked
+  ));
+
+  a_offset_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_MASK_DATA && mask_offset_q && !mask_hot_q |->
+      write_ok == !shadow_locked);
+
+  a_offset_bus_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req_i.valid && addr == ADDR_MASK_DATA && mask_offset_q && !mask_hot_q
+      && mask_src_q < SG_FIRST && (req_read || write_ok) |=> mask_req_o.valid
+      && mask_req_o.offset && mask_req_o.bank == $past(
+      req_write ? shadow_idx : mask_bank_q
+  ));
+
+  a_no_bank_off_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req_i.valid && addr == ADDR_MASK_DATA && mask_hot_q && mask_offset_q |=>
+      !mask_req_o.valid && !stage1_q.refused && (!stage1_q.read
+      || (stage1_q.src == SRC_PLAIN && stage1_q.invalid && stage1_q.data == '0)));
+
+  // FINE_EN
+  a_fine_en_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_FINE_EN && shadow_locked |-> !write_ok ##1 (cfg_o.bank == $past(
+      cfg_o.bank
+  )));
+
+  a_fine_en_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_FINE_EN && !shadow_locked |=> cfg_o.bank[$past(
+      shadow_idx
+  )].fine_en == $past(
+      wdata[0]
+  ));
+
+  a_fine_en_active_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_write && addr == ADDR_ACT_FINE_EN && !epoch_ctl_i.release_valid |-> !write_ok ##1 (cfg_o == $past(
+      cfg_o
+  )));
+
+  a_fine_en_readback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage1_q.valid && stage1_q.read && (stage1_q.addr == ADDR_FINE_EN
+      || stage1_q.addr == ADDR_ACT_FINE_EN) |-> !stage1_q.invalid
+      && stage1_q.data[REG_DATA_W-1:1] == '0);
 
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

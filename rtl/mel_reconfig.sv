@@ -4,7 +4,9 @@
 // timestamp reset, only while no handover is in progress, and lock the shadow
 // from then on. The toggle fires so that the time bus shows X with the new
 // epoch index. The old index is released once its last legal hit has had
-// D_fe + M_IN ticks to arrive and its horizon has passed the last old tick.
+// D_fe + M_IN ticks to arrive and its horizon has passed the last old tick,
+// plus OFF_MARGIN when the old bank has FINE_EN set, since a corrected hit
+// time can lie that far past X - 1.
 // We decide the release three cycles before release_valid, so that STATUS
 // shows it from the cycle after the decision, and the lock clears in the
 // release_valid cycle.
@@ -46,6 +48,7 @@ module mel_reconfig
   ts_t              toggle_at_q;
   logic             old_idx_q;
   tsx_t             last_old_q;
+  tsx_t             last_corrected_q;
   logic   [DFE_W:0] fe_span_q;
   tsx_t             fe_due_q;
   logic             fe_done_q;
@@ -65,11 +68,13 @@ module mel_reconfig
   assign reset_ok = cmd_epoch_i.ts_reset && !cmd_epoch_i.switch_valid && !locked;
 
   // Release conditions on the old index
+  tsx_t fine_margin;
   logic horizon_past;
   logic fe_reached;
 
+  assign fine_margin = cfg_i.bank[time_info_i.cur_idx].fine_en ? tsx_t'(OFF_MARGIN) : '0;
   assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
-      last_old_q, horizon_i.time_x[old_idx_q]
+      last_corrected_q, horizon_i.time_x[old_idx_q]
   );
 
   // The wait is checked two ticks early, because the decision leads the
@@ -83,16 +88,17 @@ module mel_reconfig
   // advances by one every cycle while a switch is pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= ST_IDLE;
-      toggle_q    <= 1'b0;
-      ts_reset_q  <= 1'b0;
-      refused_q   <= 1'b0;
-      toggle_at_q <= '0;
-      old_idx_q   <= 1'b0;
-      last_old_q  <= '0;
-      fe_span_q   <= '0;
-      fe_due_q    <= '0;
-      fe_done_q   <= 1'b0;
+      state_q          <= ST_IDLE;
+      toggle_q         <= 1'b0;
+      ts_reset_q       <= 1'b0;
+      refused_q        <= 1'b0;
+      toggle_at_q      <= '0;
+      old_idx_q        <= 1'b0;
+      last_old_q       <= '0;
+      last_corrected_q <= '0;
+      fe_span_q        <= '0;
+      fe_due_q         <= '0;
+      fe_done_q        <= 1'b0;
     end else begin
       toggle_q   <= 1'b0;
       ts_reset_q <= 1'b0;
@@ -105,11 +111,12 @@ module mel_reconfig
 
         ST_PENDING: begin
           if (toggle_q) begin
-            state_q    <= ST_SPAN;
-            old_idx_q  <= time_info_i.cur_idx;
+            state_q <= ST_SPAN;
+            old_idx_q <= time_info_i.cur_idx;
             last_old_q <= time_info_i.now;
-            fe_span_q  <= (DFE_W + 1)'(cfg_i.bank[time_info_i.cur_idx].dfe) + (DFE_W + 1)'(M_IN);
-            fe_done_q  <= 1'b0;
+            last_corrected_q <= time_info_i.now + fine_margin;
+            fe_span_q <= (DFE_W + 1)'(cfg_i.bank[time_info_i.cur_idx].dfe) + (DFE_W + 1)'(M_IN);
+            fe_done_q <= 1'b0;
           end else if (ts_lead == toggle_at_q) begin
             toggle_q <= 1'b1;
           end
@@ -196,6 +203,18 @@ module mel_reconfig
 
   a_release_old_idx :
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> old_idx_q != time_info_i.cur_idx);
+
+  a_release_after_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_decide |-> !horizon_i.valid[old_idx_q] || tsx_before(
+      last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0)),
+      horizon_i.time_x[old_idx_q]
+  ));
+
+  a_margin_of_old_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == ST_DRAIN |-> last_corrected_q - last_old_q == (cfg_i.bank[old_idx_q].fine_en ?
+      tsx_t'(OFF_MARGIN) : tsx_t'(0)));
 
   a_release_after_fe :
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> !tsx_before(
