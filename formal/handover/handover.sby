@@ -1,6 +1,7 @@
 # Epoch handover through the timebase, reconfiguration and configuration units
 # prove: every property, unbounded by k-induction
-# cover: reach, with a lead of 8 ticks and D_fe of 0 so a switch completes early
+# cover: reach, with a lead of 8 ticks and D_fe of 0 so a switch completes early,
+# and FINE_EN set in bank 0 after reset
 [tasks]
 prove
 cover
@@ -17,7 +18,7 @@ smtbmc yices
 
 [script]
 prove: read_slang -D SYNTHESIS --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_hot_timer.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
-cover: read_slang -D SYNTHESIS -G SWITCH_LEAD=8 -G RESET_DFE=0 --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_hot_timer.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
+cover: read_slang -D SYNTHESIS -G SWITCH_LEAD=8 -G RESET_DFE=0 -G RESET_FINE=1 --top mel_ho_formal mel_pkg.sv mel_fifo.sv mel_tmr_reg.sv mel_timebase.sv mel_reconfig.sv mel_hot_timer.sv mel_config.sv mel_ho_props.sv mel_ho_dut.sv mel_ho_formal.sv
 prep -top mel_ho_formal
 cover: chformal -assert -remove
 

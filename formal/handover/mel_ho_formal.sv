@@ -3,7 +3,8 @@ module mel_ho_formal
   import mel_pkg::*;
 #(
     parameter int unsigned SWITCH_LEAD = MIN_SWITCH_LEAD,
-    parameter int unsigned RESET_DFE   = DFE_DEFAULT
+    parameter int unsigned RESET_DFE   = DFE_DEFAULT,
+    parameter bit          RESET_FINE  = 1'b0
 ) (
     input logic                   clk,
     input cmd_epoch_t             cmd_epoch_i,
@@ -16,12 +17,16 @@ module mel_ho_formal
 
   localparam int unsigned FRAME_CYCLES = 16;
 
-  // Configuration after reset, with a shorter D_fe for the cover run
+  // Configuration after reset, with a shorter D_fe for the cover run. The
+  // cover run also starts with FINE_EN set in bank 0, so that its first
+  // release already needs the margin. Register writes reach FINE_EN of
+  // either bank in every run.
   function automatic cfg_t reset_cfg();
     cfg_t value;
     value = CFG_DEFAULT;
     value.bank[0].dfe = DFE_W'(RESET_DFE);
     value.bank[1].dfe = DFE_W'(RESET_DFE);
+    value.bank[0].fine_en = RESET_FINE;
     return value;
   endfunction
 

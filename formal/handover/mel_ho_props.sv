@@ -26,18 +26,24 @@ module mel_ho_props
     input logic       [    1:0] reconfig_state_i,
     input ts_t                  toggle_at_i,
     input tsx_t                 last_old_i,
+    input tsx_t                 last_corrected_i,
     input logic       [DFE_W:0] fe_span_i,
     input tsx_t                 fe_due_i,
     input logic                 fe_done_i,
     input logic                 release_due_i,
-    input logic                 release_tick_i
+    input logic                 release_tick_i,
+    // MASK_ADDR bits 6 and 5 as the configuration unit holds them
+    input logic                 mask_hot_i,
+    input logic                 mask_offset_i
 );
 
   localparam int unsigned RESET_TO_BUS = 3;
   localparam int unsigned REFUSE_DELAY = 4;
   localparam int unsigned PROGRESS_BOUND = 3;
+  localparam logic [REG_ADDR_W-1:0] ADDR_MASK_ADDR = 8'h08;
   localparam logic [REG_ADDR_W-1:0] ADDR_MASK_DATA = 8'h09;
   localparam logic [REG_ADDR_W-1:0] ADDR_SHADOW_BASE = 8'h10;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FINE_EN = 8'h20;
 
   // Current tick on the internal timeline
   tsx_t tick;
@@ -130,16 +136,20 @@ module mel_ho_props
   end
 
   // Release conditions of the old epoch. The unit decides three cycles
-  // before release_valid, so the horizon is kept for three cycles.
+  // before release_valid, so the horizon is kept for three cycles. With
+  // FINE_EN set in the old bank a corrected hit time reaches OFF_MARGIN ticks
+  // past X - 1, and the horizon must pass that tick.
   tsx_t       fe_due;
+  tsx_t       last_claimable;
   logic       horizon_past;
   logic [2:0] horizon_past_q;
   logic       release_ready;
   logic [2:0] ready_cycles_q;
 
   assign fe_due = last_old_q + tsx_t'(cfg_i.bank[old_idx_q].dfe) + tsx_t'(M_IN);
+  assign last_claimable = last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : '0);
   assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
-      last_old_q, horizon_i.time_x[old_idx_q]
+      last_claimable, horizon_i.time_x[old_idx_q]
   );
   assign release_ready = lock_q && switched_q && !tsx_before(tick, fe_due) && horizon_past;
 
@@ -168,16 +178,40 @@ module mel_ho_props
   cfg_t                    cfg_expected;
   logic [             1:0] live_prev_q;
 
-  // A MASK_DATA write while locked is refused unless MASK_ADDR selects the
-  // hot bank, which these props do not track, so the refusal count is
-  // checked for epoch fields only and mask writes by what reaches the bus.
+  // A MASK_DATA write is refused while locked unless MASK_ADDR bit 6 is set.
+  // With bit 6 clear it reaches a configured mask bank or, with bit 5, an
+  // offset bank. Bits 6 and 5 together address no bank, and such a write is
+  // neither carried out nor counted.
+  logic mask_hot_q;
+  logic mask_offset_q;
+  logic mask_data_write;
+  logic bank_write;
   logic locked_mask_write;
+  logic no_bank_write;
+  logic [REFUSE_DELAY-1:0] no_bank_write_q;
 
   assign shadow_write = reg_req_i.valid && reg_req_i.write &&
-                        (reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]);
-  assign locked_write = shadow_write && lock_now;
-  assign locked_mask_write = reg_req_i.valid && reg_req_i.write &&
-                             (reg_req_i.addr == ADDR_MASK_DATA) && lock_now;
+                        ((reg_req_i.addr[7:3] == ADDR_SHADOW_BASE[7:3]) ||
+                         (reg_req_i.addr == ADDR_FINE_EN));
+  assign mask_data_write = reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == ADDR_MASK_DATA);
+  assign bank_write = mask_data_write && !mask_hot_q;
+  assign locked_write = (shadow_write || bank_write) && lock_now;
+  assign locked_mask_write = mask_data_write && lock_now;
+  assign no_bank_write = mask_data_write && mask_hot_q && mask_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_hot_q      <= 1'b0;
+      mask_offset_q   <= 1'b0;
+      no_bank_write_q <= '0;
+    end else begin
+      no_bank_write_q <= {no_bank_write_q[REFUSE_DELAY-2:0], no_bank_write};
+      if (reg_req_i.valid && reg_req_i.write && (reg_req_i.addr == ADDR_MASK_ADDR)) begin
+        mask_hot_q    <= reg_req_i.data[6];
+        mask_offset_q <= reg_req_i.data[5];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,7 +305,15 @@ module mel_ho_props
 
   a_locked_mask_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!locked_mask_q || !mask_req_i.write || mask_req_i.hot));
+    (!locked_mask_q || !mask_req_i.write || (mask_req_i.hot && !mask_req_i.offset)));
+
+  a_no_bank_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!mask_req_i.valid || !(mask_req_i.hot && mask_req_i.offset)));
+
+  a_no_bank_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!no_bank_write_q[REFUSE_DELAY-1] || !refused_write_i));
 
   a_locked_write_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,10 +370,11 @@ module mel_ho_props
   localparam logic [1:0] STATE_PENDING = 2'd1;
   localparam logic [1:0] STATE_SPAN = 2'd2;
   localparam logic [1:0] STATE_DRAIN = 2'd3;
-  localparam int unsigned DRAIN_TICKS_MAX = HORIZON_AGE_MAX + 5;
+  localparam int unsigned DRAIN_TICKS_MAX = HORIZON_AGE_MAX + OFF_MARGIN + 5;
 
   logic           old_idx;
   logic [DFE_W:0] old_span;
+  tsx_t           old_margin;
   tsx_t           drain_ticks;
   logic           bus_turn;
   logic           in_switch;
@@ -339,6 +382,7 @@ module mel_ho_props
 
   assign old_idx     = epoch_ctl_i.release_idx;
   assign old_span    = (DFE_W + 1)'(cfg_i.bank[old_idx].dfe) + (DFE_W + 1)'(M_IN);
+  assign old_margin  = cfg_i.bank[old_idx].fine_en ? tsx_t'(OFF_MARGIN) : '0;
   assign drain_ticks = time_info_i.now - last_old_i;
   assign bus_turn    = (reconfig_state_i == STATE_DRAIN) && pending_q;
   assign in_switch   = (reconfig_state_i == STATE_SPAN) || (reconfig_state_i == STATE_DRAIN);
@@ -403,6 +447,7 @@ module mel_ho_props
     (!(reconfig_state_i == STATE_SPAN) ||
      (pending_q && (toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) &&
       (last_old_i == time_info_i.now - 1'b1) && (fe_span_i == old_span) &&
+      (last_corrected_i == last_old_i + old_margin) &&
       (is_reset_q ? ((reset_age_q == 2'd1) && (time_info_i.ts[time_info_i.cur_idx] == '0)) :
                     (time_info_i.ts[time_info_i.cur_idx] == target_q)))));
 
@@ -410,6 +455,7 @@ module mel_ho_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!(reconfig_state_i == STATE_DRAIN) ||
      ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
+      (last_corrected_i == last_old_i + old_margin) &&
       (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
       (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
       (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i))) &&
@@ -430,6 +476,10 @@ module mel_ho_props
     (!bus_seen_q || bus_turn ||
      (deadline_valid_q[bus_idx] &&
       (deadline_q[bus_idx] == tick - 1'b1 + tsx_t'(cfg_i.bank[bus_idx].dfe) + tsx_t'(M_IN)))));
+
+  a_inv_mask_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((mask_hot_i == mask_hot_q) && (mask_offset_i == mask_offset_q)));
 
   a_inv_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -497,5 +547,22 @@ module mel_ho_props
 
   c_locked_write :
   cover property (@(posedge clk) disable iff (!rst_n) locked_write_q[REFUSE_DELAY-1]);
+
+  c_release_held_by_margin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (lock_q && switched_q && horizon_i.valid[old_idx_q] &&
+     tsx_before(last_old_q, horizon_i.time_x[old_idx_q]) && !horizon_past));
+
+  c_fine_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (epoch_ctl_i.release_valid && cfg_i.bank[old_idx_q].fine_en && !is_reset_q));
+
+  c_locked_fine_en_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (locked_write && (reg_req_i.addr == ADDR_FINE_EN) && (reg_req_i.data[0] != cfg_i.bank[!time_info_i.cur_idx].fine_en)));
+
+  c_locked_offset_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (locked_mask_write && mask_offset_q && !mask_hot_q));
 
 endmodule

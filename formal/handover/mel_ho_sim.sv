@@ -153,11 +153,14 @@ module mel_ho_sim
           default: begin
             reg_req.valid <= 1'b1;
             reg_req.write <= ($urandom_range(0, 3) != 0);
-            reg_req.addr <= ($urandom_range(
-                0, 3
-            ) == 0) ? 8'h09 : 8'h10 + REG_ADDR_W'($urandom_range(
-                0, 15
-            ));
+            case ($urandom_range(
+                0, 7
+            ))
+              0: reg_req.addr <= 8'h08;
+              1, 2: reg_req.addr <= 8'h09;
+              3: reg_req.addr <= ($urandom_range(0, 1) == 0) ? 8'h20 : 8'h28;
+              default: reg_req.addr <= 8'h10 + REG_ADDR_W'($urandom_range(0, 15));
+            endcase
             reg_req.data <= ($urandom_range(
                 0, 1
             ) == 0) ? REG_DATA_W'($urandom_range(
