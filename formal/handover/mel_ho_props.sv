@@ -550,7 +550,7 @@ module mel_ho_props
 
   c_release_held_by_margin :
   cover property (@(posedge clk) disable iff (!rst_n)
-    (lock_q && switched_q && horizon_i.valid[old_idx_q] &&
+    (lock_q && switched_q && !tsx_before(tick, fe_due) && horizon_i.valid[old_idx_q] &&
      tsx_before(last_old_q, horizon_i.time_x[old_idx_q]) && !horizon_past));
 
   c_fine_release :
@@ -559,7 +559,8 @@ module mel_ho_props
 
   c_locked_fine_en_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-    (locked_write && (reg_req_i.addr == ADDR_FINE_EN) && (reg_req_i.data[0] != cfg_i.bank[!time_info_i.cur_idx].fine_en)));
+    (locked_write && (reg_req_i.addr == ADDR_FINE_EN) &&
+     (reg_req_i.data[0] != cfg_i.bank[!time_info_i.cur_idx].fine_en)));
 
   c_locked_offset_write :
   cover property (@(posedge clk) disable iff (!rst_n)
