@@ -353,12 +353,14 @@ def edit_unit_makefile(path):
     edits = [
         ("UNIT_MB_SV := rtl/mel_pkg.sv", "UNIT_MB_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv", 1),
         ("UNIT_HOT_SV := rtl/mel_pkg.sv", "UNIT_HOT_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv", 1),
+        ("UNIT_FINE_SV := rtl/mel_pkg.sv", "UNIT_FINE_SV := rtl/mel_mutant_pkg.sv rtl/mel_pkg.sv", 1),
         ("@mkdir -p $(UNIT_BUILD)/logs;", "@mkdir -p $(UNIT_LOGS);", 1),
-        ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/", 2),
+        ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/", 3),
         ("+cycles=$$4 ", "+cycles=$$4 $(UNIT_PLUSARGS) ", 1),
-        ("+cycles=$$3 ", "+cycles=$$3 $(UNIT_PLUSARGS) ", 1),
+        ("+cycles=$$3 ", "+cycles=$$3 $(UNIT_PLUSARGS) ", 2),
     ]
-    # One edit for each testbench, the match core's and the hot-pixel stage's
+    # One edit for each testbench, the match core's, the hot-pixel stage's
+    # and the fine-time input checks
     for old, new, count in edits:
         if text.count(old) != count:
             sys.exit(f"schemata: {path} does not hold '{old}' exactly {count} times")
