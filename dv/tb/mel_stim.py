@@ -2227,10 +2227,10 @@ def scenario_ignored_accesses(stim):
     # Read-only and unmapped writes, then reads of the same addresses
     tick = stim.write(tick, MON_SEL, GLOBAL | 11)
     tick = stim.read(tick, MON_DATA_LO)
-    for addr in (MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x0E, 0x0F, 0x20, 0xFF):
+    for addr in (MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x0E, 0x0F, 0x21, 0xFF):
         tick = stim.write(tick, addr, 0xFFFF)
     for addr in (MON_DATA_HI, MON_DATA_LO, MON_DATA_HI, ID, STATUS, LATENCY + ACTIVE, 0x0E, 0x0F,
-                 0x20, 0xFF):
+                 0x21, 0xFF):
         tick = stim.read(tick, addr)
 
     # Mask words of the missing sources, and the same words of their aliases
