@@ -1069,6 +1069,48 @@ upset of HOT_LIMIT or HOT_INTERVAL, which would move the limit or the
 period without a write. The upset tests therefore keep hot-pixel traffic
 away from double upsets of those bits.
 
+**Corrected time on the tick count.** The model keeps every hit on its own
+64-bit tick count, which never wraps, and subtracts the offset there in
+sixteenths of a tick with a floor division. This gives the same ``T_c`` and
+``F_c`` as the subtraction modulo 2^22 on the extended time, because the
+late check has already bounded the hit's age. For example, a hit at
+``T`` = 3 with ``F`` = 0 and ``O`` = +127 gives -79 sixteenths, so ``T_c``
+is 65,531 in its timeline and ``F_c`` is 1. Strips are never corrected.
+
+**Margins of the release.** We take the old epoch's own release bound from
+the last corrected time ``X - 1 + m_old``. In validated and self-validation
+mode the horizon bound moves by ``m_old``. In triggerless mode it moves by
+``2 m_old``, since the last slice ends at ``X - 1 + m_old`` and is complete
+``m_old`` ticks after that. A slot whose old window starts at or before
+``X - 1 + m_old`` holds the release like any slot with an old window before
+``X``, and only a window starting later is dropped from ``r + 4``. The
+arrival bound stays in raw time. The release tick itself stays an interval
+narrowed from the ports, as in the gap.
+
+**Expiry with offsets.** A triggerless hit is held ``m_e`` ticks longer
+before the model counts it as expired, because its slice completes that much
+later. In the other modes the hold already runs from ``T_c``.
+
+**Lifetime in the checker.** The checker places a received hit on the tick
+count from its ``T_c`` and the header, and it accepts the tick from ``m_e``
+ticks before the epoch's first tick to ``m_e`` ticks after its last one. The
+hot-pixel check widens the hit's acceptance range by ``m_e`` on both sides in
+the same way, so it never fails a hit that a raw ``T`` within the margin
+could explain.
+
+**Offset access to strip groups.** A strip-group number present in the build
+answers an offset read with data 0 and the invalid flag clear, and an
+offset write there is refused and counted while the shadow is locked,
+although it changes nothing. With MASK_ADDR bits 6 and 5 both set, a write
+is neither carried out nor counted and a read answers with the invalid flag
+set for every source number. MASK_ADDR reads back bit 5.
+
+The self-test scenarios ``fine`` and ``fine_slices`` hold hand-written
+words for the offsets -128, -1, 0, +1 and +127 with ``F`` 0 and 15, across
+the wrap and across a timestamp reset, for hits moved across both window
+edges, and for the slice overlap at a switch. The model must produce exactly
+those words, the register replies and the refusal count.
+
 Testbench
 ~~~~~~~~~
 

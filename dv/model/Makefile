@@ -4,8 +4,8 @@ CC = gcc
 CFLAGS = -std=c11 -O2 -Wall -Wextra -Werror
 # The generator is built as the top-level test build builds it
 GEN_CFLAGS = -std=gnu11 -O2 -Wall
-CASES = $(wildcard ../tests/cases/*.stim)
-SEEDS = ../tests/cases/seeds.txt
+CASES = $(wildcard ../../tests/cases/*.stim)
+SEEDS = ../../tests/cases/seeds.txt
 PROFILES = lossfree cmderr fullload self slices corner_edges corner_same_tick corner_full_buffer corner_late \
   corner_wrap corner_reset corner_switch_open corner_strip_edge corner_loss_switch corner_table_full \
   corner_long_queue corner_hit_cap corner_strip_order corner_release_race reconfig
@@ -16,6 +16,7 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 	  $(BUILD)/mel_gen --profile $$p --seed 1 --ticks 200000 > $(BUILD)/$$p.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$p.stim || fail=1; \
 	done; \
+	test -n "$(CASES)" -a -f $(SEEDS) || { echo "FAIL selftest: no stored cases or seed list"; fail=1; }; \
 	for f in $(CASES); do $(BUILD)/mel_selftest $$f || fail=1; done; \
 	grep -v '^#' $(SEEDS) | while read name profile seed options; do \
 	  $(BUILD)/mel_gen --profile $$profile --seed $$seed $$options > $(BUILD)/$$name.stim && \
@@ -33,7 +34,7 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
 
 .PHONY: release-gap
-release-gap: $(BUILD)/mel_selftest reject hot
+release-gap: $(BUILD)/mel_selftest reject hot fine
 	@fail=0; for s in $(GAP_SCENARIOS); do \
 	  python3 ../tb/mel_stim.py $$s 1 > $(BUILD)/$$s.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 && \
@@ -116,4 +117,25 @@ hot: $(BUILD)/mel_selftest
 	  $(BUILD)/mel_selftest scenario:hot --corrupt $$c || fail=1; \
 	done; \
 	$(BUILD)/mel_selftest scenario:hot_gap --lag 5000 --corrupt gap_twice || fail=1; \
+	exit $$fail
+
+# Fine time. Both scenarios must pass with and without a 5,000-tick lane
+# lag and end with the words, replies and refusals that they give by hand.
+# The checker must fail a pixel word whose F_c differs from the model's, a
+# hit moved by its offset to the early side of its window's first tick, and
+# an old-epoch hit of the overlap sent in the new epoch's first slice.
+# make checker-test reaches these through release-gap.
+FINE_SCENARIOS = fine fine_slices
+
+.PHONY: fine
+fine: $(BUILD)/mel_selftest
+	@fail=0; for s in $(FINE_SCENARIOS); do \
+	  for timing in "" "--lag 5000"; do \
+	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
+	  done; \
+	done; \
+	for c in fine_code fine_edge; do \
+	  $(BUILD)/mel_selftest scenario:fine --corrupt $$c || fail=1; \
+	done; \
+	$(BUILD)/mel_selftest scenario:fine_slices --corrupt fine_slice || fail=1; \
 	exit $$fail

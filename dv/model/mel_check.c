@@ -240,11 +240,13 @@ static int64_t stamped_tick(int kind, const mel_epoch *he, const mel_epoch *e, i
  * The window also places the hit on the tick count, and it must have been
  * stamped while its epoch was current. An index names two epochs over time,
  * so this tells a hit of a released epoch from one of a later epoch that
- * took its index. The tick of V is v_abs.
+ * took its index. The tick of V is v_abs. The corrected time can lie up to
+ * the epoch's margin outside its lifetime on either side.
  */
 static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
   int64_t stamped = stamped_tick(kind, he, e, v, t, v_abs);
-  return stamped >= e->first_tick && stamped < e->end_tick;
+  int margin = mel_model_margin(e);
+  return stamped >= e->first_tick - margin && (e->end_tick == INT64_MAX || stamped < e->end_tick + margin);
 }
 
 static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
@@ -286,13 +288,16 @@ int64_t mel_check_hit_stamp(uint64_t head, uint64_t hit, int64_t v_abs, int *dfe
 /*
  * A pixel hit is accepted from its stamp tick to D_fe after it. When the
  * model has the pixel hot over that whole stretch, no acceptance could
- * have stored it, whatever the model's own event holds.
+ * have stored it, whatever the model's own event holds. The word carries
+ * the corrected time, so the raw stamp lies within the margin of it.
  */
 static int hot_pixel_hit(uint64_t head, uint64_t hit, int64_t v_abs, int64_t *stamped) {
   int dfe = 0;
   if (field(hit, 47, 44) != 2) return 0;
   *stamped = mel_check_hit_stamp(head, hit, v_abs, &dfe);
-  return *stamped >= 0 && mel_model_hot_covers(field(hit, 43, 37), field(hit, 36, 29), *stamped, *stamped + dfe);
+  if (*stamped < 0) return 0;
+  int margin = mel_model_margin(hit_epoch(head, hit, v_abs));
+  return mel_model_hot_covers(field(hit, 43, 37), field(hit, 36, 29), *stamped - margin, *stamped + margin + dfe);
 }
 
 

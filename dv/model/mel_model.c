@@ -32,6 +32,11 @@
 #define HOT_RESTART_DELAY 3
 #define HOT_RUNS 8
 #define MASK_ADDR_HOT 0x40
+#define MASK_ADDR_OFFSET 0x20
+#define MASK_ADDR_BITS 0x7FEF
+#define REG_FINE_EN 0x20
+#define REG_ACT_FINE_EN 0x28
+#define FINE_FIELD 8
 
 /* Hot-pixel cases met since reset, bits as in mel_model_hot_cases */
 #define HOT_CASE_SET 1
@@ -49,6 +54,7 @@ typedef struct {
   int addr;
   int last;
   int tot;
+  int fine;
   int epoch;
   int claimed;
   int expired;
@@ -145,6 +151,7 @@ static struct {
   long long mon_snapshot;
   mel_bank bank[2];
   uint16_t mask[2][MEL_NUM_SRC][16];
+  int8_t offset[2][MEL_NUM_DC_MAX][MEL_REGIONS];
   int lock;
 
   /* timebase */
@@ -189,6 +196,7 @@ static struct {
     int epoch_idx;
     int t;
     int tot;
+    int fine;
   } *hits;
   int num_hits;
   int cap_hits;
@@ -267,6 +275,7 @@ static struct {
   int copied;
   mel_bank base;
   uint16_t base_mask[MEL_NUM_SRC][16];
+  int8_t base_offset[MEL_NUM_DC_MAX][MEL_REGIONS];
   struct {
     int64_t n;
     int addr;
@@ -344,10 +353,17 @@ static int new_epoch(int idx, int64_t first_tick, int64_t base, int num) {
   e->live = 1;
   e->cfg = m.bank[idx];
   memcpy(e->mask, m.mask[idx], sizeof(e->mask));
-  e->next_slice = first_tick;
+  memcpy(e->offset, m.offset[idx], sizeof(e->offset));
+
+  /* The first slice reaches back over the hits that the offsets move before the epoch's first tick */
+  e->next_slice = first_tick - mel_model_margin(e);
   m.epoch_of_idx[idx] = id;
   return id;
 }
+
+int mel_model_margin(const mel_epoch *e) { return e && e->cfg.fine_en ? MEL_OFF_MARGIN : 0; }
+
+static int margin_of(int id) { return mel_model_margin(epoch_at(id)); }
 
 const mel_epoch *mel_model_epoch_by_num(int num) {
   for (int i = mel_exp.num_epochs - 1; i >= 0; i--)
@@ -376,7 +392,7 @@ static void free_state(void) {
   free(m.hot_spans);
 }
 
-static const mel_bank bank_default = {4095, 332, MODE_VALIDATED, 0, 320, 512, 4200, 64};
+static const mel_bank bank_default = {4095, 332, MODE_VALIDATED, 0, 320, 512, 4200, 64, 0};
 
 void mel_model_reset(int num_dc, int num_sg) {
   free_state();
@@ -406,7 +422,17 @@ static int64_t local_tick(long long tick) {
 }
 
 /* Registers */
-static int reg_mapped(int addr) { return addr <= 0x0D || (addr >= 0x10 && addr <= 0x1F); }
+static int reg_mapped(int addr) {
+  return addr <= 0x0D || (addr >= 0x10 && addr <= 0x1F) || addr == REG_FINE_EN || addr == REG_ACT_FINE_EN;
+}
+
+static int shadow_field(int addr) { return (addr >= 0x10 && addr <= 0x17) || addr == REG_FINE_EN; }
+
+/* Field of an epoch register, shadow or active */
+static int field_of(int addr) {
+  if (addr == REG_FINE_EN || addr == REG_ACT_FINE_EN) return FINE_FIELD;
+  return addr >= 0x18 ? addr - 0x18 : addr - 0x10;
+}
 
 static int bank_field(const mel_bank *b, int field) {
   switch (field) {
@@ -417,7 +443,8 @@ static int bank_field(const mel_bank *b, int field) {
     case 4: return b->dfe;
     case 5: return b->slice_len;
     case 6: return b->self_delay;
-    default: return b->self_holdoff;
+    case 7: return b->self_holdoff;
+    default: return b->fine_en;
   }
 }
 
@@ -434,7 +461,8 @@ static void bank_write(mel_bank *b, int field, int data) {
       break;
     }
     case 6: b->self_delay = data & 0x1FFF; break;
-    default: b->self_holdoff = data & 0x3FF; break;
+    case 7: b->self_holdoff = data & 0x3FF; break;
+    default: b->fine_en = data & 1; break;
   }
 }
 
@@ -527,26 +555,31 @@ static int gap_reply(int64_t n, int addr, int64_t r, int data, const mel_epoch_v
   int mask_read = addr == 0x09;
   if (mask_read && (m.mask_addr & MASK_ADDR_HOT)) return data;
   if (mask_read && ((m.mask_addr >> 7) & 1) != shadow) return data;
-  if (!mask_read && (addr < 0x10 || addr > 0x17 || (!next->idx) != shadow)) return data;
+  if (!mask_read && (!shadow_field(addr) || (!next->idx) != shadow)) return data;
   if (holding && r >= n + 1) return data;
 
   /* The release copy and the writes carried out under r that are stored by n */
   mel_bank bank = holding ? m.bank[m.cur_idx] : gap.base;
   int src = (m.mask_addr >> 8) & 0x7F;
   int word = m.mask_addr & 0xF;
+  int offset_read = (m.mask_addr & MASK_ADDR_OFFSET) != 0;
   int mask_word = holding ? m.mask[m.cur_idx][src][word] : gap.base_mask[src][word];
+  if (offset_read && src < 64)
+    mask_word = (holding ? m.offset[m.cur_idx][src][word] : gap.base_offset[src][word]) & 0xFF;
   for (int i = 0; i < gap.num_writes; i++) {
     int state = gap.writes[i].state;
     if (gap.writes[i].n + 1 > n) continue;
     if (state != WRITE_CARRIED && !(state == WRITE_PENDING && r <= gap.writes[i].n - 1)) continue;
     if (gap.writes[i].addr == 0x09) {
-      if ((gap.writes[i].mask_addr & 0x7F0F) == (m.mask_addr & 0x7F0F)) mask_word = gap.writes[i].data & 0xFFFF;
+      if ((gap.writes[i].mask_addr & 0x7F2F) == (m.mask_addr & 0x7F2F))
+        mask_word = gap.writes[i].data & (offset_read ? 0xFF : 0xFFFF);
     } else {
-      bank_write(&bank, gap.writes[i].addr - 0x10, gap.writes[i].data);
+      bank_write(&bank, field_of(gap.writes[i].addr), gap.writes[i].data);
     }
   }
+  if (mask_read && offset_read) return src < 64 ? mask_word : 0;
   if (mask_read) return src < 64 || word < 2 ? mask_word : 0;
-  return bank_field(&bank, addr - 0x10);
+  return bank_field(&bank, field_of(addr));
 }
 
 /*
@@ -617,8 +650,11 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
   } else if (addr == 0x09) {
     int src = (m.mask_addr >> 8) & 0x7F;
     int word = m.mask_addr & 0xF;
-    if (!src_present(src))
+    int offset_read = (m.mask_addr & MASK_ADDR_OFFSET) != 0;
+    if (!src_present(src) || ((m.mask_addr & MASK_ADDR_HOT) && offset_read))
       invalid = 1;
+    else if (offset_read)
+      data = src < 64 ? m.offset[(m.mask_addr >> 7) & 1][src][word] & 0xFF : 0;
     else if (m.mask_addr & MASK_ADDR_HOT)
       data = src < 64 ? hot_read(src, word) : 0;
     else if (src < 64 || word < 2)
@@ -632,10 +668,10 @@ static void reg_read(int64_t n, int addr, int64_t line_tick) {
     data = (int)((m.mon_snapshot >> 16) & 0xFF);
   } else if (addr == 0x0D) {
     data = m.hot_interval;
-  } else if (addr >= 0x10 && addr <= 0x17) {
-    data = bank_field(&m.bank[!next.idx], addr - 0x10);
+  } else if (shadow_field(addr)) {
+    data = bank_field(&m.bank[!next.idx], field_of(addr));
   } else {
-    data = bank_field(&m.bank[next.idx], addr - 0x18);
+    data = bank_field(&m.bank[next.idx], field_of(addr));
   }
   int span = 0;
   int index = m.mon_sel & 0x1F;
@@ -656,14 +692,18 @@ static void hot_clear_request(int64_t n, int src, int word, int bits);
 static void reg_write(int64_t n, int addr, int data) {
   int src = (m.mask_addr >> 8) & 0x7F;
 
-  /* A hot clear is never refused, and only a present double column has hot bits */
+  /*
+   * A hot clear is never refused, and only a present double column has hot
+   * bits. With the offset bit set as well the write addresses nothing.
+   */
   if (addr == 0x09 && (m.mask_addr & MASK_ADDR_HOT)) {
-    if (src < 64 && src_present(src)) hot_clear_request(n, src, m.mask_addr & 0xF, data & 0xFFFF);
+    if (!(m.mask_addr & MASK_ADDR_OFFSET) && src < 64 && src_present(src))
+      hot_clear_request(n, src, m.mask_addr & 0xF, data & 0xFFFF);
     return;
   }
   if (addr == 0x07 || addr == 0x0D) hot_restart(n, addr, data);
-  int epoch_field = (addr >= 0x10 && addr <= 0x17) || addr == 0x09;
-  int writable = (addr >= 0x02 && addr <= 0x0A) || addr == 0x0D || (addr >= 0x10 && addr <= 0x17);
+  int epoch_field = shadow_field(addr) || addr == 0x09;
+  int writable = (addr >= 0x02 && addr <= 0x0A) || addr == 0x0D || shadow_field(addr);
   if (writable && epoch_field && m.lock && gap_applies(m.epoch_of_idx[!m.cur_idx]) && gap_held(n) < 0) {
     gap_write(n, addr, data, WRITE_PENDING);
     return;
@@ -685,16 +725,20 @@ static void reg_write_apply(int addr, int data) {
     case 0x06: m.l2_hold = data & L2_HOLD_MASK; break;
     case 0x07: m.hot_limit = data & HOT_LIMIT_MASK; break;
     case 0x0D: m.hot_interval = (data & 0xFFFF) > HOT_INTERVAL_MAX ? HOT_INTERVAL_MAX : data & 0xFFFF; break;
-    case 0x08: m.mask_addr = data & 0x7FCF; break;
+    case 0x08: m.mask_addr = data & MASK_ADDR_BITS; break;
     case 0x0A: m.mon_sel = data & 0x3FF; break;
     case 0x09: {
       int src = (m.mask_addr >> 8) & 0x7F;
       int word = m.mask_addr & 0xF;
-      if (src_present(src) && (src < 64 || word < 2)) m.mask[!m.cur_idx][src][word] = (uint16_t)data;
+      if (m.mask_addr & MASK_ADDR_OFFSET) {
+        if (src < 64 && src_present(src)) m.offset[!m.cur_idx][src][word] = (int8_t)(data & 0xFF);
+      } else if (src_present(src) && (src < 64 || word < 2)) {
+        m.mask[!m.cur_idx][src][word] = (uint16_t)data;
+      }
       break;
     }
     default: {
-      bank_write(&m.bank[!m.cur_idx], addr - 0x10, data);
+      bank_write(&m.bank[!m.cur_idx], field_of(addr), data);
       break;
     }
   }
@@ -707,17 +751,23 @@ static void reg_write_apply(int addr, int data) {
  * it hold the release further, which step() checks every tick, because a
  * VALIDATE placed after the switch can claim old-epoch hits at short latency.
  */
+/*
+ * The arrival bound stays in raw time. The horizon bound is taken from the
+ * last corrected time X - 1 + m, and the last triggerless slice, which ends
+ * there, completes m ticks later again.
+ */
 static int64_t release_bound(int id, int64_t first_new) {
   mel_epoch *e = epoch_at(id);
+  int margin = margin_of(id);
   int64_t arrive = first_new - 1 + e->cfg.dfe + MEL_M_IN + 1;
   int64_t horizon = first_new;
   int span = e->cfg.latency + e->cfg.window;
   if (e->cfg.mode == MODE_VALIDATED)
-    horizon = first_new + HORIZON_MARGIN + HORIZON_COMP + span + 1 + RELEASE_LAG;
+    horizon = first_new + margin + HORIZON_MARGIN + HORIZON_COMP + span + 1 + RELEASE_LAG;
   else if (e->cfg.mode == MODE_SELF)
-    horizon = first_new + 8 + span + 1 + RELEASE_LAG;
+    horizon = first_new + margin + 8 + span + 1 + RELEASE_LAG;
   else if (e->cfg.mode == MODE_TRIGGERLESS)
-    horizon = first_new + e->cfg.dfe + MEL_M_IN + 2;
+    horizon = first_new + 2 * margin + e->cfg.dfe + MEL_M_IN + 2;
   return arrive > horizon ? arrive : horizon;
 }
 
@@ -749,7 +799,7 @@ static int claims_pending(int id) {
     mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT || slot_left(i)) continue;
     for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick) return 1;
+      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick + margin_of(id)) return 1;
   }
   return 0;
 }
@@ -775,7 +825,8 @@ static int64_t gap_low(int old) {
     mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT) continue;
     for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick && it->ready_tick > lo) lo = it->ready_tick;
+      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick + margin_of(old) && it->ready_tick > lo)
+        lo = it->ready_tick;
   }
   return lo;
 }
@@ -816,18 +867,26 @@ static void mask_write(uint16_t masks[MEL_NUM_SRC][16], int mask_addr, int data)
   if (src_present(src) && (src < 64 || word < 2)) masks[src][word] = (uint16_t)data;
 }
 
+static void offset_write(int8_t offsets[MEL_NUM_DC_MAX][MEL_REGIONS], int mask_addr, int data) {
+  int src = (mask_addr >> 8) & 0x7F;
+  if (src < 64 && src_present(src)) offsets[src][mask_addr & 0xF] = (int8_t)(data & 0xFF);
+}
+
 /* The shadow from the release copy and every write carried out since, in order */
 static void gap_rebuild(void) {
   if (!gap.copied) return;
   int idx = epoch_at(gap.old)->idx;
   m.bank[idx] = gap.base;
   memcpy(m.mask[idx], gap.base_mask, sizeof(gap.base_mask));
+  memcpy(m.offset[idx], gap.base_offset, sizeof(gap.base_offset));
   for (int i = 0; i < gap.num_writes; i++) {
     if (gap.writes[i].state != WRITE_CARRIED) continue;
-    if (gap.writes[i].addr == 0x09)
+    if (gap.writes[i].addr == 0x09 && (gap.writes[i].mask_addr & MASK_ADDR_OFFSET))
+      offset_write(m.offset[idx], gap.writes[i].mask_addr, gap.writes[i].data);
+    else if (gap.writes[i].addr == 0x09)
       mask_write(m.mask[idx], gap.writes[i].mask_addr, gap.writes[i].data);
     else
-      bank_write(&m.bank[idx], gap.writes[i].addr - 0x10, gap.writes[i].data);
+      bank_write(&m.bank[idx], field_of(gap.writes[i].addr), gap.writes[i].data);
   }
 }
 
@@ -950,7 +1009,7 @@ static int64_t claim_release_latest(const mel_claim *claim) {
 }
 
 static int64_t claim_ready(const mel_claim *claim) {
-  return claim->start + claim->width + epoch_at(claim->epoch)->cfg.dfe + MEL_M_IN;
+  return claim->start + claim->width + epoch_at(claim->epoch)->cfg.dfe + MEL_M_IN + margin_of(claim->epoch);
 }
 
 static int claim_dropped(const mel_claim *claim, int64_t tick) {
@@ -984,10 +1043,12 @@ static void release_epoch(int id, int64_t tick) {
   e->release_tick = tick;
   m.bank[e->idx] = m.bank[m.cur_idx];
   memcpy(m.mask[e->idx], m.mask[m.cur_idx], sizeof(m.mask[0]));
+  memcpy(m.offset[e->idx], m.offset[m.cur_idx], sizeof(m.offset[0]));
   if (gap.open && gap.old == id) {
     gap.copied = 1;
     gap.base = m.bank[m.cur_idx];
     memcpy(gap.base_mask, m.mask[m.cur_idx], sizeof(gap.base_mask));
+    memcpy(gap.base_offset, m.offset[m.cur_idx], sizeof(gap.base_offset));
     if (tick - 1 < gap.hi) gap.hi = tick - 1;
     if (gap.hi < gap.lo) gap.hi = gap.lo;
     gap_rebuild();
@@ -1012,7 +1073,7 @@ static int64_t hold_until(int id, int64_t tx) {
   switch (e->cfg.mode) {
     case MODE_VALIDATED: return tx + span + HORIZON_COMP + HORIZON_MARGIN;
     case MODE_SELF: return tx + span + 8;
-    case MODE_TRIGGERLESS: return tx + e->cfg.slice_len + e->cfg.dfe + MEL_M_IN;
+    case MODE_TRIGGERLESS: return tx + e->cfg.slice_len + e->cfg.dfe + MEL_M_IN + mel_model_margin(e);
     default: return -1;
   }
 }
@@ -1316,7 +1377,19 @@ int mel_model_source_at(int position) {
   return position < m.num_dc ? position : 64 + position - m.num_dc;
 }
 
-static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, int tot) {
+/*
+ * {T_cx, F_c} = {T_x, F} - sext(O) on the tick count, which never wraps, so
+ * a correction past the acceptance tick stays a small step forward
+ */
+static int64_t corrected_time(const mel_epoch *e, int src, int bit, int64_t tx, int *fine) {
+  if (!e->cfg.fine_en) return tx;
+  int64_t sixteenths = tx * 16 + *fine - e->offset[src][bit >> 4];
+  int64_t ticks = sixteenths / 16 - (sixteenths % 16 < 0);
+  *fine = (int)(sixteenths - ticks * 16);
+  return ticks;
+}
+
+static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, int tot, int fine) {
   if (src < 0 || src >= MEL_NUM_SRC || !src_present(src)) return;
   int id = m.epoch_of_idx[epoch_idx & 1];
   int in_gap = live_at(id, tick) && gap_applies(id) ? gap_held(tick + 1) : 1;
@@ -1346,7 +1419,8 @@ static void hit_arrive(int64_t tick, int src, int addr, int epoch_idx, int t, in
     mel_entry en;
     memset(&en, 0, sizeof(en));
     en.acc = tick;
-    en.tx = tx;
+    en.fine = fine & 0xF;
+    en.tx = corrected_time(e, src, bit, tx, &en.fine);
     en.addr = addr & 0xFF;
     en.tot = tot & 0xFF;
     en.epoch = id;
@@ -1417,7 +1491,7 @@ static uint64_t hit_word(int src, const mel_entry *en) {
   int idx = epoch_at(en->epoch)->idx;
   if (src < 64)
     return (0x2ULL << 44) | ((uint64_t)src << 37) | ((uint64_t)en->addr << 29) | ((uint64_t)idx << 28) |
-           ((uint64_t)en->tot << 16) | (uint64_t)t;
+           ((uint64_t)(en->fine & 0xF) << 24) | ((uint64_t)en->tot << 16) | (uint64_t)t;
   return (0x3ULL << 44) | ((uint64_t)src << 37) | ((uint64_t)en->addr << 32) | ((uint64_t)en->last << 27) |
          ((uint64_t)idx << 26) | ((uint64_t)en->tot << 16) | (uint64_t)t;
 }
@@ -1635,7 +1709,7 @@ static void make_claim(mel_item *it, int id, int64_t start, int width) {
   c->epoch = id;
   c->start = start;
   c->width = width;
-  int64_t ready = start + width + e->cfg.dfe + MEL_M_IN;
+  int64_t ready = start + width + e->cfg.dfe + MEL_M_IN + mel_model_margin(e);
   if (ready > it->ready_tick) it->ready_tick = ready;
 }
 
@@ -1754,11 +1828,13 @@ static void slice_requests(int64_t tick) {
     int id = m.epoch_of_idx[i];
     mel_epoch *e = epoch_at(id);
     if (!e || !e->live || e->cfg.mode != MODE_TRIGGERLESS) continue;
+    int margin = margin_of(id);
+    int64_t last = e->end_tick == NEVER ? NEVER : e->end_tick - 1 + margin;
     int64_t start = e->next_slice;
-    if (start >= e->end_tick) continue;
+    if (start > last) continue;
     int64_t end = start + e->cfg.slice_len - 1;
-    if (end >= e->end_tick) end = e->end_tick - 1;
-    if (end + e->cfg.dfe + MEL_M_IN > tick) continue;
+    if (end > last) end = last;
+    if (end + e->cfg.dfe + MEL_M_IN + margin > tick) continue;
     mel_request r;
     memset(&r, 0, sizeof(r));
     r.tick = tick + 1;
@@ -2349,7 +2425,7 @@ static void step(int64_t tick) {
 
   for (int i = 0; i < m.num_hits;) {
     if (m.hits[i].tick == tick) {
-      hit_arrive(tick, m.hits[i].src, m.hits[i].addr, m.hits[i].epoch_idx, m.hits[i].t, m.hits[i].tot);
+      hit_arrive(tick, m.hits[i].src, m.hits[i].addr, m.hits[i].epoch_idx, m.hits[i].t, m.hits[i].tot, m.hits[i].fine);
       m.hits[i] = m.hits[--m.num_hits];
     } else {
       i++;
@@ -2409,7 +2485,6 @@ void mel_model_cmd_bit(long long tick, int bit) {
 
 void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot,
                    int fine) {
-  (void)fine;
   m.hits = grow(m.hits, &m.cap_hits, m.num_hits + 1, sizeof(*m.hits));
   m.hits[m.num_hits].tick = local_tick(tick);
   m.hits[m.num_hits].src = src;
@@ -2417,6 +2492,7 @@ void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, in
   m.hits[m.num_hits].epoch_idx = epoch_idx;
   m.hits[m.num_hits].t = t & TS_MASK;
   m.hits[m.num_hits].tot = tot;
+  m.hits[m.num_hits].fine = fine & 0xF;
   m.num_hits++;
 }
 

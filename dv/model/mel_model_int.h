@@ -21,6 +21,8 @@
 #define MEL_NUM_GLOBAL 18
 #define MEL_HOT_SETS 16
 #define MEL_HOT_DISCARDS 17
+#define MEL_OFF_MARGIN 8
+#define MEL_REGIONS 16
 
 enum { MODE_VALIDATED = 0, MODE_TRIGGERLESS = 1, MODE_SELF = 2, MODE_OFF = 3 };
 enum { KIND_VALIDATE = 0, KIND_SELF = 1, KIND_SLICE = 2 };
@@ -42,6 +44,7 @@ typedef struct {
   int slice_len;
   int self_delay;
   int self_holdoff;
+  int fine_en;
 } mel_bank;
 
 /* One epoch from its first tick to its release */
@@ -56,6 +59,7 @@ typedef struct {
   int live;
   mel_bank cfg;
   uint16_t mask[MEL_NUM_SRC][16];
+  int8_t offset[MEL_NUM_DC_MAX][MEL_REGIONS];
   int64_t next_slice;
 } mel_epoch;
 
@@ -231,6 +235,9 @@ int mel_model_hot_covers(int src, int addr, int64_t first, int64_t last);
  * accepted in the boundary or restart tick itself.
  */
 int mel_model_hot_cases(void);
+
+/* Ticks by which the offsets of an epoch can move a corrected time, 0 with FINE_EN clear */
+int mel_model_margin(const mel_epoch *e);
 
 /* Tick at which a pixel hit word of an event was stamped, with the D_fe of its epoch, or -1 */
 int64_t mel_check_hit_stamp(uint64_t head, uint64_t hit, int64_t v_abs, int *dfe);

@@ -17,6 +17,7 @@ typedef struct {
   int b;
   int c;
   int d;
+  int fine;
   long seq;
 } record_t;
 
@@ -28,6 +29,7 @@ typedef struct {
   int epoch_idx;
   int t;
   int tot;
+  int fine;
 } offer_t;
 
 static int by_tick(const void *x, const void *y) {
@@ -76,6 +78,9 @@ static const corruption_t corruptions[] = {
     {"hot_discards", "global counter 17 reported"},
     {"global_short", "service frame group 15 with 9 data words"},
     {"gap_twice", "global counters 3, 4, 5 and 17 report"},
+    {"fine_code", "misses 1 hits, loss word covers 0"},
+    {"fine_edge", "outside its window"},
+    {"fine_slice", "outside its window"},
 };
 
 static const corruption_t *corruption;
@@ -159,11 +164,108 @@ static uint64_t hot_pixel_word(uint64_t w, mel_item *it) {
   return w;
 }
 
+/*
+ * Fine-time expectations of a scenario, written from the correction rule
+ * in the scenario itself: pixel words that must arrive in the event with a
+ * given kind, epoch number and V (with once set, in no other event), words
+ * that must arrive in no event, the register replies in order, and the
+ * refused-access count
+ */
+typedef struct {
+  int kind;
+  int epoch_num;
+  int v;
+  int once;
+  uint64_t word;
+} fine_hit_t;
+
+#define FINE_HITS 32
+#define FINE_REPLIES 32
+#define FINE_RECEIVED 4096
+
+static struct {
+  int active;
+  fine_hit_t hits[FINE_HITS];
+  int num_hits;
+  uint64_t absent[8];
+  int num_absent;
+  uint64_t replies[FINE_REPLIES];
+  int num_replies;
+  long long refused;
+} fine_expect;
+
+/* Pixel words and register replies as the checker received them, with the header of each pixel word */
+static struct {
+  uint64_t head;
+  uint64_t word;
+} fine_received[FINE_RECEIVED];
+static int num_fine_received;
+static uint64_t fine_replies[FINE_REPLIES];
+static int num_fine_replies;
+static uint64_t received_head;
+
+static uint64_t pixel_word(int dc, int addr, int idx, int fine, int tot, int t) {
+  return (0x2ULL << 44) | ((uint64_t)dc << 37) | ((uint64_t)addr << 29) | ((uint64_t)idx << 28) |
+         ((uint64_t)fine << 24) | ((uint64_t)tot << 16) | (uint64_t)t;
+}
+
+static uint64_t reply_word(int addr, int invalid, int data) {
+  return (0xAULL << 44) | ((uint64_t)addr << 32) | ((uint64_t)invalid << 16) | (uint64_t)data;
+}
+
+static void expect_hit(int kind, int epoch_num, int v, int once, uint64_t word) {
+  fine_expect.hits[fine_expect.num_hits++] = (fine_hit_t){kind, epoch_num, v, once, word};
+}
+
+static void expect_reply(int addr, int invalid, int data) {
+  fine_expect.replies[fine_expect.num_replies++] = reply_word(addr, invalid, data);
+}
+
+static void fine_receive(uint64_t w) {
+  int type = get_field(w, 47, 44);
+  if (type == 1) received_head = w;
+  if (type == 2 && num_fine_received < FINE_RECEIVED) {
+    fine_received[num_fine_received].head = received_head;
+    fine_received[num_fine_received++].word = w;
+  }
+  if (type == 0xA && num_fine_replies < FINE_REPLIES) fine_replies[num_fine_replies++] = w;
+}
+
+/* The scenario's hit that a corruption uses, found by its word in the open event */
+static int open_head_is(int kind, int epoch_num, int v) {
+  return get_field(open_head, 43, 42) == kind && get_field(open_head, 39, 32) == epoch_num &&
+         get_field(open_head, 15, 0) == v;
+}
+
+static uint64_t fine_pixel_word(uint64_t w, int *model_too) {
+  const char *name = corruption->name;
+  *model_too = 1;
+  if (!strcmp(name, "fine_code") && open_head_is(KIND_VALIDATE, 1, 5209)) {
+    *model_too = 0;
+    return w ^ (0x5ULL << 24);
+  }
+  if (!strcmp(name, "fine_edge") && open_head_is(KIND_VALIDATE, 1, 5209) && w == pixel_word(1, 3, 1, 1, 2, 782))
+    return pixel_word(1, 4, 1, 1, 2, 778);
+  if (!strcmp(name, "fine_slice") && open_head_is(KIND_SLICE, 2, 9992) && w == pixel_word(0, 64, 0, 1, 2, 9992))
+    return pixel_word(0, 0, 1, 0, 2, 10007);
+  return w;
+}
+
 static uint64_t corrupt(uint64_t w) {
   int type = get_field(w, 47, 44);
   if (type == 1) open_head = w;
   if (corrupted || !corruption) return w;
   if (!strcmp(corruption->name, "hot_read")) return hot_read_reply(w);
+  if (!strncmp(corruption->name, "fine_", 5)) {
+    mel_item *it = type == 2 ? open_event() : NULL;
+    int model_too = 0;
+    uint64_t changed = it ? fine_pixel_word(w, &model_too) : w;
+    if (changed == w) return w;
+    for (int i = 0; model_too && i < it->num_hits; i++)
+      if (it->hits[i].word == w) it->hits[i].word = changed;
+    corrupted = 1;
+    return changed;
+  }
   if (!strcmp(corruption->name, "extra_reason")) {
     int flags = get_field(w, 41, 39);
     int extra = RUN_FULL;
@@ -264,6 +366,7 @@ static long queue_cap;
 
 static void check_word(long tick, long long word) {
   if (verbose) printf("%ld %012llx\n", tick, word);
+  fine_receive((uint64_t)word);
   if (!mel_check_word(word)) return;
   if (!first_error[0]) {
     snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
@@ -434,6 +537,7 @@ static void add_record(long tick, int kind, int a, int b, int c, int d) {
   r->b = b;
   r->c = c;
   r->d = d;
+  r->fine = 0;
   r->seq = num_recs++;
 }
 
@@ -457,7 +561,7 @@ static int read_stimulus(const char *path, long *end, long *drain, int *exact) {
     }
     if (sscanf(line, "END %ld", end) == 1) continue;
     if (line[0] == 'P' || line[0] == 'S') {
-      if (sscanf(line + 1, "%ld %d %d %d %d", &r.tick, &r.a, &r.b, &r.c, &r.d) < 4) continue;
+      if (sscanf(line + 1, "%ld %d %d %d %d %d", &r.tick, &r.a, &r.b, &r.c, &r.d, &r.fine) < 4) continue;
       r.kind = line[0];
     } else if (line[0] == 'F') {
       if (sscanf(line + 1, "%ld %x", &r.tick, (unsigned *)&r.a) != 2) continue;
@@ -472,6 +576,7 @@ static int read_stimulus(const char *path, long *end, long *drain, int *exact) {
       continue;
     }
     add_record(r.tick, r.kind, r.a, r.b, r.c, r.d);
+    if (r.kind == 'P') recs[num_recs - 1].fine = r.fine & 0xF;
   }
   fclose(in);
   return 0;
@@ -488,9 +593,16 @@ enum {
   REG_MASK_DATA = 0x09,
   REG_MON_SEL = 0x0A,
   REG_MON_DATA_LO = 0x0B,
-  REG_HOT_INTERVAL = 0x0D
+  REG_HOT_INTERVAL = 0x0D,
+  REG_MODE = 0x12,
+  REG_SLICE_LEN = 0x15,
+  REG_FINE_EN = 0x20,
+  REG_ACT_FINE_EN = 0x28
 };
+enum { OP_TS_RESET = 2 };
 #define MASK_ADDR_HOT 0x40
+#define MASK_ADDR_OFFSET 0x20
+#define MASK_ADDR_BANK1 0x80
 
 static int frame_of(int upper) { return (upper << 4) | crc4(upper); }
 
@@ -776,6 +888,189 @@ static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) 
   return 9000;
 }
 
+/* A pixel hit stamped in tick stamp, offered tot + 2 ticks later */
+static void fine_pixel(long stamp, int dc, int addr, int tot, int fine) {
+  add_record(stamp, 'P', dc, addr, tot, 0);
+  recs[num_recs - 1].fine = fine;
+}
+
+static long offset_write(long tick, int dc, int region, int value) {
+  tick = write_reg(tick, REG_MASK_ADDR, (dc << 8) | MASK_ADDR_OFFSET | region);
+  return write_reg(tick, REG_MASK_DATA, value);
+}
+
+static long mask_read(long tick, int mask_addr, int invalid, int data) {
+  tick = write_reg(tick, REG_MASK_ADDR, mask_addr);
+  expect_reply(REG_MASK_DATA, invalid, data);
+  return opcode(tick, OP_READ, REG_MASK_DATA);
+}
+
+static long reg_read(long tick, int addr, int data) {
+  expect_reply(addr, 0, data);
+  return opcode(tick, OP_READ, addr);
+}
+
+/*
+ * Correction in validated mode. FINE_EN and the offsets of double columns
+ * 0 and 1 are written to bank 1 and read back, and a TS_RESET whose frame
+ * starts at 2,000 makes bank 1 active from tick 2,023 (bit 0 of the frame
+ * at 2,015, plus TS_RESET_DELAY). In that timeline a VALIDATE frame at tick
+ * 2,023 + V gives V, and with L = 4,095 and W = 332 it claims V - 4,427 to
+ * V - 4,095. The expected words below apply {T_c, F_c} = {T, F} - O by hand:
+ *
+ *   region  O     T, F = 0     T, F = 15
+ *   0       -128  T + 8, 0     T + 8, 15
+ *   1       -1    T, 1         T + 1, 0
+ *   2       0     T, 0         T, 15
+ *   3       +1    T - 1, 15    T, 14
+ *   4       +127  T - 8, 1     T - 7, 0
+ *
+ * Tag 0 (V = 5,209, window 782 to 1,114) takes these at T = 1,000 and the
+ * window edges of double column 1, where offset +127 or -128 moves a hit
+ * in or out. Writes while the reset holds the lock are refused, three of
+ * them counted, and 0x20 then shows bank 0, which the old epoch still uses. Tag 1 (V = 4,201 after the wrap, window 65,310 to 106)
+ * takes hits corrected across the wrap. After the release, bank 0 holds
+ * the copy of bank 1, and FINE_EN is cleared there. A second TS_RESET at
+ * 72,000 starts epoch 2 at 72,023, where the old timeline had reached R =
+ * 4,464. Tag 2 (V = 4,201) claims the old epoch's hit stamped at R - 1 with
+ * offset -128, corrected to R + 7, and new-epoch hits that keep T and F.
+ */
+static long scenario_fine(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_FINE_EN, 1);
+  tick = reg_read(tick, REG_FINE_EN, 1);
+  tick = reg_read(tick, REG_ACT_FINE_EN, 0);
+  static const int offsets[7][3] = {{0, 0, 0x80}, {0, 1, 0xFF}, {0, 2, 0x00}, {0, 3, 0x01},
+                                    {0, 4, 0x7F}, {1, 0, 0x7F}, {1, 1, 0x80}};
+  for (int i = 0; i < 7; i++) tick = offset_write(tick, offsets[i][0], offsets[i][1], offsets[i][2]);
+
+  /* Readback of both banks, a strip group, bits 6 and 5 together, a missing source and the mask bank */
+  tick = write_reg(tick, REG_MASK_ADDR, MASK_ADDR_BANK1 | MASK_ADDR_OFFSET);
+  tick = reg_read(tick, REG_MASK_ADDR, 0x00A0);
+  expect_reply(REG_MASK_DATA, 0, 0x0080);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  tick = mask_read(tick, MASK_ADDR_OFFSET | 4, 0, 0);
+  tick = mask_read(tick, MASK_ADDR_BANK1 | MASK_ADDR_OFFSET | 4, 0, 0x007F);
+  tick = mask_read(tick, (1 << 8) | MASK_ADDR_BANK1 | MASK_ADDR_OFFSET | 1, 0, 0x0080);
+  tick = write_reg(tick, REG_MASK_ADDR, (64 << 8) | MASK_ADDR_BANK1 | MASK_ADDR_OFFSET);
+  tick = write_reg(tick, REG_MASK_DATA, 0x55);
+  expect_reply(REG_MASK_DATA, 0, 0);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  tick = write_reg(tick, REG_MASK_ADDR, MASK_ADDR_BANK1 | MASK_ADDR_HOT | MASK_ADDR_OFFSET);
+  tick = write_reg(tick, REG_MASK_DATA, 0x33);
+  expect_reply(REG_MASK_DATA, 1, 0);
+  tick = opcode(tick, OP_READ, REG_MASK_DATA);
+  tick = mask_read(tick, (100 << 8) | MASK_ADDR_BANK1 | MASK_ADDR_OFFSET, 1, 0);
+  mask_read(tick, MASK_ADDR_BANK1, 0, 0);
+
+  opcode(2000, OP_TS_RESET, 0);
+  const long base1 = 2023;
+
+  /* Refused under the lock: an offset, FINE_EN and a strip-group offset, but not bits 6 and 5 */
+  tick = offset_write(3008, 0, 0, 0x11);
+  tick = write_reg(tick, REG_FINE_EN, 0);
+  tick = offset_write(tick, 64, 0, 0x22);
+  tick = write_reg(tick, REG_MASK_ADDR, MASK_ADDR_HOT | MASK_ADDR_OFFSET);
+  tick = write_reg(tick, REG_MASK_DATA, 0x33);
+  tick = mask_read(tick, MASK_ADDR_BANK1 | MASK_ADDR_OFFSET, 0, 0x0080);
+  tick = reg_read(tick, REG_FINE_EN, 0);
+  reg_read(tick, REG_ACT_FINE_EN, 1);
+  fine_expect.refused = 3;
+
+  /* Tag 0: five offsets with F 0 and 15 at T = 1,000, and the window edges */
+  for (int region = 0; region < 5; region++) {
+    fine_pixel(base1 + 1000, 0, 16 * region, 2, 0);
+    fine_pixel(base1 + 1000, 0, 16 * region + 1, 2, 15);
+  }
+  static const int tag0[10][3] = {{0, 1008, 0},  {1, 1008, 15}, {16, 1000, 1}, {17, 1001, 0},  {32, 1000, 0},
+                                  {33, 1000, 15}, {48, 999, 15}, {49, 1000, 14}, {64, 992, 1}, {65, 993, 0}};
+  for (int i = 0; i < 10; i++) expect_hit(KIND_VALIDATE, 1, 5209, 0, pixel_word(0, tag0[i][0], 1, tag0[i][2], 2, tag0[i][1]));
+  fine_pixel(base1 + 1122, 1, 2, 2, 0);
+  fine_pixel(base1 + 790, 1, 3, 2, 0);
+  fine_pixel(base1 + 786, 1, 4, 2, 0);
+  fine_pixel(base1 + 774, 1, 18, 2, 0);
+  fine_pixel(base1 + 1110, 1, 19, 2, 0);
+  expect_hit(KIND_VALIDATE, 1, 5209, 0, pixel_word(1, 2, 1, 1, 2, 1114));
+  expect_hit(KIND_VALIDATE, 1, 5209, 0, pixel_word(1, 3, 1, 1, 2, 782));
+  expect_hit(KIND_VALIDATE, 1, 5209, 0, pixel_word(1, 18, 1, 0, 2, 782));
+  fine_expect.absent[fine_expect.num_absent++] = pixel_word(1, 4, 1, 1, 2, 778);
+  fine_expect.absent[fine_expect.num_absent++] = pixel_word(1, 19, 1, 0, 2, 1118);
+  send(base1 + 5209, frame_of((1 << 11) | 0));
+
+  /* Bank 0 after the release copy, then FINE_EN cleared for the epoch after the second reset */
+  tick = mask_read(12000, MASK_ADDR_OFFSET, 0, 0x0080);
+  tick = reg_read(tick, REG_FINE_EN, 1);
+  tick = write_reg(tick, REG_FINE_EN, 0);
+  tick = reg_read(tick, REG_FINE_EN, 0);
+  reg_read(tick, REG_ACT_FINE_EN, 1);
+
+  /* Tag 1: across the wrap */
+  fine_pixel(base1 + 65530, 0, 0, 2, 0);
+  fine_pixel(base1 + 65535, 0, 17, 2, 15);
+  fine_pixel(base1 + 65536 + 3, 0, 64, 2, 0);
+  fine_pixel(base1 + 65536 + 3, 0, 65, 2, 15);
+  expect_hit(KIND_VALIDATE, 1, 4201, 0, pixel_word(0, 0, 1, 0, 2, 2));
+  expect_hit(KIND_VALIDATE, 1, 4201, 0, pixel_word(0, 17, 1, 0, 2, 0));
+  expect_hit(KIND_VALIDATE, 1, 4201, 0, pixel_word(0, 64, 1, 1, 2, 65531));
+  expect_hit(KIND_VALIDATE, 1, 4201, 0, pixel_word(0, 65, 1, 0, 2, 65532));
+  send(base1 + 65536 + 4201, frame_of((1 << 11) | 1));
+
+  /* Tag 2: across the second reset */
+  opcode(72000, OP_TS_RESET, 0);
+  const long base2 = 72023;
+  fine_pixel(base2 - 1, 0, 0, 3, 0);
+  fine_pixel(base2 - 1, 0, 16, 3, 15);
+  fine_pixel(base2 + 2, 0, 64, 2, 5);
+  fine_pixel(base2 + 100, 0, 1, 2, 15);
+  expect_hit(KIND_VALIDATE, 2, 4201, 0, pixel_word(0, 0, 1, 0, 3, 4471));
+  expect_hit(KIND_VALIDATE, 2, 4201, 0, pixel_word(0, 16, 1, 0, 3, 4464));
+  expect_hit(KIND_VALIDATE, 2, 4201, 0, pixel_word(0, 64, 0, 5, 2, 2));
+  expect_hit(KIND_VALIDATE, 2, 4201, 0, pixel_word(0, 1, 0, 15, 2, 100));
+  send(base2 + 4201, frame_of((1 << 11) | 2));
+
+  fine_expect.active = 1;
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  return 80000;
+}
+
+/*
+ * Slices across a switch. Bank 1 is triggerless with 256-tick slices and
+ * FINE_EN, and a switch at 2,000 makes it epoch 1, whose first slice starts
+ * at 1,992. Bank 0 takes the release copy, and a second switch at 10,000
+ * starts epoch 2. The old epoch's last slice runs from 9,928 to 10,007
+ * (X - 1 + 8), and the new epoch's first slice starts at 9,992 (X - 8). An
+ * old-epoch hit at 9,999 with offset -128 corrects to 10,007 and a
+ * new-epoch hit at 10,000 with offset +127 to 9,992 with F_c 1, so each lies
+ * in the overlap and must arrive in its own epoch's slice only.
+ */
+static long scenario_fine_slices(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_MODE, 1);
+  tick = write_reg(tick, REG_SLICE_LEN, 256);
+  tick = write_reg(tick, REG_FINE_EN, 1);
+  tick = offset_write(tick, 0, 0, 0x80);
+  tick = offset_write(tick, 0, 4, 0x7F);
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 2000 >> 8);
+  opcode(tick, OP_DATA, 2000 & 0xFF);
+  tick = opcode(8000, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 10000 >> 8);
+  opcode(tick, OP_DATA, 10000 & 0xFF);
+
+  fine_pixel(9999, 0, 0, 2, 0);
+  fine_pixel(10000, 0, 64, 2, 0);
+  fine_pixel(10003, 0, 65, 2, 0);
+  expect_hit(KIND_SLICE, 1, 9928, 1, pixel_word(0, 0, 1, 0, 2, 10007));
+  expect_hit(KIND_SLICE, 2, 9992, 1, pixel_word(0, 64, 0, 1, 2, 9992));
+  expect_hit(KIND_SLICE, 2, 9992, 1, pixel_word(0, 65, 0, 1, 2, 9995));
+
+  fine_expect.active = 1;
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  return 12000;
+}
+
 static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
   if (!strcmp(name, "reject"))
     *end = scenario_reject(prompt, delayed);
@@ -791,6 +1086,10 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_hot_gap(prompt, delayed, 0);
   else if (!strcmp(name, "hot_gap_read"))
     *end = scenario_hot_gap(prompt, delayed, 1);
+  else if (!strcmp(name, "fine"))
+    *end = scenario_fine(prompt, delayed);
+  else if (!strcmp(name, "fine_slices"))
+    *end = scenario_fine_slices(prompt, delayed);
   else
     return 1;
   return 0;
@@ -825,6 +1124,50 @@ static int check_hot(void) {
            sets, discards, sum, hot_pixels, first, cases, refused, hot_expect.sets, hot_expect.discards, hot_expect.discard_sum,
            hot_expect.hot_pixels, hot_expect.hot_pixel, hot_expect.cases);
   return 1;
+}
+
+static int check_fine(void) {
+  if (!fine_expect.active) return 0;
+  for (int i = 0; i < fine_expect.num_hits; i++) {
+    const fine_hit_t *want = &fine_expect.hits[i];
+    int here = 0;
+    int anywhere = 0;
+    for (int k = 0; k < num_fine_received; k++) {
+      if (fine_received[k].word != want->word) continue;
+      uint64_t head = fine_received[k].head;
+      anywhere++;
+      here += get_field(head, 43, 42) == want->kind && get_field(head, 39, 32) == want->epoch_num &&
+              get_field(head, 15, 0) == want->v;
+    }
+    if (here != 1 || (want->once && anywhere != 1)) {
+      snprintf(outcome_error, sizeof(outcome_error),
+               "pixel word %012llx arrived %d times in the event of kind %d epoch %d V %d and %d times in all",
+               (unsigned long long)want->word, here, want->kind, want->epoch_num, want->v, anywhere);
+      return 1;
+    }
+  }
+  for (int i = 0; i < fine_expect.num_absent; i++)
+    for (int k = 0; k < num_fine_received; k++)
+      if (fine_received[k].word == fine_expect.absent[i]) {
+        snprintf(outcome_error, sizeof(outcome_error), "pixel word %012llx arrived, but its corrected time lies outside every window",
+                 (unsigned long long)fine_expect.absent[i]);
+        return 1;
+      }
+  for (int i = 0; i < fine_expect.num_replies || i < num_fine_replies; i++) {
+    uint64_t want = i < fine_expect.num_replies ? fine_expect.replies[i] : 0;
+    uint64_t got = i < num_fine_replies ? fine_replies[i] : 0;
+    if (want != got) {
+      snprintf(outcome_error, sizeof(outcome_error), "register reply %d is %012llx, expected %012llx", i,
+               (unsigned long long)got, (unsigned long long)want);
+      return 1;
+    }
+  }
+  long long refused = mel_model_counter(4 * MEL_NUM_SRC + 11);
+  if (refused != fine_expect.refused) {
+    snprintf(outcome_error, sizeof(outcome_error), "refused accesses %lld, expected %lld", refused, fine_expect.refused);
+    return 1;
+  }
+  return 0;
 }
 
 static int check_outcomes(const outcomes_t *want) {
@@ -959,6 +1302,7 @@ int main(int argc, char **argv) {
         o->epoch_idx = bus >> 16;
         o->t = bus & 0xFFFF;
         o->tot = r->c;
+        o->fine = r->kind == 'P' ? r->fine : 0;
         if (r->kind == 'S') {
           if (prompt_tick != tick + 1 || prompt_group != r->a) {
             if (prompt_tick >= 0) mel_model_prompt(prompt_tick, prompt_group, prompt_bits);
@@ -996,7 +1340,7 @@ int main(int argc, char **argv) {
         if (o->src >= 64 && !taken_sg[o->src - 64]) take = taken_sg[o->src - 64] = 1;
       }
       if (take)
-        mel_model_hit(tick, o->src, o->addr, o->epoch_idx, o->t, o->tot, 0);
+        mel_model_hit(tick, o->src, o->addr, o->epoch_idx, o->t, o->tot, o->fine);
       else
         offers[kept++] = *o;
     }
@@ -1017,6 +1361,7 @@ int main(int argc, char **argv) {
   /* Behind a lag the stream leaves more outcomes open, so the counts are fixed only without one */
   if (scenario && !corruption && !errors && !lag) errors += check_outcomes(start_delay ? &delayed : &prompt);
   if (scenario && !corruption && !errors) errors += check_hot();
+  if (scenario && !corruption && !errors) errors += check_fine();
   if (errors && !first_error[0]) {
     snprintf(first_error, sizeof(first_error), "%s", mel_check_message());
     first_error_after = corrupted;
