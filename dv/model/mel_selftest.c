@@ -192,6 +192,12 @@ static struct {
   uint64_t replies[FINE_REPLIES];
   int num_replies;
   long long refused;
+  struct {
+    int epoch_num;
+    int v;
+    long placed;
+  } slices[8];
+  int num_slices;
 } fine_expect;
 
 /* Pixel words and register replies as the checker received them, with the header of each pixel word */
@@ -1071,6 +1077,80 @@ static long scenario_fine_slices(outcomes_t *prompt, outcomes_t *delayed) {
   return 12000;
 }
 
+static void expect_slice(int epoch_num, int v, long placed) {
+  fine_expect.slices[fine_expect.num_slices].epoch_num = epoch_num;
+  fine_expect.slices[fine_expect.num_slices].v = v;
+  fine_expect.slices[fine_expect.num_slices++].placed = placed;
+}
+
+static long epoch_switch(long tick, int x) {
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, x >> 8);
+  return opcode(tick, OP_DATA, x & 0xFF);
+}
+
+/*
+ * Slice tiling around a switch at 11,300 out of a triggerless epoch that
+ * became current at 10,008, both with FINE_EN and 512-tick slices. Epoch 1
+ * (triggerless, FINE_EN clear) only carries the line from 1,000 to the
+ * switch at 10,008, and each release copies the active bank into the
+ * shadow. A slice [s, e] is complete at e + 320 + 16 + 8 and placed on the
+ * tick after:
+ *
+ *   epoch  slice               V       placed
+ *   2      [10,000, 10,511]    10,000  10,856
+ *   2      [10,512, 11,023]    10,512  11,368
+ *   2      [11,024, 11,307]    11,024  11,652
+ *   3      [11,292, 11,803]    11,292  12,148
+ *   3      [11,804, 12,315]    11,804  12,660
+ *
+ * With ts_reset set, a TS_RESET framed at 11,280 starts the new timeline at
+ * 11,303 instead, so the old epoch's last slice ends at 11,310 (placed at
+ * 11,655), and the new slices start at 11,295 and 11,807 (V 65,528 and 504,
+ * placed at 12,151 and 12,663). An old-epoch hit on the old epoch's last
+ * tick with offset -128 and a new-epoch hit on the new epoch's first tick
+ * with offset +127 each arrive once, in the slice of their own epoch.
+ */
+static long scenario_fine_tiling(outcomes_t *prompt, outcomes_t *delayed, int ts_reset) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_MODE, 1);
+  tick = write_reg(tick, REG_SLICE_LEN, 512);
+  epoch_switch(tick, 1000);
+
+  tick = write_reg(6608, REG_FINE_EN, 1);
+  tick = offset_write(tick, 0, 0, 0x80);
+  tick = offset_write(tick, 0, 4, 0x7F);
+  epoch_switch(tick, 10008);
+
+  long first_new = ts_reset ? 11303 : 11300;
+  if (ts_reset)
+    opcode(11280, OP_TS_RESET, 0);
+  else
+    epoch_switch(10800, 11300);
+
+  fine_pixel(first_new - 1, 0, 0, 2, 0);
+  fine_pixel(first_new, 0, 64, 2, 0);
+  expect_hit(KIND_SLICE, 2, 11024, 1, pixel_word(0, 0, 0, 0, 2, (int)first_new + 7));
+  expect_slice(2, 10000, 10856);
+  expect_slice(2, 10512, 11368);
+  if (ts_reset) {
+    expect_hit(KIND_SLICE, 3, 65528, 1, pixel_word(0, 64, 1, 1, 2, 65528));
+    expect_slice(2, 11024, 11655);
+    expect_slice(3, 65528, 12151);
+    expect_slice(3, 504, 12663);
+  } else {
+    expect_hit(KIND_SLICE, 3, 11292, 1, pixel_word(0, 64, 1, 1, 2, 11292));
+    expect_slice(2, 11024, 11652);
+    expect_slice(3, 11292, 12148);
+    expect_slice(3, 11804, 12660);
+  }
+
+  fine_expect.active = 1;
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  return 14000;
+}
+
 static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
   if (!strcmp(name, "reject"))
     *end = scenario_reject(prompt, delayed);
@@ -1090,6 +1170,10 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_fine(prompt, delayed);
   else if (!strcmp(name, "fine_slices"))
     *end = scenario_fine_slices(prompt, delayed);
+  else if (!strcmp(name, "fine_tiling"))
+    *end = scenario_fine_tiling(prompt, delayed, 0);
+  else if (!strcmp(name, "fine_tiling_ts_reset"))
+    *end = scenario_fine_tiling(prompt, delayed, 1);
   else
     return 1;
   return 0;
@@ -1159,6 +1243,20 @@ static int check_fine(void) {
     if (want != got) {
       snprintf(outcome_error, sizeof(outcome_error), "register reply %d is %012llx, expected %012llx", i,
                (unsigned long long)got, (unsigned long long)want);
+      return 1;
+    }
+  }
+  for (int i = 0; i < fine_expect.num_slices; i++) {
+    long placed = -1;
+    for (int k = 0; k < mel_exp.num_items; k++) {
+      const mel_item *it = &mel_exp.items[k];
+      if (it->type == ITEM_EVENT && it->kind == KIND_SLICE && it->epoch_num == fine_expect.slices[i].epoch_num &&
+          it->v_ts == fine_expect.slices[i].v)
+        placed = (long)it->line_tick;
+    }
+    if (placed != fine_expect.slices[i].placed) {
+      snprintf(outcome_error, sizeof(outcome_error), "slice of epoch %d with V %d placed at tick %ld, expected %ld",
+               fine_expect.slices[i].epoch_num, fine_expect.slices[i].v, placed, fine_expect.slices[i].placed);
       return 1;
     }
   }
