@@ -237,12 +237,16 @@ static void fine_receive(uint64_t w) {
   if (type == 0xA && num_fine_replies < FINE_REPLIES) fine_replies[num_fine_replies++] = w;
 }
 
-/* The scenario's hit that a corruption uses, found by its word in the open event */
 static int open_head_is(int kind, int epoch_num, int v) {
   return get_field(open_head, 43, 42) == kind && get_field(open_head, 39, 32) == epoch_num &&
          get_field(open_head, 15, 0) == v;
 }
 
+/*
+ * A fine code changed in the stream only, a window-edge hit swapped for the
+ * one that its offset moves out of the window, and the overlap's old-epoch
+ * hit in place of a new-epoch one in the new epoch's first slice
+ */
 static uint64_t fine_pixel_word(uint64_t w, int *model_too) {
   const char *name = corruption->name;
   *model_too = 1;
