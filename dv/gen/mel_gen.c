@@ -39,11 +39,21 @@ enum {
   REG_DFE = 0x14,
   REG_SLICE_LEN = 0x15,
   REG_SELF_DELAY = 0x16,
-  REG_SELF_HOLDOFF = 0x17
+  REG_SELF_HOLDOFF = 0x17,
+  REG_FINE_EN = 0x20,
+  REG_FINE_EN_ACTIVE = 0x28
 };
 
 static uint64_t rng_state;
 static uint64_t reject_rng_state;
+
+/*
+ * Fine codes and offsets draw from generators of their own, so a profile
+ * without them, and every other record of one with them, keeps the draws it
+ * had before fine codes existed.
+ */
+static uint64_t fine_rng_state;
+static uint64_t offset_rng_state;
 
 static uint64_t xorshift(uint64_t *state) {
   *state ^= *state << 13;
@@ -88,6 +98,10 @@ typedef struct {
   double hot_khz;
   int hot_limit;
   int hot_interval;
+  int fine_en;
+  int offset_dcs;
+  int fine_switches;
+  int fine_accesses;
 } knobs_t;
 
 /*
@@ -163,21 +177,30 @@ static long timestamp_reset(void) {
 }
 
 /* Particles, with every pixel and strip dead from its hit until its offer */
-static void particle(char kind, long *busy, long t, int source, int index, int tot, int extra) {
-  if (*busy >= t) return;
+static int particle(long *busy, long t, int tot, int extra) {
+  if (*busy >= t) return 0;
   *busy = t + tot + 2 + extra;
-  if (extra)
-    printf("%c %ld %d %d %d %d\n", kind, t, source, index, tot, extra);
-  else
-    printf("%c %ld %d %d %d\n", kind, t, source, index, tot);
+  return 1;
 }
 
+/* A pixel record carries its fine code only when it is not 0, and then with the extra field written out */
 static void pixel(long t, int dc, int addr, int tot, int extra) {
-  particle('P', &pixel_busy[dc][addr], t, dc, addr, tot, extra);
+  if (!particle(&pixel_busy[dc][addr], t, tot, extra)) return;
+  int fine = (int)(xorshift(&fine_rng_state) & 0xF);
+  if (fine)
+    printf("P %ld %d %d %d %d %d\n", t, dc, addr, tot, extra, fine);
+  else if (extra)
+    printf("P %ld %d %d %d %d\n", t, dc, addr, tot, extra);
+  else
+    printf("P %ld %d %d %d\n", t, dc, addr, tot);
 }
 
 static void strip(long t, int group, int index, int tot, int extra) {
-  particle('S', &strip_busy[group][index], t, group, index, tot, extra);
+  if (!particle(&strip_busy[group][index], t, tot, extra)) return;
+  if (extra)
+    printf("S %ld %d %d %d %d\n", t, group, index, tot, extra);
+  else
+    printf("S %ld %d %d %d\n", t, group, index, tot);
 }
 
 /*
@@ -262,6 +285,41 @@ static void hot_scan(void) {
   idle_until(line_tick + 2000);
   for (int dc = 0; dc < NUM_DC; dc++)
     for (int word = 0; word < PIXELS / 16; word++) hot_read(dc, word);
+}
+
+/* Region offsets, in 1/16 tick from -128 to +127, and FINE_EN */
+#define MASK_ADDR_OFFSET 0x20
+#define MASK_ADDR_BANK 0x80
+#define REGIONS 16
+#define OFF_MARGIN 8
+
+static int draw_offset(void) { return (int)(xorshift(&offset_rng_state) % 256) - 128; }
+
+static void offset_write(int dc, int region, int offset) {
+  reg_write(REG_MASK_ADDR, dc << 8 | MASK_ADDR_OFFSET | region);
+  reg_write(REG_MASK_DATA, offset & 0xFF);
+}
+
+/* Every region of the first count double columns, six frames a region */
+static void offsets_all(int count) {
+  for (int dc = 0; dc < count; dc++)
+    for (int region = 0; region < REGIONS; region++) offset_write(dc, region, draw_offset());
+}
+
+/* One to four regions of the first count double columns */
+static void offsets_some(int count) {
+  int regions = 1 + (int)(xorshift(&offset_rng_state) % 4);
+  for (int i = 0; i < regions; i++) {
+    int dc = (int)(xorshift(&offset_rng_state) % (uint64_t)count);
+    offset_write(dc, (int)(xorshift(&offset_rng_state) % REGIONS), draw_offset());
+  }
+}
+
+/* Shadow offsets and FINE_EN ahead of the switch that makes them active; returns whether anything was written */
+static int fine_setup(const knobs_t *k) {
+  if (k->offset_dcs) offsets_all(k->offset_dcs);
+  if (k->fine_en) reg_write(REG_FINE_EN, 1);
+  return k->offset_dcs || k->fine_en;
 }
 
 static void particles(const knobs_t *k, long start, long end) {
@@ -439,7 +497,8 @@ static void commands(const knobs_t *k, long start, long end) {
 static long configure(const knobs_t *k) {
   if (k->comp_gamma) reg_write(REG_COMP_GAMMA, k->comp_gamma);
   if (k->comp_focal) reg_write(REG_COMP_FOCAL, k->comp_focal);
-  if (k->latency == LATENCY_DEFAULT && k->window == WINDOW_DEFAULT && k->lanes == 1) return -1;
+  int fine = fine_setup(k);
+  if (k->latency == LATENCY_DEFAULT && k->window == WINDOW_DEFAULT && k->lanes == 1 && !fine) return -1;
   reg_write(REG_LATENCY, k->latency);
   reg_write(REG_WINDOW, k->window);
   reg_write(REG_LANES, k->lanes - 1);
@@ -450,6 +509,40 @@ static long configure(const knobs_t *k) {
 
 /* The old epoch of a switch at x is released by this tick with every setting used here */
 static long released(long x) { return x + 32 + 1023 + LATENCY_DEFAULT + 1023 + 64; }
+
+/*
+ * Offset accesses once the traffic is over: one region read from both
+ * banks, an offset write and read of a strip group, a write and read with
+ * MASK_ADDR bits 6 and 5 both set, then FINE_EN turned off and on again by
+ * two switches. An offset write right after the first switch meets the
+ * lock, and the active FINE_EN is read in each epoch.
+ */
+static void fine_accesses(void) {
+  idle_until(line_tick + 2000);
+  reg_read(REG_FINE_EN_ACTIVE);
+  for (int bank = 0; bank < 2; bank++) {
+    reg_write(REG_MASK_ADDR, 3 << 8 | bank * MASK_ADDR_BANK | MASK_ADDR_OFFSET | 5);
+    reg_read(REG_MASK_DATA);
+  }
+  reg_write(REG_MASK_ADDR, 64 << 8 | MASK_ADDR_OFFSET | 1);
+  reg_write(REG_MASK_DATA, 0x5A);
+  reg_read(REG_MASK_DATA);
+  reg_write(REG_MASK_ADDR, 2 << 8 | MASK_ADDR_HOT | MASK_ADDR_OFFSET | 7);
+  reg_write(REG_MASK_DATA, 0xFFFF);
+  reg_read(REG_MASK_DATA);
+
+  for (int on = 0; on < 2; on++) {
+    reg_write(REG_FINE_EN, on);
+    long x = epoch_switch(400);
+    if (!on) offset_write(1, 4, 100);
+    idle_until(released(x) + origin);
+    reg_read(REG_FINE_EN_ACTIVE);
+    for (int bank = 0; bank < 2; bank++) {
+      reg_write(REG_MASK_ADDR, 1 << 8 | bank * MASK_ADDR_BANK | MASK_ADDR_OFFSET | 4);
+      reg_read(REG_MASK_DATA);
+    }
+  }
+}
 
 /* Switch 100 ticks ahead and idle until the old epoch is released */
 static void switch_and_release(void) {
@@ -824,6 +917,7 @@ typedef struct {
   int slice_len;
   int self_delay;
   int self_holdoff;
+  int fine_en;
 } epoch_t;
 
 /*
@@ -832,11 +926,14 @@ typedef struct {
  * requests after it then meet the release gap.
  */
 static long release_after(const epoch_t *e, long x) {
+  long margin = e->fine_en ? OFF_MARGIN : 0;
   long arrive = x + e->dfe + 16;
   long bound = x;
-  if (e->mode == 0) bound = x + e->latency + e->window + 1055 + 9;
-  if (e->mode == 2) bound = x + e->latency + e->window + 8 + 9;
-  if (e->mode == 1) bound = arrive + 2;
+  if (e->mode == 0) bound = x + e->latency + e->window + 1055 + 9 + margin;
+  if (e->mode == 2) bound = x + e->latency + e->window + 8 + 9 + margin;
+
+  /* The last slice runs on to X - 1 + m and completes m ticks after its end */
+  if (e->mode == 1) bound = arrive + 2 + 2 * margin;
   return arrive > bound ? arrive : bound;
 }
 
@@ -920,6 +1017,7 @@ static epoch_t pick_epoch(int index) {
 static void profile_reconfig(const knobs_t *k) {
   reg_write(REG_COMP_GAMMA, 12);
   reg_write(REG_COMP_FOCAL, 40);
+  if (k->offset_dcs) offsets_all(k->offset_dcs);
   long start = line_tick - origin + 64;
   next_validate = start;
   epoch_t current = {LATENCY_DEFAULT, WINDOW_DEFAULT, 0, 1, DFE_DEFAULT, 512, 4200, 64};
@@ -931,6 +1029,11 @@ static void profile_reconfig(const knobs_t *k) {
     epoch_t next = pick_epoch(index);
     if (next.latency == current.latency) next.latency--;
     if (next.window == current.window) next.window ^= 1;
+
+    /* With fine codes on, each epoch draws its FINE_EN and a few regions get new offsets */
+    if (k->fine_en) next.fine_en = (int)(xorshift(&offset_rng_state) & 1);
+    write_changed(REG_FINE_EN, current.fine_en, next.fine_en);
+    if (k->offset_dcs) offsets_some(k->offset_dcs);
 
     write_changed(REG_LATENCY, current.latency, next.latency);
     write_changed(REG_WINDOW, current.window, next.window);
@@ -1021,12 +1124,30 @@ static void profile_monitor_load(const knobs_t *k) {
 
 /* Triggerless mode on two lanes at the stated hit load, then back to validated mode */
 static void profile_triggerless(const knobs_t *k) {
+  fine_setup(k);
   reg_write(REG_MODE, 1);
   reg_write(REG_SLICE_LEN, k->slice_len);
   reg_write(REG_LANES, 1);
   long x = epoch_switch(100);
   idle_until(x + origin);
   particles(k, line_tick, x + k->ticks);
+
+  /*
+   * Switches inside the traffic that flip FINE_EN and move a few offsets,
+   * the middle one a timestamp reset. They are far enough apart for every
+   * old epoch to be released before the next shadow write.
+   */
+  int fine_en = k->fine_en;
+  for (int i = 1; i <= k->fine_switches; i++) {
+    idle_until(x + k->ticks * i / (k->fine_switches + 1));
+    fine_en ^= 1;
+    reg_write(REG_FINE_EN, fine_en);
+    if (k->offset_dcs) offsets_some(k->offset_dcs);
+    if (i == (k->fine_switches + 1) / 2)
+      timestamp_reset();
+    else
+      epoch_switch(200);
+  }
   idle_until(x + k->ticks);
   reg_write(REG_MODE, 0);
   long y = epoch_switch(200);
@@ -1096,6 +1217,10 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--hot-khz")) k.hot_khz = atof(value);
     else if (!strcmp(key, "--hot-limit")) k.hot_limit = atoi(value);
     else if (!strcmp(key, "--hot-interval")) k.hot_interval = atoi(value);
+    else if (!strcmp(key, "--fine-en")) k.fine_en = atoi(value);
+    else if (!strcmp(key, "--offset-dcs")) k.offset_dcs = atoi(value);
+    else if (!strcmp(key, "--fine-switches")) k.fine_switches = atoi(value);
+    else if (!strcmp(key, "--fine-accesses")) k.fine_accesses = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
@@ -1113,6 +1238,16 @@ int main(int argc, char **argv) {
                     "HOT_LIMIT 1 to 15 and HOT_INTERVAL 0 to 15\n", MAX_HOT_PIXELS);
     return 2;
   }
+  int fine_profile = plain || !strcmp(k.profile, "reconfig") || !strcmp(k.profile, "triggerless");
+  if ((k.fine_en || k.offset_dcs || k.fine_switches || k.fine_accesses) &&
+      (!fine_profile || k.fine_en < 0 || k.fine_en > 1 || k.offset_dcs < 0 || k.offset_dcs > NUM_DC ||
+       k.fine_switches < 0 || (k.fine_switches && strcmp(k.profile, "triggerless")) ||
+       (k.fine_accesses && !plain))) {
+    fprintf(stderr, "mel_gen: fine codes need the lossfree, fullload, knobs, reconfig or triggerless profile, "
+                    "FINE_EN 0 or 1 and 0 to %d double columns with offsets, switches in triggerless mode only "
+                    "and accesses in the first three profiles only\n", NUM_DC);
+    return 2;
+  }
   if (k.reject_delay_max < 0) k.reject_delay_max = k.l2_hold > 0 ? 2 * k.l2_hold : 1024;
   rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)k.seed * 0x100000001B3ULL);
   if (!rng_state) rng_state = 1;
@@ -1120,6 +1255,10 @@ int main(int argc, char **argv) {
   if (!reject_rng_state) reject_rng_state = 1;
   hot_rng_state = 0x94D049BB133111EBULL ^ ((uint64_t)k.seed * 0xBF58476D1CE4E5B9ULL);
   if (!hot_rng_state) hot_rng_state = 1;
+  fine_rng_state = 0xA0761D6478BD642FULL ^ ((uint64_t)k.seed * 0xE7037ED1A0B428DBULL);
+  if (!fine_rng_state) fine_rng_state = 1;
+  offset_rng_state = 0x8EBC6AF09C88C6E3ULL ^ ((uint64_t)k.seed * 0x589965CC75374CC3ULL);
+  if (!offset_rng_state) offset_rng_state = 1;
   memset(pixel_busy, 0xFF, sizeof(pixel_busy));
   memset(strip_busy, 0xFF, sizeof(strip_busy));
 
@@ -1135,6 +1274,10 @@ int main(int argc, char **argv) {
   if (k.hot_pixels)
     printf(" --hot-pixels %d --hot-khz %g --hot-limit %d --hot-interval %d", k.hot_pixels, k.hot_khz, k.hot_limit,
            k.hot_interval);
+  if (k.fine_en) printf(" --fine-en %d", k.fine_en);
+  if (k.offset_dcs) printf(" --offset-dcs %d", k.offset_dcs);
+  if (k.fine_switches) printf(" --fine-switches %d", k.fine_switches);
+  if (k.fine_accesses) printf(" --fine-accesses %d", k.fine_accesses);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
     stated_load(&k);
@@ -1228,6 +1371,7 @@ int main(int argc, char **argv) {
     particles(&k, start, start + k.ticks);
     commands(&k, start, start + k.ticks);
     if (k.hot_pixels) hot_scan();
+    if (k.fine_accesses) fine_accesses();
   } else {
     fprintf(stderr, "mel_gen: unknown profile %s\n", k.profile);
     return 2;

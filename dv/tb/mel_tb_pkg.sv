@@ -92,6 +92,7 @@ package mel_tb_pkg;
     int     index;
     int     tot;
     int     extra;
+    int     fine;
   } particle_t;
 
   typedef struct {
@@ -107,6 +108,7 @@ package mel_tb_pkg;
     logic   epoch_idx;
     ts_t    t;
     int     tot;
+    fine_t  fine;
   } fe_hit_t;
 
   // A word recovered by the receiver, with the strobe that took its last bit,
@@ -152,6 +154,27 @@ package mel_tb_pkg;
     int     addr;
     int     mask_addr;
   } line_read_t;
+
+  // A pixel hit as accepted at its column bus
+  typedef struct {
+    logic  epoch_idx;
+    ts_t   t;
+    fine_t fine;
+    int    tot;
+  } accepted_hit_t;
+
+  // A mask-bus access on the line that a fine-time cover point samples
+  typedef struct {
+    longint n;
+    int     mask_addr;
+    bit     write;
+  } mask_access_t;
+
+  // An epoch switch command on the line, at the cycle it is decoded
+  typedef struct {
+    longint n;
+    ts_t    at;
+  } switch_cmd_t;
 
   // A write of HOT_LIMIT or HOT_INTERVAL on the line
   typedef struct {

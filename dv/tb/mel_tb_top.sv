@@ -188,6 +188,13 @@ module mel_tb_top
   int                    cov_hot_boundary = -1;
   int                    cov_hot_outcomes = 0;
   int                    cov_hot_access = -1;
+  int                    cov_fine_code = -1;
+  int                    cov_crossed = -1;
+  int                    cov_offset_refused = -1;
+  int                    cov_offset_bank = -1;
+  int                    cov_offset_strip = -1;
+  int                    cov_both_bits = -1;
+  int                    cov_fine_switch = -1;
 
   covergroup cg_event;
     cp_mode: coverpoint cov_kind {
@@ -262,11 +269,39 @@ module mel_tb_top
     }
   endgroup
 
+  // Fine time: pixel words, corrections across a tick, offset accesses and
+  // FINE_EN at switches, as the ports and the line show them
+  covergroup cg_fine;
+    cp_fine_code: coverpoint cov_fine_code {
+      bins zero = {0};
+      bins fifteen = {15};
+    }
+    cp_crossed: coverpoint cov_crossed {bins corrected_across_tick = {1};}
+    cp_offset_refused: coverpoint cov_offset_refused {bins refused_while_locked = {1};}
+    cp_offset_read: coverpoint cov_offset_bank {
+      bins bank_0 = {0};
+      bins bank_1 = {1};
+    }
+    cp_strip_group: coverpoint cov_offset_strip {
+      bins offset_read = {0};
+      bins offset_write = {1};
+    }
+    cp_both_bits: coverpoint cov_both_bits {
+      bins read = {0};
+      bins write = {1};
+    }
+    cp_fine_en_switch: coverpoint cov_fine_switch {
+      bins turned_off = {0};
+      bins turned_on = {1};
+    }
+  endgroup
+
   cg_event               event_cov = new;
   cg_refusal             refusal_cov = new;
   cg_counters            counter_cov = new;
   cg_reject              reject_cov = new;
   cg_hot                 hot_cov = new;
+  cg_fine                fine_cov = new;
 
   // Reject outcomes that the stimulus expects, each checked against the
   // service frames at the end: taken, late, unmatched (global counters 13
@@ -314,6 +349,30 @@ module mel_tb_top
   int                    hot_cases = 0;
   bit                    model_started = 0;
   string                 hot_result = "";
+
+  // Fine time
+  // The last few hits accepted on each pixel, so a pixel word can be paired
+  // with its raw time, and the mask-bus writes, switches and epoch toggles
+  // of the line and time_bus, for the cover points
+  localparam int RegFineEnActive = 'h28;
+  localparam int MaskAddrOffset = 'h20;
+  localparam int MaskAddrBits = MaskAddrHot | MaskAddrOffset;
+  localparam int AcceptedPerPixel = 4;
+  localparam int MaxCorrection = 128;
+  localparam longint LockLead = 4;
+  localparam int FineCode = 0;
+  localparam int FineCrossed = 1;
+  localparam int FineRefused = 2;
+  localparam int FineBank = 3;
+  localparam int FineStrip = 4;
+  localparam int FineBothBits = 5;
+  localparam int FineSwitch = 6;
+  accepted_hit_t         pixel_accepts         [   int][$];
+  mask_access_t          offset_writes         [          $];
+  int                    offset_write_next = 0;
+  switch_cmd_t           switch_cmds           [          $];
+  longint                toggle_cycles         [          $];
+  int                    fine_en_shown         [   longint];
 
   // Hang watchdog
   longint                units_expected = 0;
@@ -452,7 +511,8 @@ module mel_tb_top
             endcase
         end
         "P", "S": begin
-          if (tokens.size() < 5 || tokens.size() > 6) begin
+          // Only pixels carry a fine code
+          if (tokens.size() < 5 || tokens.size() > (tokens[0] == "P" ? 7 : 6)) begin
             fail($sformatf("%s line %0d: bad particle", stim_file, line_number));
             break;
           end
@@ -461,7 +521,12 @@ module mel_tb_top
           item.source = int'(number(tokens[2]));
           item.index = int'(number(tokens[3]));
           item.tot = int'(number(tokens[4]));
-          item.extra = tokens.size() == 6 ? int'(number(tokens[5])) : 0;
+          item.extra = tokens.size() >= 6 ? int'(number(tokens[5])) : 0;
+          item.fine = tokens.size() == 7 ? int'(number(tokens[6])) : 0;
+          if (item.fine < 0 || item.fine > 15) begin
+            fail($sformatf("%s line %0d: fine code %0d is not 0 to 15", stim_file, line_number, item.fine));
+            break;
+          end
           if (tokens[0] == "P") pixels.push_back(item);
           else strips.push_back(item);
           if ((tokens[0] == "P" && item.source >= int'(NUM_DC)) ||
@@ -565,7 +630,10 @@ module mel_tb_top
             if (open_addr == RegMaskAddr) mask_addr = data;
             if (open_addr == RegHotLimit || open_addr == RegHotInterval)
               hot_writes.push_back('{n: n, addr: open_addr, data: data});
-            if (open_addr == RegMaskData && (mask_addr & MaskAddrHot) != 0 &&
+            if (open_addr == 256) switch_cmds.push_back('{n: n, at: ts_t'(data)});
+            if (open_addr == RegMaskData && (mask_addr & MaskAddrOffset) != 0)
+              offset_writes.push_back('{n: n, mask_addr: mask_addr, write: 1'b1});
+            if (open_addr == RegMaskData && (mask_addr & MaskAddrBits) == MaskAddrHot &&
                 (mask_addr >> 8 & 'h7f) >= int'(NUM_DC_MAX) &&
                 (mask_addr >> 8 & 'h7f) < int'(NUM_DC_MAX + NUM_SG))
               hot_strip_writes.push_back(n);
@@ -587,7 +655,7 @@ module mel_tb_top
       found = 0;
       foreach (line_reads[i])
       if (line_reads[i].tick == tick && line_reads[i].addr == RegMaskData &&
-          (line_reads[i].mask_addr & MaskAddrHot) != 0)
+          (line_reads[i].mask_addr & MaskAddrBits) == MaskAddrHot)
         found = 1;
       if (!found) fail($sformatf("%s: HR record at tick %0d names no hot-bank MASK_DATA read", stim_file, tick));
     end
@@ -842,6 +910,7 @@ module mel_tb_top
     end else if (step != 1 && time_bus[TS_W-1:0] != 0) begin
       fail($sformatf("time_bus epoch toggle from %h to %h", last_time_bus, time_bus));
     end
+    if (time_bus[TS_W] != last_time_bus[TS_W]) epoch_toggled(time_bus[TS_W-1:0]);
     last_time_bus = time_bus;
   endfunction
 
@@ -861,6 +930,8 @@ module mel_tb_top
       model_started = 1;
       mel_model_reset(int'(NUM_DC), int'(NUM_SG));
       hot_segment_start();
+      toggle_cycles.delete();
+      fine_en_shown.delete();
       rx.reset();
       col_accepted = '0;
       in_event = 0;
@@ -891,6 +962,7 @@ module mel_tb_top
         if (!running) fail($sformatf("column %0d accepted a hit in reset", dc));
         mel_model_hit(k, dc, int'(col_hit[dc].addr), int'(col_hit[dc].epoch_idx),
                       int'(col_hit[dc].t), int'(col_hit[dc].tot), int'(col_hit[dc].fine));
+        pixel_accepted(dc, col_hit[dc]);
         if (running) hot_hit(dc, int'(col_hit[dc].addr), k);
       end
     end
@@ -898,6 +970,11 @@ module mel_tb_top
            hot_strip_writes[hot_strip_write_next] <= k) begin
       if (running && hot_strip_writes[hot_strip_write_next] >= seg_origin) sample_hot(-1, 0, 2);
       hot_strip_write_next++;
+    end
+    while (offset_write_next < offset_writes.size() && offset_writes[offset_write_next].n <= k) begin
+      if (running && offset_writes[offset_write_next].n >= seg_origin)
+        offset_write_seen(offset_writes[offset_write_next].mask_addr);
+      offset_write_next++;
     end
     for (int g = 0; g < NUM_SG; g++) begin
       if (strip_valid[g] && strip_ready[g]) begin
@@ -982,6 +1059,7 @@ module mel_tb_top
     entry.epoch_idx = time_bus[TS_W];
     entry.t = time_bus[TS_W-1:0];
     entry.tot = item.tot;
+    entry.fine = fine_t'(item.fine);
     insert_by_offer(strip ? int'(NUM_DC) + item.source : item.source, entry);
     hits_captured++;
   endfunction
@@ -1632,6 +1710,7 @@ module mel_tb_top
         end
       end
       WT_PIXEL, WT_STRIP: begin
+        if (word_type == WT_PIXEL) pixel_word_seen(item.word);
         event_hits++;
         cov_hit_epochs |= 1 << (word_type == WT_PIXEL ? item.word[28] : item.word[26]);
       end
@@ -1666,6 +1745,114 @@ module mel_tb_top
     cov_hot_outcomes = outcomes;
     cov_hot_access = access;
     hot_cov.sample();
+  endfunction
+
+  function automatic void sample_fine(int point, int value);
+    cov_fine_code = point == FineCode ? value : -1;
+    cov_crossed = point == FineCrossed ? value : -1;
+    cov_offset_refused = point == FineRefused ? value : -1;
+    cov_offset_bank = point == FineBank ? value : -1;
+    cov_offset_strip = point == FineStrip ? value : -1;
+    cov_both_bits = point == FineBothBits ? value : -1;
+    cov_fine_switch = point == FineSwitch ? value : -1;
+    fine_cov.sample();
+  endfunction
+
+  function automatic void pixel_accepted(int dc, col_hit_t hit);
+    int key;
+    key = dc * int'(PIXELS_PER_DC) + int'(hit.addr);
+    pixel_accepts[key].push_back('{epoch_idx: hit.epoch_idx, t: hit.t, fine: hit.fine, tot: int'(hit.tot)});
+    if (pixel_accepts[key].size() > AcceptedPerPixel) void'(pixel_accepts[key].pop_front());
+  endfunction
+
+  // A pixel word against the accepted hits of its pixel. The hit whose raw
+  // time {T, F} lies nearest to {T_c, F_c}, within the offset range, is
+  // taken as its source, and the cover notes whether the correction moved T.
+  function automatic void pixel_word_seen(word_t word);
+    pixel_word_t pixel;
+    int key;
+    int nearest;
+    logic [TS_W+FINE_W-1:0] corrected;
+    bit crossed;
+    pixel = pixel_word_t'(word);
+    sample_fine(FineCode, int'(pixel.fine));
+    key = int'(pixel.src) * int'(PIXELS_PER_DC) + int'(pixel.addr);
+    if (!pixel_accepts.exists(key)) return;
+    corrected = {pixel.t, pixel.fine};
+    nearest = MaxCorrection + 1;
+    crossed = 0;
+    foreach (pixel_accepts[key][i]) begin
+      accepted_hit_t hit;
+      int delta;
+      hit = pixel_accepts[key][i];
+      if (hit.epoch_idx != pixel.epoch_idx || hit.tot != int'(pixel.tot)) continue;
+      delta = int'($signed(corrected - {hit.t, hit.fine}));
+      if (delta < 0) delta = -delta;
+      if (delta < nearest) begin
+        nearest = delta;
+        crossed = pixel.t != hit.t;
+      end
+    end
+    if (nearest <= MaxCorrection) sample_fine(FineCrossed, int'(crossed));
+  endfunction
+
+  // An epoch toggle on time_bus. A switch decoded before it and naming its
+  // tick was taken, so every offset write to a double column between the
+  // two met the shadow lock.
+  function automatic void epoch_toggled(ts_t at);
+    longint decoded;
+    toggle_cycles.push_back(cycle);
+    decoded = -1;
+    foreach (switch_cmds[i])
+    if (switch_cmds[i].n >= seg_origin && switch_cmds[i].n < cycle && switch_cmds[i].at == at)
+      decoded = switch_cmds[i].n;
+    if (decoded < 0) return;
+    foreach (offset_writes[i])
+    if ((offset_writes[i].mask_addr & MaskAddrBits) == MaskAddrOffset &&
+        (offset_writes[i].mask_addr >> 8 & 'h7f) < int'(NUM_DC) &&
+        offset_writes[i].n >= decoded + LockLead && offset_writes[i].n < cycle)
+      sample_fine(FineRefused, 1);
+  endfunction
+
+  function automatic void offset_write_seen(int mask_addr);
+    int source;
+    source = mask_addr >> 8 & 'h7f;
+    if ((mask_addr & MaskAddrBits) == MaskAddrBits) sample_fine(FineBothBits, 1);
+    else if (source >= int'(NUM_DC_MAX) && source < int'(NUM_DC_MAX + NUM_SG)) sample_fine(FineStrip, 1);
+  endfunction
+
+  // An offset-bank read answered. Bits 6 and 5 together address no bank,
+  // and a strip group present in the build has no offsets but answers.
+  function automatic void offset_reply(line_read_t read, word_t word);
+    int source;
+    source = read.mask_addr >> 8 & 'h7f;
+    if ((read.mask_addr & MaskAddrBits) == MaskAddrBits) begin
+      if (!word[16] || word[15:0] != 0)
+        fail($sformatf("MASK_DATA read with MASK_ADDR %04h answered %h, not data 0 with the invalid flag set",
+                       read.mask_addr, word));
+      sample_fine(FineBothBits, 0);
+    end else if (source >= int'(NUM_DC_MAX) && source < int'(NUM_DC_MAX + NUM_SG)) begin
+      if (word[16] || word[15:0] != 0)
+        fail($sformatf("offset read of strip group %0d answered %h, not data 0 with the invalid flag clear",
+                       source - int'(NUM_DC_MAX), word));
+      sample_fine(FineStrip, 0);
+    end else if (source < int'(NUM_DC) && !word[16]) begin
+      sample_fine(FineBank, read.mask_addr >> 7 & 1);
+    end
+  endfunction
+
+  // The active FINE_EN read in cycle n shows the bank of cycle n + 1. Two
+  // epochs next to each other with different values give a switch that
+  // turned it on or off.
+  function automatic void fine_en_read(longint n, logic value);
+    longint epoch;
+    epoch = 0;
+    foreach (toggle_cycles[i]) if (toggle_cycles[i] <= n + 1) epoch++;
+    fine_en_shown[epoch] = int'(value);
+    if (fine_en_shown.exists(epoch - 1) && fine_en_shown[epoch-1] != int'(value))
+      sample_fine(FineSwitch, int'(value));
+    if (fine_en_shown.exists(epoch + 1) && fine_en_shown[epoch+1] != int'(value))
+      sample_fine(FineSwitch, fine_en_shown[epoch+1]);
   endfunction
 
   // Interval runs of this segment. Reset restarts with both registers at 0,
@@ -1746,7 +1933,9 @@ module mel_tb_top
                                     word[39:32], read.tick, read.addr);
       return;
     end
-    if (read.addr != RegMaskData || (read.mask_addr & MaskAddrHot) == 0) return;
+    if (read.addr == RegFineEnActive && !word[16]) fine_en_read(read.n, word[0]);
+    if (read.addr == RegMaskData && (read.mask_addr & MaskAddrOffset) != 0) offset_reply(read, word);
+    if (read.addr != RegMaskData || (read.mask_addr & MaskAddrBits) != MaskAddrHot) return;
     source = read.mask_addr >> 8 & 'h7f;
     data = int'(word[15:0]);
 
@@ -2004,7 +2193,7 @@ module mel_tb_top
             addr: PIX_ADDR_W'(entry.index),
             epoch_idx: entry.epoch_idx,
             t: entry.t,
-            fine: '0,
+            fine: entry.fine,
             tot: TOT_W'(entry.tot)
         };
       end
