@@ -111,8 +111,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``corner_full_buffer``, ``corner_loss_switch``, ``corner_strip_edge``,
   ``corner_switch_open`` and ``self_mask_switch``;
 - seeded tests ``lossfree_1``, ``lossfree_2``, ``cmderr_1``, ``cmderr_2``,
-  ``knobs_short_latency``, ``knobs_four_lanes``, ``self_validation_3`` and
-  ``slices_3``;
+  ``knobs_short_latency``, ``knobs_four_lanes``, ``self_validation_3``,
+  ``slices_3`` and ``lossfree_fine_1``;
 - scripted tests ``tmr_scrub``, ``lane_changes``, ``lane_changes_2``,
   ``cmd_errors_detail``, ``noepoch_runs``, ``runs_two_kinds``,
   ``runs_three_kinds``, ``runs_full_slices``, ``ts_reset_pending``,
@@ -257,6 +257,34 @@ only the other.
        changing latency, window, masks, ``D_fe``, mode and lane count. Any
        hit judged by the wrong epoch and any lost validation fails the test,
        and the loss is reported
+   * - ``fullload_fine``
+     - The load, seeds and limits of ``fullload_2`` (runs
+       ``fullload_fine_1`` to ``fullload_fine_8``, pooled as
+       ``fullload_fine``) with ``FINE_EN`` set, a random fine code on every
+       pixel hit and a random offset in every region of the 64 double
+       columns. Each run and the pool fail at 0.2% loss or more and at a
+       99th-percentile latency of 667 cycles or more
+   * - ``reconfig_fine``
+     - ``reconfig_1`` on the same seed with fine codes. Every region starts
+       with a random offset, each epoch draws ``FINE_EN`` at random, and one
+       to four regions get new offsets before each switch. Any hit judged
+       by the wrong epoch and any lost validation fails the test
+   * - ``triggerless_fine_256``
+     - ``triggerless_256`` with ``FINE_EN`` set, random fine codes and
+       offsets, and three switches inside the traffic that each flip
+       ``FINE_EN`` and move a few offsets. The middle one is a timestamp
+       reset. The run is compared word for word, and any run record or loss
+       word fails it, so every hit must land in one slice of its own epoch
+   * - ``lossfree_fine_1``
+     - Traffic at 4 MHz of pixel hits, 40 kHz of validations and a
+       1,024-tick window on the 8 + 2 build, with ``FINE_EN`` set and random
+       offsets in every region of its eight double columns, compared word
+       for word. After the traffic it reads one region's offset from both
+       banks, writes and reads the offset of strip group 64 and an address
+       with ``MASK_ADDR`` bits 6 and 5 both set, then turns ``FINE_EN`` off
+       and on again by two switches. An offset write right after the first
+       switch meets the lock, and the active ``FINE_EN`` and both banks of
+       that region are read in each epoch
    * - ``tmr_scrub``
      - Upsets of single configuration copies under traffic, an upset of two
        copies of one bit (which moves the vote until the register is
@@ -969,6 +997,39 @@ their sets. The checker still compares the stream and every counter with
 the model, which also discards those hits rather than expecting them, so
 they are not counted as lost.
 
+Fine codes in generated tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator gives every pixel hit a fine code from 0 to 15, drawn from a
+random stream of its own that is seeded from the test seed. Every other
+record of a generated stimulus is therefore byte for byte what it was
+before fine codes existed, and we regenerated the committed stimulus files
+with the command on their first line. With the fine field taken out, every
+committed file and the stimulus of every test in ``seeds.txt``,
+``measure.txt`` and the runner compares equal to the output of the
+generator without fine codes. A pixel record carries its fine code only
+when it is not 0, after the extra field (``P 2100 9 14 30 0 11``). These
+tests keep ``FINE_EN`` clear, so the fine code passes through and their
+expected words change only in bits 27:24 of pixel words. The loss, latency
+and reconfiguration targets are still taken from them with ``FINE_EN``
+clear.
+
+Offsets and ``FINE_EN`` draw from a second stream. With ``--offset-dcs N``
+the generator writes a random offset from -128 to +127 to every region of
+the first N double columns through ``MASK_ADDR`` bit 5, which takes six
+frames a region, about 98,000 ticks for all 64. With ``--fine-en 1`` it
+writes ``FINE_EN`` to the shadow bank, and the switch before the traffic
+makes both active. In the ``reconfig`` profile the same option makes every
+epoch draw its own ``FINE_EN``, and in the ``triggerless`` profile
+``--fine-switches N`` adds N switches inside the traffic. When an epoch has
+``FINE_EN`` set, the generator waits 8 more ticks (16 in triggerless mode)
+before it takes the old bank as released.
+
+The testbench checks two answers of the offset access by itself. A
+``MASK_DATA`` read with ``MASK_ADDR`` bits 6 and 5 both set must answer data
+0 with the invalid flag set, and an offset read of a strip group present in
+the build must answer data 0 with the invalid flag clear.
+
 Reference model readings
 ------------------------
 
@@ -1259,6 +1320,28 @@ stream and from the model's placement of the event that the checker matched.
    * - ``cg_hot.cp_access``
      - A hot-bank read with a bit set, and a hot read and a hot write
        addressed to a strip group
+   * - ``cg_fine.cp_fine_code``
+     - Pixel words with ``F_c`` 0 and 15
+   * - ``cg_fine.cp_crossed``
+     - A pixel word whose ``T_c`` differs from the raw ``T`` of its hit. The
+       testbench keeps the last four hits accepted on each pixel and pairs
+       the word with the hit of the same epoch index and ToT whose
+       ``{T, F}`` lies nearest, at most 128 sixteenths of a tick away
+   * - ``cg_fine.cp_offset_refused``
+     - An offset write to a double column decoded at least four cycles
+       after a switch command and before the epoch toggle on ``time_bus``
+       at the tick it names, so inside the lock
+   * - ``cg_fine.cp_offset_read``
+     - Offset reads of a double column from bank 0 and from bank 1,
+       answered without the invalid flag
+   * - ``cg_fine.cp_strip_group``
+     - An offset read and an offset write addressed to a strip group
+   * - ``cg_fine.cp_both_bits``
+     - A read and a write with ``MASK_ADDR`` bits 6 and 5 both set
+   * - ``cg_fine.cp_fine_en_switch``
+     - Reads of the active ``FINE_EN`` (0x28) in two neighbouring epochs
+       that differ, once turned off and once turned on. A read in cycle
+       ``n`` is placed in the epoch that ``time_bus`` shows in ``n + 1``
 
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each

@@ -25,6 +25,11 @@ REQUIRED_BINS = (
     "cg_hot.cp_set.hot_set", "cg_hot.cp_discard.hot_discard", "cg_hot.cp_old_epoch.old_epoch_discard",
     "cg_hot.cp_set_wins_clear.clear_left_hot", "cg_hot.cp_access.nonzero_read",
     "cg_hot.cp_access.strip_group_read", "cg_hot.cp_access.strip_group_write",
+    "cg_fine.cp_fine_code.zero", "cg_fine.cp_fine_code.fifteen", "cg_fine.cp_crossed.corrected_across_tick",
+    "cg_fine.cp_offset_refused.refused_while_locked", "cg_fine.cp_offset_read.bank_0",
+    "cg_fine.cp_offset_read.bank_1", "cg_fine.cp_strip_group.offset_read", "cg_fine.cp_strip_group.offset_write",
+    "cg_fine.cp_both_bits.read", "cg_fine.cp_both_bits.write", "cg_fine.cp_fine_en_switch.turned_off",
+    "cg_fine.cp_fine_en_switch.turned_on",
 )
 
 

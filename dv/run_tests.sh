@@ -26,7 +26,7 @@ SMALL_TESTS="
 corner_drop_order corner_edges corner_full_buffer corner_loss_switch corner_strip_edge
 corner_switch_open self_mask_switch
 lossfree_1 lossfree_2 cmderr_1 cmderr_2 knobs_short_latency knobs_four_lanes
-self_validation_3 slices_3
+self_validation_3 slices_3 lossfree_fine_1
 tmr_scrub lane_changes lane_changes_2 cmd_errors_detail noepoch_runs runs_two_kinds
 runs_three_kinds runs_full_slices ts_reset_pending pairs_full_queue service_defer
 service_overlap service_defer_never service_defer_zero compensation_writes cmd_slips
@@ -109,6 +109,7 @@ pool_of() {
 }
 
 pooled fullload_2 1100 34000
+pooled fullload_fine 1100 34000
 
 # generated <name> <profile> <seed> <setting lines> [generator options]
 generated() {
