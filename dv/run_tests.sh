@@ -46,6 +46,10 @@ hot_limit_edge hot_spread_boundary hot_boundary_sweep_1 hot_boundary_sweep_15 ho
 hot_restart_sweep_15 hot_interval_clamp hot_limit_zero hot_counter_select hot_strip_group_access
 hot_gap_sweep hot_gap_sweep_backlog hot_gap_sweep_backlog_2 hot_gap_sweep_stall hot_read_clear
 hot_clear_locked hot_and_mask hot_old_epoch_window hot_ts_reset hot_reset_mid_interval
+fine_offset_extremes fine_window_edges fine_margin_ends fine_dfe_zero fine_ts_reset_old_hit
+fine_locked_writes fine_bank_readback fine_strip_group_access fine_hot_and_offset_bits
+fine_switch_offsets fine_switch_enable_on fine_switch_enable_off fine_release_old_hits
+fine_triggerless_switch fine_triggerless_ts_reset fine_validated_switch fine_validated_ts_reset
 "
 
 size_of() {
@@ -283,6 +287,23 @@ scripted hot_and_mask hot_and_mask 1
 scripted hot_old_epoch_window hot_old_epoch_window 1
 scripted hot_ts_reset hot_ts_reset 1
 scripted hot_reset_mid_interval hot_reset_mid_interval 1
+scripted fine_offset_extremes fine_offset_extremes 1
+scripted fine_window_edges fine_window_edges 1
+scripted fine_margin_ends fine_margin_ends 1
+scripted fine_dfe_zero fine_dfe_zero 1
+scripted fine_ts_reset_old_hit fine_ts_reset_old_hit 1
+scripted fine_locked_writes fine_locked_writes 1
+scripted fine_bank_readback fine_bank_readback 1
+scripted fine_strip_group_access fine_strip_group_access 1
+scripted fine_hot_and_offset_bits fine_hot_and_offset_bits 1
+scripted fine_switch_offsets fine_switch_offsets 1
+scripted fine_switch_enable_on fine_switch_enable_on 1
+scripted fine_switch_enable_off fine_switch_enable_off 1
+scripted fine_release_old_hits fine_release_old_hits 1
+scripted fine_triggerless_switch fine_triggerless_switch 1
+scripted fine_triggerless_ts_reset fine_triggerless_ts_reset 1
+scripted fine_validated_switch fine_validated_switch 1
+scripted fine_validated_ts_reset fine_validated_ts_reset 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then
