@@ -969,6 +969,138 @@ their sets. The checker still compares the stream and every counter with
 the model, which also discards those hits rather than expecting them, so
 they are not counted as lost.
 
+Fine time and region offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directed fine-time tests are scripted in ``dv/tb/mel_stim_fine.py`` and
+run on the 8 + 2 coverage build. Each one writes its offsets and FINE_EN
+into the shadow bank and makes them current with a switch, so the epoch
+after reset never has fine time. Pixel records carry the fine code as their
+last field, and every hit that matters is pinned to its acceptance cycle:
+the script keeps hits of one column three cycles apart and refuses to write
+a stimulus in which a hit would be taken later than planned. The expected
+words and counters come from the model. Where a test reads a counter back,
+the table gives the value that the scenario is built for.
+
+The front-end model offers a hit two cycles after its stamp at the
+earliest, so no hit of this testbench can pass the late check with
+``D_fe`` 0. We therefore show corrected times after the acceptance tick
+with ``D_fe`` 7 and ages of 2 to 7 cycles, and use ``D_fe`` 0 only to
+show that every hit is then late whatever its offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it covers
+   * - ``fine_offset_extremes``
+     - Offsets -128, -1, 0, +1 and +127 on region 3 of five double
+       columns, and +127 and -128 on the neighbouring regions 3 and 4 of a
+       sixth (pixels 63 and 64), with fine codes 0 and 15 on two adjacent
+       stamps. One group sits in the middle of the timeline and one on
+       ticks 65,535 and 0, so the corrections borrow and carry across a
+       tick and across the wrap (for example -128 on 65,535 gives 7, and
+       +127 with F 0 on 0 gives 65,528 with F 1). Each group lies in one
+       window at L 600 and W 200
+   * - ``fine_window_edges``
+     - Both inclusive edges of one window at L 600 and W 200, with a
+       region per case on each edge. Hits on the raw edge move out by +1,
+       -16, -1 with F 15 and -128, hits one tick outside move in by -16
+       and -1 with F 15, and hits 8 ticks outside move in by +127 with F 0
+       and -128, each next to a hit one step further that stays out.
+       Offset 0 gives the raw edges. The adjacent windows before and after
+       take the hits that move out, so every hit is sent once
+   * - ``fine_margin_ends``
+     - A window at L 10, W 50 and ``D_fe`` 320 with every hit accepted
+       exactly ``D_fe`` after its stamp. The hit stamped 8 ticks after the
+       late edge with +127 and F 0 corrects onto the edge and arrives last,
+       so the slot must wait the full margin, and -128 moves hits stamped 8
+       ticks before either edge onto it. Hits accepted 1 to 8 ticks past
+       ``D_fe`` at -128 are late although their corrected age is within
+       ``D_fe``, and a hit at +127 accepted on the last legal tick is kept
+       although its corrected age is 8 ticks more
+   * - ``fine_dfe_zero``
+     - At L 0, W 30 and ``D_fe`` 7, hits at -1 and -128 with F 0 and 15
+       accepted 2 to 7 cycles after their stamp, so at -128 the corrected
+       time lies 1 to 6 ticks after the acceptance tick and inside a window
+       that ends on ``V``. Hits 8 cycles old are late, and after a switch
+       to ``D_fe`` 0 the same 27 hits are all late, so global counter 3
+       reads 30
+   * - ``fine_ts_reset_old_hit``
+     - A timestamp reset with old-epoch hits stamped on ``R - 1`` and ``R
+       - 8`` at -128, -1 and +127, so the first is sent as ``R + 7`` in the
+       old timeline and -1 with F 15 gives ``R`` with F 0. The new epoch
+       has other offsets on the same regions, and its hits on ``T`` = 0
+       and 1 correct back to 65,528 and 65,535. One VALIDATE claims both
+       epochs around the restart and the next one the 201 ticks after
+   * - ``fine_locked_writes``
+     - Offset and FINE_EN writes while the shadow is locked, before the
+       switch tick and after it, when the shadow is the bank that the old
+       epoch still uses with FINE_EN set. Old-epoch hits accepted after
+       the refused writes must keep their old correction. Each round has
+       three refusals by the lock and one write to the read-only 0x28, so
+       global counter 11 reads 4 and then 8, and both offset banks and
+       both FINE_EN addresses read back unchanged. After the release the
+       same writes are taken
+   * - ``fine_bank_readback``
+     - Offsets in six regions of four double columns, written with data in
+       bits 15:8, read back from both banks with bits 15:8 zero, before the
+       switch, between the switch tick and the release and after the
+       release copy, and once more after one region is changed. FINE_EN
+       is read at 0x20 and 0x28 with bits 15:1 zero (a write of 0xFFFE
+       stores 0), 0x21, 0x27 and 0x29 answer with the invalid flag, and a
+       write to 0x28 is refused. Hits in every written region show the
+       active bank in use
+   * - ``fine_strip_group_access``
+     - Offset writes and reads to strip groups 64 and 65, unlocked and
+       while the shadow is locked before and after the switch tick. Reads
+       answer 0 with the invalid flag clear, the configured strip masks of
+       both banks read back as written, strips on masked and unmasked
+       positions are claimed as usual, and only the six writes of each
+       locked round count as refused (global counter 11 reads 12). Double column 8 and strip group 66,
+       absent from the 8 + 2 build, answer with the invalid flag, and the
+       write to double column 8 leaves the -128 of double column 0 alone
+   * - ``fine_hot_and_offset_bits``
+     - MASK_ADDR bits 6 and 5 together, to a double column with a hot
+       pixel, a configured mask and an offset, to strip group 64 and to the
+       absent double column 8, unlocked and in the lock. Writes of 0xFFFF
+       change nothing and are never counted (global counter 11 reads 0),
+       reads answer 0 with the invalid flag set, and the hot word, both
+       mask banks and the offset read back as before, which the hits of
+       that column confirm
+   * - ``fine_switch_offsets``
+     - A switch that swaps +127 and -128 between two regions of one double
+       column and turns -1 into +1 on a third, with old-epoch and
+       new-epoch hits of those regions in the eight ticks on each side of
+       ``X`` and one VALIDATE whose windows hold them all. Each hit must be
+       corrected by its own epoch's bank
+   * - ``fine_switch_enable_on``, ``fine_switch_enable_off``
+     - A switch that turns FINE_EN on, and one that turns it off, with the
+       offsets unchanged (-128, +127 and -1). Hits of the epoch with FINE_EN
+       clear keep ``T`` and ``F``, the others are corrected. A second
+       VALIDATE has windows that end on ``X + 7``
+   * - ``fine_release_old_hits``
+     - At L 0 and W 20, old-epoch hits stamped from ``X - 8`` to ``X - 1``
+       at -128 carry ``X`` to ``X + 7``. A VALIDATE whose old window starts
+       on ``X + 7`` must still get the last of them, and one whose window
+       starts on ``X + 24`` none. A chain of eight switches without
+       VALIDATEs then reads STATUS once per switch, 1,082 to 1,093 ticks
+       after ``X``, which spans the release with and without the old
+       epoch's margin (``X + L + W + 1,064`` and 8 ticks later)
+   * - ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``
+     - Triggerless epochs with FINE_EN and SLICE_LEN 256 across a switch
+       or a timestamp reset and back to validated mode, with random traffic
+       and random fine codes on every column, offsets from the whole range
+       on every region of two columns, and pinned hits in the eight ticks
+       on each side of every boundary at -128 (old) and +127 (new). The old
+       slices run to ``X + 7`` and the new ones start at ``X - 8`` (at a
+       timestamp reset, at 65,528), and every hit must be sent exactly once
+   * - ``fine_validated_switch``, ``fine_validated_ts_reset``
+     - The same boundaries in validated mode at L 600 and W 200, with ten
+       VALIDATEs whose windows tile 2,010 ticks around the boundary in both
+       epochs, so every hit there is sent exactly once
+
 Reference model readings
 ------------------------
 
