@@ -570,8 +570,8 @@ def switch_enable(stim, first, second):
                     [(5, 6, -128), (6, 6, 127), (5, 2, -1)])
     x2 = next_epoch(stim, x1 + RELEASE_FIRST, [(FINE_EN, second)])
     boundary_hits(stim, x2, (5, 6), (2, 6))
-    validate_on(stim, x2 + 700)
     validate_on(stim, x2 + 607)
+    validate_on(stim, x2 + 700)
     check_offers(stim)
     return 3000
 
