@@ -1,16 +1,15 @@
 # Fine-time scenarios: region offsets, FINE_EN and their margins
 
-from mel_stim import (DECODE_DELAY, DFE, FRAME, GLOBAL, LATENCY, MASK_ADDR, MASK_DATA, MODE, OP_TS_RESET,
-                      SLICE_LEN, STATUS, TS_RESET_DELAY, WINDOW, opcode_frame, switch_lead,
-                      validate_on)
+from mel_stim import (DECODE_DELAY, DFE, FRAME, GLOBAL, LATENCY, MASK_ADDR, MASK_DATA, MODE,
+                      OP_TS_RESET, SLICE_LEN, STATUS, TS_RESET_DELAY, WINDOW, opcode_frame,
+                      switch_lead, validate_on)
 from mel_stim_hot_epoch import check_offers
 
 FINE_EN, ACT_FINE_EN = 0x20, 0x28
 HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 OFFSET_BANK, HOT_BANK, READBACK_BANK = 0x20, 0x40, 0x80
 MARGIN = 8
-COUNTER_LATE, COUNTER_MASKED, COUNTER_NO_EPOCH = 3, 4, 5
-COUNTER_REFUSED_SWITCH, COUNTER_REFUSED_ACCESS = 10, 11
+COUNTER_LATE, COUNTER_MASKED, COUNTER_REFUSED_ACCESS = 3, 4, 11
 COUNTER_HOT_SET, COUNTER_HOT_DISCARD = 16, 17
 
 # Release of the epoch after reset (L 4,095, W 332, no fine time) after its
@@ -95,7 +94,6 @@ def fine_hits(stim, hits, age=6):
         a = max(stamp + age, last.get(dc, -10) + 3)
         fine_hit(stim, stamp, dc, addr, fine, a)
         last[dc] = a
-    return max(last.values()) if last else 0
 
 
 # Random pixel traffic with random fine codes, clear of the pinned hits
@@ -125,14 +123,14 @@ def keep_pinned_clear(stim, margin=60):
 
 # Shadow fields and offsets, then a switch `lead` ticks after the command
 # reaches the unit. Returns X on the tick count.
-def next_epoch(stim, tick, fields=(), offsets=(), lead=100, base=0):
+def next_epoch(stim, tick, fields=(), offsets=(), lead=100):
     tick = stim.writes(tick, list(fields))
     tick = write_offsets(stim, tick, offsets)
-    return switch_lead(stim, tick, lead, base)
+    return switch_lead(stim, tick, lead)
 
 
-# VALIDATEs whose windows of width `window` tile the ticks from `first` on,
-# so every hit of those ticks lies in exactly one window
+# VALIDATEs from `first_v` on whose windows of W = `window` follow each
+# other without a gap, so every hit of those ticks lies in exactly one window
 def tile_validates(stim, first_v, count, window):
     for index in range(count):
         validate_on(stim, first_v + index * (window + 1))
