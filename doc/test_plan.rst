@@ -912,63 +912,6 @@ to 15 bits over every SYNC and IDLE mix. The walk is a model of those rules,
 not of the RTL. The decoder itself meets slips in ``cmd_slips`` and
 ``cmd_slips_2``.
 
-Hot pixels at full load
-~~~~~~~~~~~~~~~~~~~~~~~
-
-``fullload_hot`` checks the rate rule under the stated load, where it
-matters in the beam hall. The generator adds four pixels in four different
-double columns to the ``fullload`` traffic, each hit at 500 kHz with its own
-random draws, so the rest of the traffic keeps its draws and every other
-profile gives the same stimulus as before. The front-end dead time brings
-each injected pixel to about 473 kHz. An ordinary pixel sees 20 MHz over
-16,384 pixels, 1.2 kHz.
-
-With ``HOT_INTERVAL`` at 6 the interval is 65,536 cycles, and a pixel turns
-hot at its 16th counted hit in one interval (``HOT_LIMIT`` 15), which is
-81 kHz. The margins come from the Poisson tail of the counts:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Case
-     - Mean count
-     - Probability
-   * - An ordinary pixel passes the limit in one interval
-     - 0.24
-     - 4.5e-24 per pixel and interval, 5.1e-19 over the 16,380 ordinary
-       pixels and the 7 intervals of the run
-   * - An injected pixel stays at or below the limit in its first interval
-     - 92.6
-     - 1.7e-23 per pixel, 6.9e-23 for the four
-
-The mean count of an injected pixel is taken over the part of the first
-interval before its hot-bank read (65,214 cycles), and the dead time makes
-its counts more regular than Poisson, so the second figure is an upper
-bound. In the stimulus of seed 41 the four pixels pass the limit between
-9,580 and 12,916 cycles after the restart, and no ordinary pixel has more
-than five hits in one interval.
-
-The test does not take the model's word for the hot pixels. The stimulus
-names the pixels it drives hot (``HOT`` records) and the reply that it
-expects for each hot-bank read (``HR`` records). It reads the hot bank of
-each injected pixel's word so that the last read reaches the configuration
-unit three cycles before the end of the first interval. Once the traffic
-is over it reads every hot-bank word of the 64 double columns, which takes
-65,536 cycles, and expects the four bits and nothing else. The testbench
-matches every register-read reply to its read on the line and fails when a
-hot-bank reply differs from its ``HR`` record or when a record gets no
-reply. It also follows the rate rule for the injected pixels from the hits
-accepted at the ports and from the ``HOT_LIMIT`` and ``HOT_INTERVAL`` writes
-it decodes on the line. The hit that passes the limit must lie in the
-first interval, and so must the last cycle covered by the first read that
-shows the pixel hot, every read of the pixel's word must agree with the
-cycle of that hit, global counter 16 must report exactly four pixels, and
-global counter 17 must equal the hits of the four pixels accepted after
-their sets. The checker still compares the stream and every counter with
-the model, which also discards those hits rather than expecting them, so
-they are not counted as lost.
-
 Fine time and region offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1100,6 +1043,63 @@ show that every hit is then late whatever its offset.
      - The same boundaries in validated mode at L 600 and W 200, with ten
        VALIDATEs whose windows tile 2,010 ticks around the boundary in both
        epochs, so every hit there is sent exactly once
+
+Hot pixels at full load
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fullload_hot`` checks the rate rule under the stated load, where it
+matters in the beam hall. The generator adds four pixels in four different
+double columns to the ``fullload`` traffic, each hit at 500 kHz with its own
+random draws, so the rest of the traffic keeps its draws and every other
+profile gives the same stimulus as before. The front-end dead time brings
+each injected pixel to about 473 kHz. An ordinary pixel sees 20 MHz over
+16,384 pixels, 1.2 kHz.
+
+With ``HOT_INTERVAL`` at 6 the interval is 65,536 cycles, and a pixel turns
+hot at its 16th counted hit in one interval (``HOT_LIMIT`` 15), which is
+81 kHz. The margins come from the Poisson tail of the counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - Mean count
+     - Probability
+   * - An ordinary pixel passes the limit in one interval
+     - 0.24
+     - 4.5e-24 per pixel and interval, 5.1e-19 over the 16,380 ordinary
+       pixels and the 7 intervals of the run
+   * - An injected pixel stays at or below the limit in its first interval
+     - 92.6
+     - 1.7e-23 per pixel, 6.9e-23 for the four
+
+The mean count of an injected pixel is taken over the part of the first
+interval before its hot-bank read (65,214 cycles), and the dead time makes
+its counts more regular than Poisson, so the second figure is an upper
+bound. In the stimulus of seed 41 the four pixels pass the limit between
+9,580 and 12,916 cycles after the restart, and no ordinary pixel has more
+than five hits in one interval.
+
+The test does not take the model's word for the hot pixels. The stimulus
+names the pixels it drives hot (``HOT`` records) and the reply that it
+expects for each hot-bank read (``HR`` records). It reads the hot bank of
+each injected pixel's word so that the last read reaches the configuration
+unit three cycles before the end of the first interval. Once the traffic
+is over it reads every hot-bank word of the 64 double columns, which takes
+65,536 cycles, and expects the four bits and nothing else. The testbench
+matches every register-read reply to its read on the line and fails when a
+hot-bank reply differs from its ``HR`` record or when a record gets no
+reply. It also follows the rate rule for the injected pixels from the hits
+accepted at the ports and from the ``HOT_LIMIT`` and ``HOT_INTERVAL`` writes
+it decodes on the line. The hit that passes the limit must lie in the
+first interval, and so must the last cycle covered by the first read that
+shows the pixel hot, every read of the pixel's word must agree with the
+cycle of that hit, global counter 16 must report exactly four pixels, and
+global counter 17 must equal the hits of the four pixels accepted after
+their sets. The checker still compares the stream and every counter with
+the model, which also discards those hits rather than expecting them, so
+they are not counted as lost.
 
 Reference model readings
 ------------------------
