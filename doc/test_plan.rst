@@ -1044,6 +1044,74 @@ show that every hit is then late whatever its offset.
        VALIDATEs whose windows tile 2,010 ticks around the boundary in both
        epochs, so every hit there is sent exactly once
 
+Each test was also run against reference models with one fine-time rule
+planted wrong, in a scratch copy of the tree with its own testbench build.
+The table lists the tests that failed against each of them. The runs used
+the RTL of the double-column buffer, the configuration and the
+reconfiguration unit with fine time, and the validation table without the
+slice tiling of the margins. Both triggerless tests fail against that RTL
+with the real model too, so they are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rule planted wrong in the model
+     - Tests that fail
+   * - The offset added instead of subtracted
+     - every test above except the two triggerless ones
+   * - No carry or borrow from the fine code into the tick
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_switch_offsets``, ``fine_switch_enable_on``,
+       ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_validated_switch``, ``fine_validated_ts_reset``
+   * - Margin 0 with FINE_EN set
+     - ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
+       ``fine_switch_offsets``, ``fine_switch_enable_on``,
+       ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_validated_switch``, ``fine_validated_ts_reset``
+   * - A new epoch takes the offsets of the other bank
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_strip_group_access``, ``fine_hot_and_offset_bits``,
+       ``fine_switch_offsets``, ``fine_switch_enable_off``,
+       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_validated_ts_reset``
+   * - Late check on the corrected time
+     - ``fine_margin_ends``, ``fine_dfe_zero``
+   * - Offsets applied with FINE_EN clear
+     - ``fine_switch_enable_on``, ``fine_switch_enable_off``
+   * - Offset writes not refused under the lock
+     - ``fine_locked_writes``, ``fine_strip_group_access``
+   * - Release copies no offsets into the shadow bank
+     - ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_strip_group_access``, ``fine_switch_enable_on``,
+       ``fine_release_old_hits``
+   * - Region taken from pixel address bits 6:3
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_hot_and_offset_bits``, ``fine_switch_offsets``,
+       ``fine_switch_enable_on``, ``fine_switch_enable_off``,
+       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_validated_ts_reset``
+   * - Corrected time extended to the timeline as a 16-bit time
+     - ``fine_offset_extremes``, ``fine_window_edges``, ``fine_dfe_zero``,
+       ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
+       ``fine_bank_readback``, ``fine_strip_group_access``
+   * - Offset writes to a strip group land in its configured mask
+     - ``fine_strip_group_access``
+   * - MASK_ADDR bits 6 and 5 together taken as a hot clear
+     - ``fine_hot_and_offset_bits``
+
+Note that ``fine_margin_ends`` does not fail against the model with margin
+0. The model stores a hit at its acceptance tick, so the late hit is in its
+event whenever the slot is broadcast, and only the event's timing changes.
+The test is aimed at a block that broadcasts before that hit is stored.
+
 Hot pixels at full load
 ~~~~~~~~~~~~~~~~~~~~~~~
 
