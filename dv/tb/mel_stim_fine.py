@@ -207,13 +207,13 @@ def scenario_fine_window_edges(stim):
 
 
 # Both ends of the margin at short latency (L 10, W 50, D_fe 320), for the
-# window [4,940, 4,990] of V = 5,000. Every hit is accepted exactly D_fe
-# after its stamp, the last legal tick. With offset +127 and F 0 the hit
+# window [4,940, 4,990] of V = 5,000. The hits that count are accepted
+# exactly D_fe after their stamp, the last legal tick. With +127 and F 0 the hit
 # stamped 8 ticks after the late edge corrects onto it and is the last hit
 # of the window to arrive, so the slot must wait the full margin for it.
 # With -128 the hit stamped 8 ticks before an edge corrects onto it. A
 # tick further out each hit lands in the window of V - 51 or V + 51. Hits
-# accepted one tick past D_fe are late with either offset, because the
+# accepted 1 to 8 ticks past D_fe are late with either offset, because the
 # late check keeps the raw stamp.
 def scenario_fine_margin_ends(stim):
     v, latency, window, dfe = 5000, 10, 50, 320
@@ -240,7 +240,7 @@ def scenario_fine_margin_ends(stim):
 # hit two cycles after its stamp at the earliest, so the epoch takes D_fe 7
 # and hits are accepted 2 to 7 cycles after their stamp, at offsets -1 (region
 # 0) and -128 (region 1) with F 0 and 15, at L 0 and W 30, where the window
-# ends on V itself. With -128 every such hit corrects to up to 6 ticks after
+# ends on V itself. With -128 every such hit corrects to 1 to 6 ticks after
 # its acceptance. Hits 8 cycles old are late. A second epoch with D_fe 0
 # then takes the same hits, which are all late.
 def dfe_round(stim, v):
