@@ -417,7 +417,7 @@ static void put_reject(const knobs_t *k, int index, double error_rate) {
 }
 
 static void commands(const knobs_t *k, long start, long end) {
-  static const int read_addrs[] = {0x00, 0x01, 0x02, 0x10, 0x11, 0x14, 0x18, 0x19, 0x1A, 0x07, 0x20};
+  static const int read_addrs[] = {0x00, 0x01, 0x02, 0x10, 0x11, 0x14, 0x18, 0x19, 0x1A, 0x07, 0x21};
   double rate = k->validate_khz * 3e-6;
   double next = start + exponential(1.0 / rate);
   long span = end - start;
