@@ -417,6 +417,32 @@ Future validations are covered with these bounds, in ticks before ``now``:
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
 
+**Newly live epoch.** With ``FINE_EN`` set, a hit of the epoch that becomes
+current at ``X`` can carry a corrected time down to ``X - m``, so the horizon
+of its index ``e`` must not pass ``X - m`` before the validations that can
+claim such hits are done with. Counted in the table's own ticks, where ``X``
+is the internal tick at which the switch or timestamp reset makes ``e``
+current, the horizon of ``e`` is invalid from ``X`` to ``X + 7`` and valid
+from ``X + 8``, and the sources apply it one tick later. An invalid horizon
+expires nothing. Two things are dropped to get there. Whatever the index's
+previous epoch left in the horizon pipeline is cleared at ``X - 1``, which
+matters when a timestamp reset taken in the release cycle brings the index
+back within a few ticks. The switch tick itself is left out too, because the
+slicer of ``e`` still holds its previous epoch's state in that tick. The
+first valid value is therefore computed at ``X + 1``, and it depends on the
+mode. A triggerless epoch shows exactly ``X - m``, the start of its first
+slice, from ``X + 8`` until that slice has its nonempty bits back from every
+source. A validated epoch shows at most ``X - 1,054 - L - W`` and a
+self-validation epoch at most ``X - 7 - L - W``, since the bounds of future
+validations above already lie before every window that a validation placed
+from ``X`` on can claim. For example, with ``m`` = 8 and a triggerless epoch
+with ``SLICE_LEN`` = 512 and ``D_fe`` = 320 current from ``X`` = 11,300, the
+first slice covers 11,292 to 11,803 and is complete at 12,147, and the
+horizon of ``e`` reads 11,292 from 11,308 until that slice's nonempty bits
+are back. With ``FINE_EN`` clear none of this shows at the ports, because no
+hit of the new epoch lies before ``X`` and every dropped value lies at or
+before ``X``.
+
 Second-level reject
 ~~~~~~~~~~~~~~~~~~~
 

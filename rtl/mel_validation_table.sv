@@ -126,8 +126,9 @@ module mel_validation_table
         // Oldest possible age until the bank constants have settled
         fixed_age_q[e] <= {1'b0, {(TSX_W - 1) {1'b1}}};
       end else begin
-        lw_q[e]    <= tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
-        dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN);
+        lw_q[e] <= tsx_t'(cfg_i.bank[e].latency) + tsx_t'(cfg_i.bank[e].window);
+        dfe_m_q[e] <= tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN) +
+                      (cfg_i.bank[e].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0));
         // A compensation write applies from the next VALIDATE frame on, and
         // a hit that the old value let expire cannot come back. The bound of
         // a future VALIDATE therefore takes the largest compensation rather
@@ -145,6 +146,8 @@ module mel_validation_table
   // after reset, since an invalid horizon only delays expiry
   logic [2:0] settle_q;
   logic [1:0] horizon_live;
+  logic [1:0] newly_live;
+  logic [1:0] coming_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +157,18 @@ module mel_validation_table
     end
   end
 
-  assign horizon_live = settle_q[2] ? live_now : 2'b00;
+  // A newly live index joins the horizon one cycle late. In its switch cycle
+  // the slicer still shows the index's previous life, which could put the
+  // horizon after X - m and expire new-epoch hits corrected below X. For the
+  // same reason the horizon pipeline drops the index one cycle before X,
+  // since a timestamp reset in the release cycle brings an index back while
+  // its old epoch's horizon is still in the tree.
+  for (genvar e = 0; e < 2; e++) begin : g_newly_live
+    assign newly_live[e]  = epoch_switch && (tinfo_q.cur_idx == 1'(e));
+    assign coming_live[e] = time_info_i.live[e] && !tinfo_q.live[e];
+  end
+
+  assign horizon_live = settle_q[2] ? (live_now & ~newly_live) : 2'b00;
 
   // ---------------------------------------------------------------------
   // Request sources
@@ -255,6 +269,7 @@ module mel_validation_table
         .mode_i      (cfg_i.bank[e].mode),
         .slice_len_i (cfg_i.bank[e].slice_len),
         .dfe_i       (cfg_i.bank[e].dfe),
+        .fine_en_i   (cfg_i.bank[e].fine_en),
         .base_i      (tinfo_q.base[e]),
         .req_valid_o (slice_valid[e]),
         .req_take_i  (slice_take[e]),
@@ -626,6 +641,7 @@ module mel_validation_table
       .rst_n       (rst_n),
       .now_i       (tinfo_q.now),
       .live_i      (horizon_live),
+      .restart_i   (coming_live),
       .cand_valid_i(hz_valid),
       .cand_start_i(hz_start),
       .next_valid_i(slice_next_valid),
@@ -768,6 +784,108 @@ module mel_validation_table
       !tsx_before(
         val_start, horizon_now
     ));
+  end
+
+  // Completeness with the margin
+  // A broadcast window of a live index is complete by that index's own bank.
+  // The bank must have held for the length of the completeness pipeline,
+  // which leaves out the few cycles around a release copy.
+  localparam int unsigned BANK_STEADY = 8;
+
+  logic [1:0][3:0] bank_steady_q;
+  epoch_cfg_t [1:0] bank_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_steady_q <= '0;
+      bank_prev_q   <= '0;
+    end else begin
+      bank_prev_q <= cfg_i.bank;
+      for (int e = 0; e < 2; e++) begin
+        if (cfg_i.bank[e] != bank_prev_q[e]) begin
+          bank_steady_q[e] <= '0;
+        end else if (bank_steady_q[e] != 4'(BANK_STEADY)) begin
+          bank_steady_q[e] <= bank_steady_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_complete
+    tsx_t due;
+
+    assign due = bcast_o.win[e].start + tsx_t'(bcast_o.win[e].width) +
+                 tsx_t'(cfg_i.bank[e].dfe) + tsx_t'(M_IN) +
+                 (cfg_i.bank[e].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0));
+
+    a_complete_with_margin :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bcast_o.valid && bcast_o.win[e].claim && live_now[e] &&
+       (bank_steady_q[e] == 4'(BANK_STEADY))) |->
+      !tsx_before(
+        tinfo_q.now - tsx_t'(1), due
+    ));
+  end
+
+  // Horizon of a newly live index
+  // From the switch to the tick X of index e, no hit of e before X - m can be
+  // claimed, so the horizon of e must stay at or before X - m while anything
+  // may still claim X - m. In triggerless mode that lasts until the first
+  // slice has its nonempty bits back. Otherwise it lasts while a future
+  // validation may still reach X - m by the fixed bound of the mode.
+  logic [1:0]             fresh_q;
+  tsx_t [1:0]             fresh_floor_q;
+  logic [1:0]             fresh_placed_q;
+  logic [1:0][SLOT_W-1:0] fresh_slot_q;
+  logic [1:0]             fresh_reach;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q        <= '0;
+      fresh_floor_q  <= '0;
+      fresh_placed_q <= '0;
+      fresh_slot_q   <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (newly_live[e]) begin
+          fresh_q[e] <= 1'b1;
+          fresh_placed_q[e] <= 1'b0;
+          fresh_floor_q[e]  <= tinfo_q.now -
+                               (cfg_i.bank[e].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0));
+        end else if (!live_now[e]) begin
+          fresh_q[e] <= 1'b0;
+        end else if (cfg_i.bank[e].mode == MODE_TRIGGERLESS) begin
+          // A refused first slice loses its hits as busy, which ends the check
+          if (slice_take[e] && !fresh_placed_q[e]) begin
+            fresh_placed_q[e] <= 1'b1;
+            fresh_slot_q[e]   <= tail_idx;
+            fresh_q[e]        <= do_alloc;
+          end
+          if (fresh_placed_q[e] && slot_ne_back[fresh_slot_q[e]]) begin
+            fresh_q[e] <= 1'b0;
+          end
+        end else if (!fresh_reach[e]) begin
+          fresh_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_fresh
+    assign fresh_reach[e] = (cfg_i.bank[e].mode != MODE_OFF) && tsx_before(
+        tinfo_q.now, fresh_floor_q[e] + fixed_age_q[e]
+    );
+
+    a_fresh_horizon_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fresh_q[e] && horizon_o.valid[e]) |-> !tsx_before(
+        fresh_floor_q[e], horizon_o.time_x[e]
+    ));
+
+    a_first_slice_at_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fresh_q[e] && do_alloc && slice_take[e] && !fresh_placed_q[e]) |->
+      (slice_start[e] == fresh_floor_q[e]));
   end
 `endif
 

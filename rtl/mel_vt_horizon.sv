@@ -3,7 +3,8 @@
 // Every candidate becomes an age (ticks before now, zero for a start in the
 // future), and a registered tree keeps the largest age. Each level holds one
 // compare, and the result is subtracted from the now of the first stage, so
-// the horizon only lags and never runs ahead of a candidate.
+// the horizon only lags and never runs ahead of a candidate. An index that
+// comes live again drops whatever its previous epoch left in the pipeline.
 module mel_vt_horizon
   import mel_pkg::*;
 #(
@@ -13,6 +14,7 @@ module mel_vt_horizon
     input  logic                         rst_n,
     input  tsx_t                         now_i,
     input  logic     [         1:0]      live_i,
+    input  logic     [         1:0]      restart_i,
     input  logic     [NUM_CAND-1:0][1:0] cand_valid_i,
     input  tsx_t     [NUM_CAND-1:0][1:0] cand_start_i,
     input  logic     [         1:0]      next_valid_i,
@@ -53,15 +55,18 @@ module mel_vt_horizon
       .stage_o(now_stage)
   );
 
-  mel_delay_line #(
-      .T    (logic [1:0]),
-      .DEPTH(DEPTH)
-  ) u_live (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .in_i   (live_i),
-      .stage_o(live_stage)
-  );
+  // A restarted index could otherwise show its previous epoch's horizon for
+  // DEPTH cycles, which may lie after the first corrected hits of the new one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_stage <= '0;
+    end else begin
+      live_stage[0] <= live_i & ~restart_i;
+      for (int d = 1; d < DEPTH; d++) begin
+        live_stage[d] <= live_stage[d-1] & ~restart_i;
+      end
+    end
+  end
 
   // Leaves and tree
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,7 +100,7 @@ module mel_vt_horizon
       horizon_o <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        horizon_o.valid[e]  <= live_stage[DEPTH-1][e];
+        horizon_o.valid[e]  <= live_stage[DEPTH-1][e] && !restart_i[e];
         horizon_o.time_x[e] <= now_stage[DEPTH-1] - tsx_t'(tree_q[e][LEVELS][0]);
       end
     end

@@ -3,7 +3,9 @@
 // We keep the next slice of the epoch and offer it once its window is
 // complete. After every change of the slice we walk a short settle sequence
 // (end, clamp to the epoch's last tick, due time) before offering it again,
-// which is cheap because slices are at least 256 ticks apart.
+// which is cheap because slices are at least 256 ticks apart. With FINE_EN
+// set, corrected times reach OFF_MARGIN ticks across the epoch boundary, so
+// the tiling starts that much before the switch and ends that much after.
 module mel_vt_slicer
   import mel_pkg::*;
 #(
@@ -18,6 +20,7 @@ module mel_vt_slicer
     input  mode_e               mode_i,
     input  logic  [SLICE_W-1:0] slice_len_i,
     input  logic  [  DFE_W-1:0] dfe_i,
+    input  logic                fine_en_i,
     input  ts_t                 base_i,
     output logic                req_valid_o,
     input  logic                req_take_i,
@@ -49,6 +52,7 @@ module mel_vt_slicer
   ts_t               v_ts_q;
   tsx_t              len_m1_q;
   tsx_t              dfe_m_q;
+  tsx_t              margin_q;
   logic              enable;
 
   assign enable = live_i && (mode_i == MODE_TRIGGERLESS) && !done_q;
@@ -58,9 +62,11 @@ module mel_vt_slicer
     if (!rst_n) begin
       len_m1_q <= '0;
       dfe_m_q  <= '0;
+      margin_q <= '0;
     end else begin
       len_m1_q <= tsx_t'(slice_len_i) - tsx_t'(1);
-      dfe_m_q  <= tsx_t'(dfe_i) + tsx_t'(M_IN);
+      dfe_m_q  <= tsx_t'(dfe_i) + tsx_t'(M_IN) + (fine_en_i ? tsx_t'(OFF_MARGIN) : tsx_t'(0));
+      margin_q <= fine_en_i ? tsx_t'(OFF_MARGIN) : tsx_t'(0);
     end
   end
 
@@ -120,15 +126,17 @@ module mel_vt_slicer
       end
 
       // Epoch switch
+      // The bank of a live index is locked, so the margin read here holds
+      // for the whole life of the epoch.
       if (switch_i && (cur_idx_i == IDX)) begin
-        start_q       <= now_i;
+        start_q       <= now_i - margin_q;
         limit_valid_q <= 1'b0;
         final_q       <= 1'b0;
         done_q        <= 1'b0;
         ready_q       <= 1'b0;
         step_q        <= STEP_END;
       end else if (switch_i) begin
-        limit_q       <= now_i - tsx_t'(1);
+        limit_q       <= now_i - tsx_t'(1) + margin_q;
         limit_valid_q <= 1'b1;
         ready_q       <= 1'b0;
         step_q        <= STEP_END;
@@ -170,6 +178,58 @@ module mel_vt_slicer
   a_final_on_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ready_q && final_q) |-> (limit_valid_q && (end_q == limit_q)));
+
+  // Tiling of the corrected range
+  // We note where the epoch's range starts and ends from the switch ticks and
+  // the bank, and the end of the last slice taken, and check every slice
+  // against them.
+  logic tile_next_valid_q;
+  tsx_t tile_next_q;
+  logic tile_last_valid_q;
+  tsx_t tile_last_q;
+  tsx_t bank_margin;
+
+  assign bank_margin = fine_en_i ? tsx_t'(OFF_MARGIN) : tsx_t'(0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_next_valid_q <= 1'b1;
+      tile_next_q       <= '0;
+      tile_last_valid_q <= 1'b0;
+      tile_last_q       <= '0;
+    end else begin
+      if (req_take_i) begin
+        tile_next_q       <= end_q + tsx_t'(1);
+        tile_next_valid_q <= !final_q;
+      end
+      if (switch_i && (cur_idx_i == IDX)) begin
+        tile_next_q       <= now_i - bank_margin;
+        tile_next_valid_q <= 1'b1;
+        tile_last_valid_q <= 1'b0;
+      end else if (switch_i) begin
+        tile_last_q       <= now_i - tsx_t'(1) + bank_margin;
+        tile_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  a_slice_no_gap_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_take_i |-> (tile_next_valid_q && (start_q == tile_next_q)));
+
+  a_slice_within_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_take_i && tile_last_valid_q) |-> !tsx_before(
+      tile_last_q, end_q
+  ));
+
+  a_last_slice_at_range_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_take_i && final_q) |-> (tile_last_valid_q && (end_q == tile_last_q)));
+
+  a_margin_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (live_i && !switch_i) |-> (margin_q == bank_margin));
 `endif
 
 endmodule

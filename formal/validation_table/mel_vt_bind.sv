@@ -10,6 +10,7 @@ bind mel_validation_table mel_vt_props #(
     .credit_i          (credit_i),
     .ne_i              (ne_i),
     .horizon_i         (horizon_o),
+    .fine_en_i         ({cfg_i.bank[1].fine_en, cfg_i.bank[0].fine_en}),
     .time_info_i       (time_info_i),
     .slot_i            (slot_o),
     .slot_start_i      (slot_start_i),

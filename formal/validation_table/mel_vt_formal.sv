@@ -45,7 +45,8 @@ module mel_vt_formal
       dfe: DFE_W'(3),
       slice_len: SLICE_W'(256),
       self_delay: SELF_DELAY_W'(0),
-      self_holdoff: HOLDOFF_W'(0)
+      self_holdoff: HOLDOFF_W'(0),
+      fine_en: 1'b0
   };
   localparam epoch_cfg_t BANK_SHORT = '{
       latency: LAT_W'(0),
@@ -55,7 +56,8 @@ module mel_vt_formal
       dfe: DFE_W'(6),
       slice_len: SLICE_W'(256),
       self_delay: SELF_DELAY_W'(0),
-      self_holdoff: HOLDOFF_W'(0)
+      self_holdoff: HOLDOFF_W'(0),
+      fine_en: 1'b0
   };
   localparam epoch_cfg_t BANK_SELF = '{
       latency: LAT_W'(10),
@@ -65,7 +67,8 @@ module mel_vt_formal
       dfe: DFE_W'(2),
       slice_len: SLICE_W'(256),
       self_delay: SELF_DELAY_W'(0),
-      self_holdoff: HOLDOFF_W'(0)
+      self_holdoff: HOLDOFF_W'(0),
+      fine_en: 1'b0
   };
   localparam epoch_cfg_t BANK_SELF_LATE = '{
       latency: LAT_W'(2),
@@ -75,7 +78,8 @@ module mel_vt_formal
       dfe: DFE_W'(1),
       slice_len: SLICE_W'(256),
       self_delay: SELF_DELAY_W'(9),
-      self_holdoff: HOLDOFF_W'(1)
+      self_holdoff: HOLDOFF_W'(1),
+      fine_en: 1'b0
   };
   localparam epoch_cfg_t BANK_SLICE = '{
       latency: LAT_W'(0),
@@ -85,7 +89,8 @@ module mel_vt_formal
       dfe: DFE_W'(0),
       slice_len: SLICE_W'(SLICE_MIN),
       self_delay: SELF_DELAY_W'(0),
-      self_holdoff: HOLDOFF_W'(0)
+      self_holdoff: HOLDOFF_W'(0),
+      fine_en: 1'b0
   };
 
   localparam int unsigned COMP_GAMMA_SET = 0;
@@ -98,6 +103,18 @@ module mel_vt_formal
 
   function automatic int unsigned max_of(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Every bank of the set runs with FINE_EN set or clear
+  function automatic epoch_cfg_t without_fine(epoch_cfg_t bank);
+    epoch_cfg_t coarse;
+    coarse = bank;
+    coarse.fine_en = 1'b0;
+    return coarse;
+  endfunction
+
+  function automatic tsx_t margin_of(epoch_cfg_t bank);
+    return bank.fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0);
   endfunction
 
 `ifdef MEL_VT_BANK_SET
@@ -262,7 +279,8 @@ module mel_vt_formal
     assume (cfg_i.glb.comp_gamma == COMP_W'(COMP_GAMMA_SET) &&
             cfg_i.glb.comp_focal == COMP_W'(COMP_FOCAL_SET));
     for (int e = 0; e < 2; e++) begin
-      assume (cfg_i.bank[e] inside {BANK_LONG, BANK_SHORT, BANK_SELF, BANK_SELF_LATE, BANK_SLICE});
+      assume (without_fine(cfg_i.bank[e]) inside
+              {BANK_LONG, BANK_SHORT, BANK_SELF, BANK_SELF_LATE, BANK_SLICE});
     end
 `endif
     for (int e = 0; e < 2; e++) begin
@@ -517,9 +535,12 @@ module mel_vt_formal
     assert property (@(posedge clk) disable iff (!rst_n)
       (((dut.u_vt_props.since_reset_q == '0) ||
         ((dut.lw_q[e] == tsx_t'(cfg_prev_q.bank[e].latency) + tsx_t'(cfg_prev_q.bank[e].window)) &&
-         (dut.dfe_m_q[e] == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN)) &&
+         (dut.dfe_m_q[e] == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN) +
+                            margin_of(cfg_prev_q.bank[e])) &&
          (dut.u_self.delay_adj_q[e] == tsx_t'(cfg_prev_q.bank[e].self_delay) - tsx_t'(3)) &&
-         (dut.g_slicer[e].u_slicer.dfe_m_q == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN)) &&
+         (dut.g_slicer[e].u_slicer.dfe_m_q == tsx_t'(cfg_prev_q.bank[e].dfe) + tsx_t'(M_IN) +
+                                              margin_of(cfg_prev_q.bank[e])) &&
+         (dut.g_slicer[e].u_slicer.margin_q == margin_of(cfg_prev_q.bank[e])) &&
          (dut.g_slicer[e].u_slicer.len_m1_q == tsx_t'(cfg_prev_q.bank[e].slice_len) - tsx_t'(1)))) &&
        ((dut.u_vt_props.since_reset_q < 5'd2) || (bank_age_q[e] == '0) ||
         (dut.fixed_age_q[e] == fixed_age_of(cfg_prev_q.bank[e])))));
@@ -605,23 +626,89 @@ module mel_vt_formal
     end
   end
 
-  // The first tree stage holds the table's live bits of the previous cycle
+  // The first tree stage holds the table's live bits of the previous cycle,
+  // less an index that came live in that cycle
   logic [1:0] tinfo_live_prev_q;
+  logic [1:0] tinfo_live_prev2_q;
 
   always_ff @(posedge clk) begin
-    tinfo_live_prev_q <= dut.tinfo_q.live;
+    tinfo_live_prev_q  <= dut.tinfo_q.live;
+    tinfo_live_prev2_q <= tinfo_live_prev_q;
   end
 
   a_hz_inv_live_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((since_reset < 5'd4) ||
-     (dut.u_horizon.live_stage[0] == (dut.tinfo_q.live & tinfo_live_prev_q))));
+     (dut.u_horizon.live_stage[0] ==
+      (dut.tinfo_q.live & tinfo_live_prev_q & tinfo_live_prev2_q))));
+
+  // An index that comes live again starts its horizon pipeline empty. Stage
+  // d first holds a live sample d + 3 cycles after time_info shows the index
+  // live, and the output one cycle after the last stage.
+  localparam int unsigned RESTART_SAT = 15;
+
+  logic [1:0][3:0] since_restart_q;
+  logic [1:0][3:0] since_restart;
+  tsx_t [1:0]      rise_margin_q;
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_restart_count
+    assign since_restart[e] = dut.coming_live[e] ? 4'd0 : since_restart_q[e];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_restart_q <= {2{4'(RESTART_SAT)}};
+      rise_margin_q   <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (dut.coming_live[e]) begin
+          rise_margin_q[e] <= margin_of(cfg_i.bank[e]);
+        end
+        since_restart_q[e] <= (since_restart[e] == 4'(RESTART_SAT)) ? 4'(RESTART_SAT) :
+                                                                        since_restart[e] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hz_restart
+    logic [TREE_DEPTH:0] stage_empty;
+
+    always_comb begin
+      for (int d = 0; d < TREE_DEPTH; d++) begin
+        stage_empty[d] = (since_restart[e] == '0) || (since_restart[e] > 4'(d + 2)) ||
+            !dut.u_horizon.live_stage[d][e];
+      end
+      stage_empty[TREE_DEPTH] = (since_restart[e] == '0) ||
+          (since_restart[e] > 4'(TREE_DEPTH + 2)) || !horizon.valid[e];
+    end
+
+    a_hz_inv_restart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((since_restart_q[e] != '0) && (&stage_empty) &&
+       ((rise_margin_q[e] == '0) || (rise_margin_q[e] == tsx_t'(OFF_MARGIN))) &&
+       (!(dut.u_vt_props.since_reset_q >= 5'd2) ||
+        (dut.newly_live[e] == (since_restart_q[e] == 4'd1)))));
+
+    // The props take the first tick, m before X, when time_info shows the
+    // index live, which is one cycle before the table's switch
+    a_hz_inv_restart_tick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!((since_restart[e] != '0) && (since_restart[e] <= 4'd8) &&
+         (dut.u_vt_props.since_reset_q >= 5'(since_restart[e]) + 5'd4)) ||
+       (dut.u_vt_props.young_q[e] &&
+        (dut.u_vt_props.first_tick_q[e] ==
+         time_info.now - tsx_t'(since_restart[e]) - rise_margin_q[e]) &&
+        ((since_restart[e] != 4'd1) ||
+         (rise_margin_q[e] == margin_of(cfg_prev_q.bank[e]))))));
+  end
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_table_rise
     a_hz_inv_table_rise :
     assert property (@(posedge clk) disable iff (!rst_n)
       (!(dut.tinfo_q.live[e] && !tinfo_live_prev_q[e] && (since_reset >= 5'd2)) ||
-       (dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e)))));
+       (dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e)))) &&
+      (!(dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e)) && (since_reset >= 5'd2)) ||
+       (dut.tinfo_q.live[e] && !tinfo_live_prev_q[e])));
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_hz_live_run
@@ -679,7 +766,8 @@ module mel_vt_formal
      (!u_reconfig.release_due_q ||
       (draining && u_reconfig.fe_done_q && !u_reconfig.release_tick_q && !u_reconfig.release_q)) &&
      (!u_reconfig.release_tick_q ||
-      (draining && u_reconfig.fe_done_q && !u_reconfig.release_q))));
+      (draining && u_reconfig.fe_done_q && !u_reconfig.release_q)) &&
+     (!u_reconfig.release_q || (draining && u_reconfig.fe_done_q))));
 
   // The bank copy comes in the cycle after the release, when the
   // reconfiguration unit is idle again or holds a request that it took in
@@ -692,14 +780,16 @@ module mel_vt_formal
 
   // An old slicer with slices left keeps the drain within the age rule,
   // because its next start lies between the age limit and the last old tick
+  // plus the old epoch's margin
   for (genvar e = 0; e < 2; e++) begin : g_hz_limit
     a_hz_inv_old_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
       (!(draining && !dut.epoch_switch && (u_reconfig.old_idx_q == 1'(e))) ||
        (dut.g_slicer[e].u_slicer.limit_valid_q &&
-        (dut.g_slicer[e].u_slicer.limit_q == u_reconfig.last_old_q) &&
+        (dut.g_slicer[e].u_slicer.limit_q ==
+         u_reconfig.last_old_q + dut.g_slicer[e].u_slicer.margin_q) &&
         (!(in_age_rule && dut.slice_next_valid[e]) ||
-         (tsx_t'(time_info.now - u_reconfig.last_old_q) <= tsx_t'(2 ** 15 + 2))))));
+         (tsx_t'(time_info.now - u_reconfig.last_old_q) <= tsx_t'(2 ** 15 + 2 + OFF_MARGIN))))));
   end
 
   // Epoch state of the reconfiguration unit against the live indexes. Its
@@ -808,7 +898,7 @@ module mel_vt_formal
     assert property (@(posedge clk) disable iff (!rst_n)
       ((dut.g_slicer[e].u_slicer.step_q == SLICER_LOAD) ||
        ((dut.g_slicer[e].u_slicer.dfe_m_q >= tsx_t'(M_IN)) &&
-        (dut.g_slicer[e].u_slicer.dfe_m_q <= tsx_t'(M_IN + DFE_MAX)) &&
+        (dut.g_slicer[e].u_slicer.dfe_m_q <= tsx_t'(M_IN + DFE_MAX + OFF_MARGIN)) &&
         (dut.g_slicer[e].u_slicer.len_m1_q < tsx_t'(2 ** WIN_W)) &&
         (!(slicer_live && (dut.g_slicer[e].u_slicer.step_q == SLICER_READY)) ||
          ((tsx_t'(dut.g_slicer[e].u_slicer.end_q - dut.g_slicer[e].u_slicer.start_q) <=
@@ -882,7 +972,7 @@ module mel_vt_formal
         dut.g_slicer[e].u_slicer.start_q, dut.tinfo_q.now
     ) && (!dut.g_slicer[e].u_slicer.limit_valid_q ||
           (tsx_t'(dut.g_slicer[e].u_slicer.limit_q - dut.g_slicer[e].u_slicer.start_q) <
-           tsx_t'(2 ** 15))))));
+           tsx_t'(2 ** 15 + OFF_MARGIN))))));
   end
 
   // An index comes live only by the toggle that makes it current, which the
@@ -1027,10 +1117,13 @@ module mel_vt_formal
             max_age(node_age[k][i>>k], spare_node[k]))));
       end
 
+      // The switch moves a new epoch's start back by its margin, after a
+      // sample of the stale start that the tree never takes as live
       a_hz_inv_level_slice :
       assert property (@(posedge clk) disable iff (!rst_n)
         (!(age_rule && dut.slice_next_valid[e] &&
            !(dut.epoch_switch && (dut.tinfo_q.cur_idx == 1'(e))) &&
+           !((k == 0) && (since_restart[e] == 4'd2)) &&
            ((k == 0) || level_kept[k])) ||
          (tsx_t'(age_of(level_now[k], dut.slice_next_start[e])) <= node_age[k][SLICE_LEAF>>k])));
     end
@@ -1074,6 +1167,14 @@ module mel_vt_formal
          (dut.u_vt_props.since_reset_q >= 5'd7)) ||
        (node_age[OUT_LEVEL][0] <= tsx_t'(now_out - dut.u_vt_props.horizon_prev_q.time_x[e]))));
 
+    // A rise of the horizon's live bit after reset belongs to the latest
+    // restart of the index, two cycles after time_info showed it live, and
+    // the index stays live for a while, since a release needs a long drain
+    a_hz_inv_restart_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!((rise_age[e] <= 3'd6) && (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd6)) ||
+       (dut.horizon_live[e] && (since_restart[e] == 4'(rise_age[e]) + 4'd2))));
+
     // While live, the run since the last rise is the live run
     a_hz_inv_rise_run :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -1084,18 +1185,22 @@ module mel_vt_formal
     // A new lifetime starts with the switch that restarts the slicer
     a_hz_inv_slice_fresh :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(age_rule && dut.slice_next_valid[e] && (rise_age[e] != 3'd0) && (rise_age[e] <= 3'd4) &&
-         (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd4)) ||
-       !tsx_before(dut.g_slicer[e].u_slicer.start_q, dut.tinfo_q.now - tsx_t'(rise_age[e]))));
+      (!(age_rule && dut.slice_next_valid[e] && (rise_age[e] <= 3'd4) &&
+         (since_restart[e] == 4'(rise_age[e]) + 4'd2) &&
+         (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd6)) ||
+       !tsx_before(dut.g_slicer[e].u_slicer.start_q,
+                   dut.tinfo_q.now - tsx_t'(rise_age[e]) - 1'b1 - rise_margin_q[e])));
 
     // Shortly after the index came live again the props take its first tick
     // as the horizon, so a sample of the previous lifetime does no harm. The
     // rise that ends the reset settling is not a new lifetime.
     a_hz_inv_first_tick :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!((rise_age[e] <= 3'd4) && (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd4)) ||
+      (!((since_restart[e] == 4'(rise_age[e]) + 4'd2) && (rise_age[e] <= 3'd4) &&
+         (dut.u_vt_props.since_reset_q >= 5'(rise_age[e]) + 5'd6)) ||
        (dut.u_vt_props.young_q[e] &&
-        (dut.u_vt_props.first_tick_q[e] == time_info.now - tsx_t'(rise_age[e]) - 1'b1))));
+        (dut.u_vt_props.first_tick_q[e] ==
+         time_info.now - tsx_t'(rise_age[e]) - tsx_t'(2) - rise_margin_q[e]))));
   end
 
   // In the cycle after reset every register still holds its reset value
@@ -1137,7 +1242,8 @@ module mel_vt_formal
         (dut.g_slicer[e].u_slicer.start_q == '0) && !dut.g_slicer[e].u_slicer.limit_valid_q &&
         !dut.g_slicer[e].u_slicer.final_q && !dut.g_slicer[e].u_slicer.done_q &&
         !dut.g_slicer[e].u_slicer.ready_q && (dut.g_slicer[e].u_slicer.len_m1_q == '0) &&
-        (dut.g_slicer[e].u_slicer.dfe_m_q == '0) && (rise_age_q[e] == 3'(RISE_SAT)))));
+        (dut.g_slicer[e].u_slicer.dfe_m_q == '0) && (dut.g_slicer[e].u_slicer.margin_q == '0) &&
+        (rise_age_q[e] == 3'(RISE_SAT)))));
   end
 
   for (genvar g = 0; g < 6; g++) begin : g_hz_reset

@@ -19,6 +19,7 @@ module mel_vt_props
     input logic       [   NUM_SRC-1:0]               credit_i,
     input logic       [   NUM_SRC-1:0]               ne_i,
     input horizon_t                                  horizon_i,
+    input logic       [           1:0]               fine_en_i,
     // Only now and live are used
     /* verilator lint_off UNUSEDSIGNAL */
     input time_info_t                                time_info_i,
@@ -239,7 +240,9 @@ module mel_vt_props
   // The horizon tree and the bank constants behind it start from zero, so
   // the horizon is only judged once they have settled after reset. An epoch
   // has no hit before its first tick, so window starts and horizon times are
-  // judged no earlier than that tick. A validation stamped just before a
+  // judged no earlier than that tick. With FINE_EN set the first tick lies
+  // OFF_MARGIN ticks before the switch, since corrected times reach back that
+  // far. A validation stamped just before a
   // switch claims the new epoch with a window that starts earlier. The first
   // tick is only used while the epoch is younger than 2^16 ticks, because an
   // older stored time would read as lying in the future.
@@ -275,7 +278,7 @@ module mel_vt_props
       end
       for (int e = 0; e < 2; e++) begin
         if (time_info_i.live[e] && !live_prev_q[e]) begin
-          first_tick_q[e] <= time_info_i.now;
+          first_tick_q[e] <= time_info_i.now - (fine_en_i[e] ? tsx_t'(OFF_MARGIN) : tsx_t'(0));
           young_q[e]      <= 1'b1;
         end else if (tsx_t'(time_info_i.now - first_tick_q[e]) >= tsx_t'(2 ** 16)) begin
           young_q[e] <= 1'b0;

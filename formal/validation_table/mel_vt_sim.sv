@@ -102,6 +102,7 @@ module mel_vt_sim
     bank.slice_len    = SLICE_W'($urandom_range(256, 1024));
     bank.self_delay   = SELF_DELAY_W'($urandom_range(0, 8191));
     bank.self_holdoff = HOLDOFF_W'($urandom_range(0, 40));
+    bank.fine_en      = 1'($urandom_range(0, 1));
     return bank;
   endfunction
 
@@ -240,7 +241,13 @@ module mel_vt_sim
 
       // Epoch commands and shadow writes, one per frame
       cmd_gap <= (cmd_gap < FRAME_CYCLES) ? cmd_gap + 1 : cmd_gap;
-      if (cmd_gap >= FRAME_CYCLES && !release_prev && $urandom_range(0, 199) == 0) begin
+
+      // A timestamp reset taken in the release cycle brings the released
+      // index straight back, while its old horizon is still in the tree
+      if (cmd_gap >= FRAME_CYCLES && epoch_ctl.release_valid && $urandom_range(0, 2) == 0) begin
+        cmd_gap <= 1;
+        cmd_epoch.ts_reset <= 1'b1;
+      end else if (cmd_gap >= FRAME_CYCLES && !release_prev && $urandom_range(0, 199) == 0) begin
         cmd_gap <= 1;
         case ($urandom_range(
             0, 2
