@@ -227,6 +227,24 @@ module mel_vt_slicer
   assert property (@(posedge clk) disable iff (!rst_n)
     (req_take_i && final_q) |-> (tile_last_valid_q && (end_q == tile_last_q)));
 
+  // The release must wait for the last slice, which ends m ticks after the
+  // old epoch's last tick
+  logic live_prev_q;
+  logic slices_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_prev_q   <= 1'b0;
+      slices_left_q <= 1'b0;
+    end else begin
+      live_prev_q   <= live_i;
+      slices_left_q <= (mode_i == MODE_TRIGGERLESS) && limit_valid_q && !done_q;
+    end
+  end
+
+  a_release_after_last_slice :
+  assert property (@(posedge clk) disable iff (!rst_n) (!live_i && live_prev_q) |-> !slices_left_q);
+
   a_margin_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
     (live_i && !switch_i) |-> (margin_q == bank_margin));
