@@ -48,7 +48,6 @@ module mel_reconfig
   ts_t              toggle_at_q;
   logic             old_idx_q;
   tsx_t             last_old_q;
-  tsx_t             last_corrected_q;
   logic   [DFE_W:0] fe_span_q;
   tsx_t             fe_due_q;
   logic             fe_done_q;
@@ -68,13 +67,14 @@ module mel_reconfig
   assign reset_ok = cmd_epoch_i.ts_reset && !cmd_epoch_i.switch_valid && !locked;
 
   // Release conditions on the old index
-  tsx_t fine_margin;
+  tsx_t last_corrected;
   logic horizon_past;
   logic fe_reached;
 
-  assign fine_margin = cfg_i.bank[time_info_i.cur_idx].fine_en ? tsx_t'(OFF_MARGIN) : '0;
+  // The old bank stays locked until the release, so its margin is steady
+  assign last_corrected = last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : '0);
   assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
-      last_corrected_q, horizon_i.time_x[old_idx_q]
+      last_corrected, horizon_i.time_x[old_idx_q]
   );
 
   // The wait is checked two ticks early, because the decision leads the
@@ -88,17 +88,16 @@ module mel_reconfig
   // advances by one every cycle while a switch is pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= ST_IDLE;
-      toggle_q         <= 1'b0;
-      ts_reset_q       <= 1'b0;
-      refused_q        <= 1'b0;
-      toggle_at_q      <= '0;
-      old_idx_q        <= 1'b0;
-      last_old_q       <= '0;
-      last_corrected_q <= '0;
-      fe_span_q        <= '0;
-      fe_due_q         <= '0;
-      fe_done_q        <= 1'b0;
+      state_q     <= ST_IDLE;
+      toggle_q    <= 1'b0;
+      ts_reset_q  <= 1'b0;
+      refused_q   <= 1'b0;
+      toggle_at_q <= '0;
+      old_idx_q   <= 1'b0;
+      last_old_q  <= '0;
+      fe_span_q   <= '0;
+      fe_due_q    <= '0;
+      fe_done_q   <= 1'b0;
     end else begin
       toggle_q   <= 1'b0;
       ts_reset_q <= 1'b0;
@@ -114,7 +113,6 @@ module mel_reconfig
             state_q <= ST_SPAN;
             old_idx_q <= time_info_i.cur_idx;
             last_old_q <= time_info_i.now;
-            last_corrected_q <= time_info_i.now + fine_margin;
             fe_span_q <= (DFE_W + 1)'(cfg_i.bank[time_info_i.cur_idx].dfe) + (DFE_W + 1)'(M_IN);
             fe_done_q <= 1'b0;
           end else if (ts_lead == toggle_at_q) begin
@@ -210,11 +208,6 @@ module mel_reconfig
       last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0)),
       horizon_i.time_x[old_idx_q]
   ));
-
-  a_margin_of_old_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == ST_DRAIN |-> last_corrected_q - last_old_q == (cfg_i.bank[old_idx_q].fine_en ?
-      tsx_t'(OFF_MARGIN) : tsx_t'(0)));
 
   a_release_after_fe :
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> !tsx_before(
