@@ -48,8 +48,9 @@ tick (3.0 ns at 333.33 MHz).
      - Column bus handshake
    * - ``col_hit[d]``
      - in
-     - 33 per double column
-     - ``col_hit_t``: address [32:25], epoch index [24], ``T`` [23:8], ToT [7:0]
+     - 37 per double column
+     - ``col_hit_t``: address [36:29], epoch index [28], ``T`` [27:12], fine
+       code ``F`` [11:8], ToT [7:0]
    * - ``strip_valid[g]``, ``strip_ready[g]``
      - in, out
      - 1 each per strip group
@@ -87,7 +88,7 @@ bits 7:0 and zero elsewhere, unscrambled). The synchronizer releases the
 reset on the second rising edge after ``rst_n`` rises. In the first cycle
 after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
 line is unlocked, both configuration banks hold their reset values, every
-mask bit, hot bit and pixel count is clear, every buffer, queue, slot and
+mask bit, hot bit, region offset and pixel count is clear, every buffer, queue, slot and
 counter is empty or zero, and the first rate interval starts (see Automatic
 hot-pixel masking). A handshake on a column or strip bus in the first cycle
 that shows ``col_ready`` high is accepted as in any other cycle.
@@ -127,11 +128,15 @@ of strips that find the cluster table full. A full cluster table does not
 stall the bus, because a stalled strip would turn late and its loss would
 no longer be accounted. The strip bus must honor ``strip_ready``.
 
-A mask word written by a register write is applied to hits accepted from
-the cycle after it reaches the source, which is well before any later
-command can arrive. A mask write and a hit that looks up the same bank in
-the same cycle cannot meet, because mask writes only reach the shadow bank
-and hits of a live epoch only read active banks.
+A mask word or region offset written by a register write is applied to
+hits accepted from the cycle after it reaches the source, which is well
+before any later command can arrive. A mask or offset write and a hit that
+looks up the same bank in the same cycle cannot meet, because these writes
+only reach the shadow bank and hits of a live epoch only read active banks.
+
+Every pixel hit carries a 4-bit fine code ``F`` from the front end's TDC,
+and its time is ``T + F/16`` ticks. Strip hits have no fine code. How the
+block uses ``F`` is given under Fine time and region offsets.
 
 Time and the matching rule
 --------------------------
@@ -155,7 +160,9 @@ Here ``V`` is in the timeline of the epoch that is current when the
 validation arrives, and ``off_e`` maps it to the timeline of the hit's epoch.
 ``off_e`` is zero unless a timestamp reset lies between the hit's epoch and
 the current one, in which case it is the timestamp ``R`` that the old
-timeline had reached at the first tick of the new one (see Epochs).
+timeline had reached at the first tick of the new one (see Epochs). For a
+pixel hit of an epoch with FINE_EN set, ``T`` in this rule is the hit's
+corrected time ``T_c`` (see Fine time and region offsets).
 
 Checks at acceptance, in this order:
 
@@ -168,7 +175,8 @@ Checks at acceptance, in this order:
 4. Late check: with ``a`` the acceptance tick in the hit's epoch timeline,
    the hit is discarded and counted as late when ``(a - T) mod 2^16`` is
    greater than ``D_fe`` of its epoch. A hit whose ``T`` lies after ``a``
-   therefore counts as late too.
+   therefore counts as late too. The check takes the raw ``T`` from the
+   column bus, also when the epoch has FINE_EN set.
 
 A hit that passes is stored, or lost to overflow when its buffer is full.
 The specification's input depth ``M_IN`` is 16 ticks: a hit with timestamp
@@ -177,28 +185,31 @@ with the ``D_fe`` of its epoch. This also holds for a strip, which waits in
 its cluster until ``D_fe + CLUSTER_CLOSE`` ticks after ``T`` (see Strip
 clusters). A validation is broadcast to the sources only when its window is
 complete for every epoch that it claims, that is when the current tick in
-that epoch's timeline has reached ``V - L + D_fe + M_IN`` (a slice has its
-last tick in place of ``V - L``). A validation with a short latency
-therefore waits, and at the maximum latency it is complete on arrival.
+that epoch's timeline has reached ``V - L + D_fe + M_IN + m`` (a slice has
+its last tick in place of ``V - L``). The margin ``m`` is 8 ticks for an
+epoch with FINE_EN set and 0 otherwise (see Fine time and region offsets).
+A validation with a short latency therefore waits, and at the maximum
+latency it is complete on arrival.
 
 Epochs
 ------
 
 An epoch is a period with one configuration. The configuration has two
 banks, one per epoch index, and the bank of the current epoch is active.
-Register writes to epoch fields and mask writes land in the other bank, the
-shadow. An EPOCH_SWITCH command names a future timestamp ``X`` of the current
+Register writes to epoch fields, mask writes and offset writes land in the
+other bank, the shadow. An EPOCH_SWITCH command names a future timestamp ``X`` of the current
 timeline. From its acceptance the shadow is locked. At tick ``X`` the epoch
 index on ``time_bus`` toggles, the shadow becomes the active bank of the new
 epoch, and the epoch number (8 bits, 0 after reset) is incremented. From
 then on two epochs are live. Every hit carries the epoch index that the
 front end captured with its ``T``, and it is judged by the bank of that
-index only: its mask, ``D_fe``, latency and window.
+index only: its mask, region offsets, FINE_EN, ``D_fe``, latency and window.
 
 The old epoch is released once two things hold. Every old-epoch hit has
 arrived, which is ``D_fe + M_IN`` ticks after ``X - 1`` (with the old
 epoch's ``D_fe``), and no pending or future validation can claim an
-old-epoch hit any more. At release the sources drop whatever old-epoch hits
+old-epoch hit any more, judged by the hits' corrected times when the old
+epoch has FINE_EN set. At release the sources drop whatever old-epoch hits
 and drop records remain (counting unclaimed hits as expired), the active
 bank is copied into the shadow, and the lock clears. A hit that still
 arrives with the released index later is discarded as a no-epoch discard.
@@ -207,9 +218,10 @@ timestamp reset near it may do is given under Epoch switches and the shadow
 lock.
 
 While the shadow is locked, a second EPOCH_SWITCH, a TS_RESET, and every
-write to an epoch field or a mask are refused and counted. An EPOCH_SWITCH
-whose ``X`` is less than ``MIN_SWITCH_LEAD`` (64) ticks ahead, or not
-before the current tick plus 2^15, is refused and counted as well.
+write to an epoch field, a mask or a region offset are refused and counted.
+An EPOCH_SWITCH whose ``X`` is less than ``MIN_SWITCH_LEAD`` (64) ticks
+ahead, or not before the current tick plus 2^15, is refused and counted as
+well.
 
 A timestamp reset is an epoch switch that takes effect at a fixed delay
 after its command (see Command line and timebase) and also restarts the
@@ -479,6 +491,177 @@ from ``s + 91`` on returns 0x0020. Three more counted hits of pixel 37
 accepted from ``s + 1,502`` up to ``s + 2,047`` make it hot again, and the
 third of them is stored.
 
+Fine time and region offsets
+----------------------------
+
+The TDC of a pixel front end measures where inside its tick the leading
+edge fell and sends it with the hit as a 4-bit fine code ``F``, so the hit's
+time is ``T + F/16`` ticks (187.5 ps steps). The time at which a pixel
+fires also depends on where it sits, and we correct that per region. A
+region is the 16 pixels of one mask word, that is the pixels of one double
+column whose address bits 7:4 agree, so region ``r`` holds pixels ``16 r``
+to ``16 r + 15`` and a double column has 16 regions. Each region has one
+offset ``O`` per configuration bank, an 8-bit two's-complement number in
+1/16 tick (-128 to +127, which is -8 to +7.94 ticks). Offsets reset to 0,
+are written and read through the mask access (see Registers, masks and
+monitor, Region offsets) and, like the masks, are not triplicated.
+
+The epoch field FINE_EN turns the correction and its margins on for the
+epochs of its bank. FINE_EN resets to 0. With FINE_EN clear the offsets of
+that bank are not applied, the hit keeps its raw ``T``, the fine code
+passes unchanged to bits 27:24 of the pixel word, and every margin of the
+epoch is 0. With FINE_EN clear in both banks the block behaves at every
+port exactly as it would without fine time, tick for tick, except that
+pixel words carry the fine code in bits 27:24.
+
+Strips have no fine code and no offsets, and the strip cluster word does
+not change.
+
+Correction
+~~~~~~~~~~
+
+A pixel hit of an epoch with FINE_EN set is corrected at acceptance. Its
+raw ``T`` is first extended to the 18-bit internal timeline as ``T_x`` (see
+Validations and events), where the late check has already bounded its age
+by ``D_fe``. Then the offset ``O`` of the hit's region, taken from the bank
+of the hit's epoch index, is sign-extended and subtracted with the fine
+code appended:
+
+::
+
+    {T_cx, F_c} = ({T_x, F} - sext(O)) mod 2^22
+
+``T_cx`` is the corrected time on the internal timeline and ``F_c`` the
+corrected fine code. The pixel word carries ``T_c = (T_cx - base_e) mod
+2^16``, which is ``T_cx`` in the timeline of the hit's own epoch, as for
+every hit today, and ``F_c``. Since ``T_x`` and ``T`` agree in that
+timeline, the same result comes from 20-bit arithmetic on the timestamp:
+
+::
+
+    {T_c, F_c} = ({T, F} - sext(O)) mod 2^20
+
+For an epoch with FINE_EN clear, ``T_cx = T_x``, ``T_c = T`` and ``F_c =
+F``. ``T_c - T`` lies between -8 ticks (``O`` = +127 with ``F`` = 0) and +8
+ticks (``O`` = -128, any ``F``). Note that ``O`` = +127 with ``F`` = 15
+gives only -7.
+
+.. list-table:: Correction examples
+   :header-rows: 1
+   :widths: 12 10 14 14 10 40
+
+   * - ``O``
+     - ``F``
+     - ``T``
+     - ``T_c``
+     - ``F_c``
+     - Case
+   * - -128
+     - 5
+     - 1,000
+     - 1,008
+     - 5
+     - Latest possible ``T_c``
+   * - -1
+     - 15
+     - 1,000
+     - 1,001
+     - 0
+     - Carry into the tick
+   * - +1
+     - 0
+     - 1,000
+     - 999
+     - 15
+     - Borrow from the tick
+   * - +127
+     - 0
+     - 1,000
+     - 992
+     - 1
+     - Earliest possible ``T_c``
+   * - +127
+     - 15
+     - 1,000
+     - 993
+     - 0
+     - Borrow with the largest fine code
+   * - -128
+     - 3
+     - 65,535
+     - 7
+     - 3
+     - Carry across the timestamp wrap
+   * - +127
+     - 0
+     - 3
+     - 65,531
+     - 1
+     - Borrow across the timestamp wrap
+
+A negative offset can put ``T_c`` up to 8 ticks after the acceptance tick.
+Such a hit is stored and matched like any other, also with ``D_fe`` at 0.
+For example, with ``O`` = -128 a hit at ``T`` = 1,000 with ``F`` = 0 that is
+accepted at 1,004 has ``T_c`` = 1,008, and every window that contains 1,008
+claims it. We extend ``T`` before the subtraction for this reason. A 16-bit
+``T_c`` extended against the acceptance tick would read as 65,532 ticks old.
+
+The corrected time takes the place of ``T`` in these rules:
+
+- the matching rule, on the tick part ``T_c`` only, so ``F_c`` is never
+  compared and window edges stay whole ticks;
+- expiry, so a hit is dropped once no pending or future validation can
+  claim its ``T_c``;
+- drop records, whose earliest and latest ``T`` are corrected times, and the
+  loss words, which count a record when its corrected range overlaps the
+  window;
+- the pixel word, with ``T_c`` in bits 15:0 and ``F_c`` in bits 27:24.
+
+These keep the raw ``T`` and the acceptance cycle:
+
+- the checks at acceptance (no epoch, mask, hot and late), so a hit is late
+  when ``(a - T) mod 2^16`` is greater than ``D_fe`` whatever its offset;
+- the hot-pixel count;
+- every rule stated by the acceptance tick or cycle, such as the order of
+  hits within a double column, the first hit that a mask or offset write
+  applies to, and the release cut for old-epoch hits.
+
+A hit is corrected with the offset of its region in the bank of its own
+epoch index, read together with its mask. An old-epoch and a new-epoch hit
+of one region in one window are therefore each corrected by their own bank.
+
+**Across a timestamp reset.** A hit stays in the timeline of its own epoch
+after correction, also when the correction takes it past the end of that
+epoch. Take a timestamp reset that leaves the old timeline at ``R`` =
+20,000, with both epochs in validated mode, FINE_EN set, ``L`` = 600 and
+``W`` = 200. An old-epoch hit at ``T`` = 19,999 (``R - 1``) in a region with
+``O`` = -128 has ``T_c`` = 20,007 (``R + 7``) in the old timeline, and its
+pixel word carries 20,007 and the old epoch index. A new-epoch hit at ``T``
+= 0 with ``O`` = +127 and ``F`` = 0 has ``T_c`` = 65,528 and ``F_c`` = 1 in
+the new timeline. A VALIDATE with ``V`` = 700 in the new timeline claims
+both, because ``(700 + 20,000 - 600 - 20,007) mod 2^16`` = 93 and ``(700 -
+600 - 65,528) mod 2^16`` = 108 are both at most 200.
+
+Margins
+~~~~~~~
+
+The correction moves a hit's time by up to 8 ticks either way, so every
+rule that waits for the hits of a window, or decides that no validation can
+claim a hit any more, keeps a margin for each epoch ``e``. The margin
+``m_e`` is ``OFF_MARGIN`` (8 ticks) when FINE_EN is set in the bank of
+``e`` and 0 when it is clear. The bank of a live epoch cannot change, so
+``m_e`` stays fixed for the whole life of the epoch. The margins enter these
+rules, each given where its rule is specified:
+
+- completeness of every kind of validation, for each claimed epoch
+  (Validations and events, Broadcast and completeness);
+- the release of the old epoch (Registers, masks and monitor, Epoch
+  switches and the shadow lock);
+- the slice tiling of a triggerless epoch at a switch and at a timestamp
+  reset (Validations and events, Slices);
+- the expiry horizon of an epoch that has just become live (Validations and
+  events, Expiry horizon).
+
 Output words
 ------------
 
@@ -556,11 +739,12 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
    * - 28
      - Epoch index of the hit
    * - 27:24
-     - Reserved
+     - Fine code, ``F_c`` when FINE_EN of the hit's epoch is set and the raw
+       ``F`` when it is clear
    * - 23:16
      - ToT
    * - 15:0
-     - ``T``
+     - ``T``, or ``T_c`` when FINE_EN of the hit's epoch is set
 
 .. list-table:: Strip cluster (0x3)
    :header-rows: 1
