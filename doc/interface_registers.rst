@@ -20,9 +20,10 @@ frame has tick ``k`` (see Command line and timebase).
 Register map
 ~~~~~~~~~~~~
 
-Epoch fields at 0x10 to 0x17 address the shadow bank. The same fields of the
-active bank are read at 0x18 to 0x1F. Bits not listed read as zero and
-ignore writes. Reset values are the same for both banks.
+Epoch fields at 0x10 to 0x17 and 0x20 address the shadow bank. The same
+fields of the active bank are read at 0x18 to 0x1F and 0x28. Bits not
+listed read as zero and ignore writes. Reset values are the same for both
+banks.
 
 .. list-table::
    :header-rows: 1
@@ -95,18 +96,20 @@ ignore writes. Reset values are the same for both banks.
        turns automatic masking off
    * - 0x08
      - MASK_ADDR
-     - 14:8, 7, 6, 3:0
+     - 14:8, 7, 6, 5, 3:0
      - 0
      - RW
      - global
-     - Source, readback bank, hot bank and word of the mask access
+     - Source, readback bank, hot bank, offset bank and word or region of
+       the mask access
    * - 0x09
      - MASK_DATA
      - 15:0
      - 0
      - RW
      - shadow
-     - Mask word at MASK_ADDR, or with MASK_ADDR bit 6 set the hot word
+     - Mask word at MASK_ADDR, with MASK_ADDR bit 6 set the hot word, or
+       with bit 5 set the region offset
    * - 0x0A
      - MON_SEL
      - 9:0
@@ -198,16 +201,31 @@ ignore writes. Reset values are the same for both banks.
      - RO
      - active
      - Fields of the active bank
+   * - 0x20
+     - FINE_EN
+     - 0
+     - 0
+     - RW
+     - shadow
+     - Fine-time correction and margins on (see Fine time and region
+       offsets)
+   * - 0x28
+     - ACT_FINE_EN
+     - 0
+     - 0
+     - RO
+     - active
+     - FINE_EN of the active bank
 
-Addresses 0x0E, 0x0F and 0x20 to 0xFF are not mapped. A write to
+Addresses 0x0E, 0x0F, 0x21 to 0x27 and 0x29 to 0xFF are not mapped. A write to
 SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
 before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
 1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
 the same way, so writing 12 or 0x0100 stores 10.
 
 Between the tick ``X`` of a switch and the release of the old epoch, the
-bank behind 0x10 to 0x17 is the one that the old epoch still uses, so a read
-there returns the old epoch's settings. After the release it holds a copy of
+bank behind 0x10 to 0x17 and 0x20 is the one that the old epoch still uses,
+so a read there returns the old epoch's settings. After the release it holds a copy of
 the active bank.
 
 COMP_GAMMA and COMP_FOCAL are global and take effect at once. A VALIDATE
@@ -229,10 +247,10 @@ refuses a write to them, and switches and releases leave them alone. Every
 write to either of them restarts the rate intervals in cycle ``n + 3`` (see
 Automatic hot-pixel masking, Rate intervals).
 
-The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and 15:8,
-and the choice of bank behind 0x10 to 0x1F, follow the epoch state of tick
-``n + 1``, so a read in the last tick before a switch already sees the new
-epoch.
+The STATUS fields are sampled in cycle ``n`` of the read. Bits 1, 3 and
+15:8, and the choice of bank behind 0x10 to 0x1F, 0x20 and 0x28, follow
+the epoch state of tick ``n + 1``, so a read in the last tick before a
+switch already sees the new epoch.
 
 .. list-table::
    :header-rows: 1
@@ -287,9 +305,10 @@ The response is one 48-bit word:
    * - 15:0
      - Register data, zero when the invalid flag is set
 
-The invalid flag is set for an address that is not mapped, and for a
+The invalid flag is set for an address that is not mapped, for a
 MASK_DATA read whose source did not answer (a source number that is not
-present in this build, also with MASK_ADDR bit 6 set).
+present in this build, also with MASK_ADDR bit 6 or bit 5 set), and for a
+MASK_DATA read with MASK_ADDR bits 6 and 5 both set.
 
 Masks
 ~~~~~
@@ -315,21 +334,26 @@ Software sets MASK_ADDR first and then reads or writes MASK_DATA:
      - Bank for readback (epoch index), ignored for the hot bank
    * - 6
      - Hot bank: MASK_DATA reads and clears hot bits instead of mask bits
+   * - 5
+     - Offset bank: MASK_DATA reads and writes region offsets instead of
+       mask bits
    * - 3:0
-     - Mask word
+     - Mask word, or the region with bit 5 set
 
-With bit 6 clear, a MASK_DATA write goes to the shadow bank of the addressed
-source, whatever MASK_ADDR bit 7 holds. A MASK_DATA read returns the word from
-the bank that bit 7 selects, so software can read both the active and the
-shadow masks. For example, to mask pixel 37 of double column 5 in the next
-epoch while the current index is 0, software writes 0x0502 to MASK_ADDR,
-writes 0x0020 to MASK_DATA, and can check the result by reading MASK_DATA (bit
-7 of MASK_ADDR set, since the shadow is bank 1).
+With bits 6 and 5 clear, a MASK_DATA write goes to the shadow bank of the
+addressed source, whatever MASK_ADDR bit 7 holds. A MASK_DATA read returns
+the word from the bank that bit 7 selects, so software can read both the
+active and the shadow masks. For example, to mask pixel 37 of double column
+5 in the next epoch while the current index is 0, software writes 0x0502 to
+MASK_ADDR, writes 0x0020 to MASK_DATA, and can check the result by reading
+MASK_DATA (bit 7 of MASK_ADDR set, since the shadow is bank 1).
 
-A release copies the active configuration bank into the shadow, and every
-source copies its active mask bank into its shadow mask bank in the same
-cycle. After a release the shadow therefore starts from the configuration
-and masks in force, and software writes only what it wants to change.
+A release copies the active configuration bank into the shadow. In the
+same cycle every source copies its active mask bank into its shadow mask
+bank, and every double column its active offset bank into its shadow offset
+bank (see Region offsets). After a release the shadow therefore starts from
+the configuration, masks and offsets in force, and software writes only
+what it wants to change.
 
 Hot bits
 ~~~~~~~~
@@ -356,6 +380,51 @@ present in the build answers data 0 with the invalid flag clear. A hot access
 to a source number that is not present in this build behaves as a mask
 access to it, so a read answers with the invalid flag set and a write has
 no effect.
+
+Region offsets
+~~~~~~~~~~~~~~
+
+With MASK_ADDR bit 5 set and bit 6 clear, MASK_DATA reaches the region
+offsets of a double column (see Fine time and region offsets). Bits 14:8
+name the source as for the masks, and bits 3:0 name the region, so region
+``r`` covers the pixels of mask word ``r``. Every double column keeps two
+offset banks, one per epoch index, beside its mask banks. Every offset is 0
+after reset, and the offsets are not triplicated.
+
+An offset access has the timing and the refusal rule of a mask access:
+
+- A MASK_DATA write stores data bits 7:0 in the shadow offset bank of the
+  addressed region, whatever MASK_ADDR bit 7 holds, and ignores data bits
+  15:8. It drives the mask bus in cycle ``n + 1``, and the region's hits
+  accepted from cycle ``n + 2`` on see it. While the shadow is locked it is
+  refused and counted in global counter 11, in the same cycles as a mask
+  write (see Refusals).
+- A MASK_DATA read returns the offset of the addressed region in the bank
+  that MASK_ADDR bit 7 names, in bits 7:0 of the register data with bits
+  15:8 zero. It uses the response word and the timing of a mask read. A
+  negative offset therefore reads back as 0x0080 to 0x00FF.
+
+For example, to move the hits of region 2 of double column 5 (pixels 32 to
+47) three ticks later in the next epoch while the current index is 0,
+software writes 0x0522 to MASK_ADDR and 0x00D0 (-48 in 1/16 tick) to
+MASK_DATA. A read of MASK_DATA with MASK_ADDR at 0x05A2 then returns 0x00D0,
+and with 0x0522 it returns the region's offset in the active bank. Once the
+next epoch is current, and with FINE_EN set in its bank, a hit of pixel 40
+at ``T`` = 500 with ``F`` = 6 leaves with ``T_c`` = 503 and ``F_c`` = 6.
+
+Strip groups have no offsets. For a strip group number present in the
+build, the configuration unit puts nothing on the mask bus, so an offset
+access never reaches a strip group's mask banks. An offset write to it has
+no effect, and an offset read answers data 0 with the invalid flag clear.
+Such a write is still a MASK_DATA write with bit 6 clear, so it is refused
+and counted while the shadow is locked. An offset access to a source number
+that is not present in this build behaves as a mask access to it, so a read
+answers with the invalid flag set and a write has no effect.
+
+MASK_ADDR bits 6 and 5 set together address no bank, for every source
+number. Nothing goes on the mask bus. A MASK_DATA write has no effect and,
+like every write with bit 6 set, is never refused or counted, and a read
+answers data 0 with the invalid flag set.
 
 Monitor counters
 ~~~~~~~~~~~~~~~~
@@ -562,12 +631,16 @@ which no pending or future validation can claim an old-epoch hit any more
 and both of these hold:
 
 - ``r >= X + D_fe + M_IN``, with the old bank's ``D_fe``, so every
-  old-epoch hit has arrived.
-- ``r >= X + B + 9``, where ``B`` is the age of the mode's bound in the
-  Expiry horizon table (``L + W + 1,055`` in validated mode, ``L + W + 8``
-  in self-validation mode and 0 otherwise). The nine ticks are the time the
-  block takes to see that the bound has passed ``X - 1`` and to decide the
-  release. A release on the bound's own tick could miss a slot written in
+  old-epoch hit has arrived. This wait is in raw time and does not depend
+  on FINE_EN, because the late check uses the raw ``T``.
+- ``r >= X + m_old + B + 9``, where ``m_old`` is the old epoch's margin (8
+  ticks with FINE_EN set in its bank, otherwise 0, see Fine time and region
+  offsets) and ``B`` is the age of the mode's bound in the Expiry horizon
+  table (``L + W + 1,055`` in validated mode, ``L + W + 8`` in
+  self-validation mode and 0 otherwise). An old-epoch hit can carry a
+  corrected time up to ``X - 1 + m_old``, and the nine ticks are the time
+  the block takes to see that the bound has passed that tick and to decide
+  the release. A release on the bound's own tick could miss a slot written in
   the ticks just before it, which reaches the horizon only seven ticks
   later.
 
@@ -596,21 +669,22 @@ placed in the validation table, ``t`` for a strip pulse, its pin tick, and
        runs on
      - ``n >= r + 1``: accepted as usual, the lead of a switch is still
        checked
-   * - Write to 0x10 to 0x17
+   * - Write to 0x10 to 0x17 or 0x20
      - ``n <= r``: refused and counted in global counter 11, no bank changes
      - ``n >= r + 1``: stored in the shadow bank (the released index) in
        cycle ``n + 1``, and at ``n = r + 1`` on top of the release copy
-   * - MASK_DATA write, MASK_ADDR bit 6 clear
+   * - MASK_DATA write, MASK_ADDR bit 6 clear (mask or offset)
      - ``n <= r``: refused and counted in global counter 11, no mask bus
        cycle
-     - ``n >= r + 1``: stored in the shadow mask bank of the addressed
-       source and applied to hits from ``n + 2``
-   * - Read of 0x10 to 0x17
+     - ``n >= r + 1``: stored in the shadow mask or offset bank of the
+       addressed source and applied to hits from ``n + 2``
+   * - Read of 0x10 to 0x17 or 0x20
      - ``n <= r - 1``: the old epoch's value
      - ``n >= r``: the active bank's value, or the value written since
    * - MASK_DATA read, MASK_ADDR bit 6 clear and bit 7 naming the old index
-     - ``n <= r - 1``: the old epoch's mask word
-     - ``n >= r``: the active mask word, or the word written since
+     - ``n <= r - 1``: the old epoch's mask word or offset
+     - ``n >= r``: the active mask word or offset, or the value written
+       since
    * - STATUS bit 3
      - ``n <= r - 2``: 1
      - ``n >= r - 1``: 0
@@ -639,7 +713,7 @@ release.
 **The release gap.** The release tick is fixed at the ports only when the
 ``D_fe`` wait or the bound is the last condition to hold, and every cut
 above is then fixed too. When a slot that claims an old-epoch window
-starting before ``X`` holds the horizon instead, the release comes after
+starting before ``X + m_old`` holds the horizon instead, the release comes after
 that slot is complete and before its trailer has left the lanes, at a cycle
 that depends on broadcast credits and queues inside the block. We call that
 interval the release gap. It opens at the later of the tick at which the
@@ -648,7 +722,7 @@ bounds allow the release, and it closes with the lane strobe that takes the
 block holding that slot's trailer. Each row of the table gives the held
 outcome exactly when ``r`` reaches the request's own threshold: ``r >= n``
 for a switch, a reset, a write and STATUS bit 2, ``r >= n + 1`` for a read
-of 0x10 to 0x17 or of a mask word, ``r >= n + 2`` for STATUS bit 3, ``r >=
+of 0x10 to 0x17, of 0x20, of a mask word or of an offset, ``r >= n + 2`` for STATUS bit 3, ``r >=
 p - 1`` for a VALIDATE, ``r >= t + 4`` for a strip pulse and ``r >= a + 1``
 for a hit. The block may release in any tick of the gap, so a request whose
 threshold lies inside the gap has both outcomes of its row. One whose
@@ -676,13 +750,14 @@ The ports show the two outcomes as follows.
   3 clear. After a refusal it shows both bits set up to ``r - 2``, bit 2
   set and bit 3 clear in ``r - 1`` and ``r``, and both bits clear from
   ``r + 1``.
-- Write to 0x10 to 0x17 or to a configured mask: a refused write is counted in
-  global counter 11 from cycle ``n + 6`` and changes nothing, so a readback
-  after the gap returns the active bank's value that the release copied there.
+- Write to 0x10 to 0x17, to 0x20, to a configured mask or to an offset: a
+  refused write is counted in global counter 11 from cycle ``n + 6`` and
+  changes nothing, so a readback after the gap returns the active bank's
+  value that the release copied there.
   A write that is carried out reads back as written (SLICE_LEN clamped).
   Counter 11 tells the two apart, and so does the readback whenever the
   written value differs from the active one.
-- Read of 0x10 to 0x17, or MASK_DATA readback of the old index: the reply
+- Read of 0x10 to 0x17 or 0x20, or MASK_DATA readback of the old index: the reply
   carries the old epoch's value or the active one, which tells the two
   apart whenever they differ.
 - STATUS: bits 2 and 3 show the column of the table that applied in tick
@@ -691,10 +766,12 @@ The ports show the two outcomes as follows.
 - VALIDATE while the old epoch is the only live epoch in validated mode: a
   VALIDATE placed in ``p <= r + 1`` takes a slot and gets an event, whose
   header gives the current epoch's number and lane count. Its old window
-  starts after ``X``, because the validated bound (1,055 ticks) covers every
-  VALIDATE on its way to the table and the gap opens no earlier than ``X +
-  L + W + 1,064``. The event therefore has no hit word and no loss word,
-  and its trailer counts zero hits with both flags clear. It is counted in global counter 0.
+  starts after ``X + m_old``, because the validated bound (1,055 ticks)
+  covers every VALIDATE on its way to the table and the gap opens no
+  earlier than ``X + m_old + L + W + 1,064``. No old-epoch hit has a
+  corrected time after ``X - 1 + m_old``, so the event has no hit word and
+  no loss word, and its trailer counts zero hits with both flags clear. It
+  is counted in global counter 0.
   When all 16 slots are in use it is refused as full instead, into a run
   with the full reason, and counted in global counter 1. A VALIDATE placed
   in ``p >= r + 2`` is refused with the no-epoch reason and counted by no
@@ -717,7 +794,7 @@ The ports show the two outcomes as follows.
 
 For example, after a switch at ``X`` = 1,200 out of an epoch with ``L`` =
 4,095 and ``W`` = 332, the epoch's own bounds allow the release from tick
-6,691. A focal-plane VALIDATE with compensation 1,023, framed at tick 6,624,
+6,691 (6,699 with FINE_EN set in the old bank). A focal-plane VALIDATE with compensation 1,023, framed at tick 6,624,
 still claims hits stamped up to 1,199, and its 40-hit event leaves one lane
 several hundred ticks later, so a switch that reaches the unit at tick 6,772
 may be taken or refused. A read of LATENCY (0x10) in that tick returns 4,095
@@ -742,10 +819,12 @@ A refused request has no effect and is counted:
    * - Timestamp reset
      - lock set
      - global 10
-   * - Write to 0x10 to 0x17, or to MASK_DATA with MASK_ADDR bit 6 clear
+   * - Write to 0x10 to 0x17 or 0x20, or to MASK_DATA with MASK_ADDR bit 6
+       clear (a mask or offset write, for every source number)
      - lock set
      - global 11
-   * - MASK_DATA write with MASK_ADDR bit 6 set (hot clear)
+   * - MASK_DATA write with MASK_ADDR bit 6 set (a hot clear, or with bit 5
+       also set a write to no bank)
      - never
      - none
    * - Write to a read-only or unmapped address
@@ -791,11 +870,36 @@ since. A frame that clears the counter between the LO and the HI read does
 not reach the snapshot, so HI returns the high bits of the value before the
 clear.
 
-**Mask write and hit lookup.** A configured-mask write lands in the shadow
-bank, and such writes are refused while the lock is set. The shadow bank is
-therefore never the bank of a live epoch when a write reaches it, and no hit
-is judged by a mask that is being written. A readback after a write returns
-the written word.
+**Mask or offset write and hit lookup.** A configured-mask or offset write
+lands in the shadow bank, and such writes are refused while the lock is set.
+The shadow bank is therefore never the bank of a live epoch when a write
+reaches it, and no hit is judged by a mask or corrected by an offset that is
+being written. A readback after a write returns the written word, or for an
+offset the written bits 7:0 with bits 15:8 zero.
+
+**Offset write and a hit of the same region.** Take an offset write to
+region 2 of double column 5 that reaches the configuration unit in cycle
+``n`` while only index 0 is live, so it changes bank 1. A hit of pixel 40
+with index 0 accepted in ``n + 2``, or in any other cycle, is corrected with
+the region's offset in bank 0, which the write does not touch. A hit of
+pixel 40 with index 1 accepted then is a no-epoch discard and is not
+corrected at all.
+
+**Offset write and a switch.** An offset write that comes before an
+EPOCH_SWITCH or TS_RESET on the line is part of the new epoch. It is in the
+bank before the new epoch's first tick, because it applies from its own
+``n + 2``, the switch command reaches the reconfiguration unit at least 16
+cycles after it, and the new epoch starts at least 64 ticks after that (3
+ticks for a timestamp reset). Every hit of the new epoch is therefore
+corrected with the written offset. An offset write that comes after an
+accepted switch or reset is refused up to and including the release cycle,
+like a mask write.
+
+**Offset write and a release.** The first offset write that can be carried
+out after a release reaches the configuration unit in ``n = r + 1``. It
+lands in the source after the release copy, so the addressed region of the
+released bank holds the written offset, and every other region holds the
+copy of the active bank.
 
 **Write and read of one register.** Every command is its own frame, so a
 write and a read never reach the configuration unit in the same cycle. A
@@ -804,8 +908,8 @@ read that follows a write on the line returns the value stored by the write
 before it returns the old value.
 
 **Register write and shadow lock.** The lock is tested in cycle ``n`` of the
-write. A write to an epoch field or a configured mask that lands just before an
-EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that
+write. A write to an epoch field, a configured mask or an offset that lands
+just before an EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that
 comes after an accepted switch or reset is refused up to and including the
 release cycle, because the lock is set from the cycle after the acceptance
 and the release copy would overwrite it.
@@ -819,13 +923,16 @@ and counted in global counter 10.
 when its word finds the queue full and the framer takes no word from it in
 that cycle. Until then it does all that a read does, so a dropped MON_DATA_LO
 read still takes its snapshot and a dropped MASK_DATA read still goes out on
-the mask bus, unless it is a hot read of a source number from 64 up. Reads
-that follow are answered normally once the queue has room.
+the mask bus, unless it is a hot read of a source number from 64 up, an
+offset read of a strip group in the build, or a read with MASK_ADDR bits 6
+and 5 both set. Reads that follow are answered normally once the queue has
+room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
-bus and has no effect. It is not counted as refused. A hot clear to such a
-source has no effect either, and it is never refused.
+bus and has no effect. It is not counted as refused. The same holds for an
+offset write. A hot clear to such a source has no effect either, and it is
+never refused.
 
 **Hot read and a hot set in flight.** A hot read that reaches the
 configuration unit in cycle ``n`` returns the hot bits set by hits accepted
