@@ -14,8 +14,11 @@ run record too.
 In this section ``now`` is the 18-bit internal tick count of the timebase
 (see Command line and timebase), and every window below is given on that
 timeline. A hit ``(T, e)`` lies at ``T_x = now - ((ts[e] - T) mod 2^16)``,
-counted at its acceptance, and a window of epoch index ``e`` with start ``S``
-and width ``w`` claims it when ``(T_x - S) mod 2^18 <= w``. Ticks named
+counted at its acceptance. A pixel hit of an epoch with FINE_EN set lies at
+its corrected time ``T_cx`` instead (see Fine time and region offsets),
+which takes the place of ``T_x`` everywhere below. A window of epoch index
+``e`` with start ``S`` and width ``w`` claims the hit when ``(T_x - S) mod
+2^18 <= w``. Ticks named
 below are the ticks at which a request reaches the validation table.
 
 Validation kinds
@@ -99,14 +102,23 @@ Slices
 ~~~~~~
 
 A live epoch in triggerless mode is cut into slices of ``SLICE_LEN`` ticks
-(256 to 1,024) of its own bank, with no gap and no overlap. The first slice
-starts at the tick ``X`` at which the epoch became current after a switch or
-a timestamp reset. The epoch after reset is never triggerless, because MODE
-resets to validated and writes reach only the shadow bank. When the epoch
-stops being current at ``X'``, its last slice ends at ``X' - 1`` and is
-shorter when the tiling does not fit. A slice is complete at the first tick
-at which ``now >= start + length - 1 + D_fe + M_IN`` (with the slice's own
-``D_fe``), and it is placed on the tick after that.
+(256 to 1,024) of its own bank, with no gap and no overlap. With ``m`` the
+epoch's own margin (8 ticks with FINE_EN set, otherwise 0, see Fine time
+and region offsets), the first slice starts at ``X - m``, where ``X`` is the
+tick at which the epoch became current after a switch or a timestamp reset.
+The epoch after reset is never triggerless, because MODE resets to
+validated and writes reach only the shadow bank. When the epoch stops being
+current at ``X'``, its tiling runs on past ``X' - 1`` and its last slice
+ends at ``X' - 1 + m``, so the last slice is shorter when the tiling does
+not fit. A slice is complete at the first tick at which ``now >= start +
+length - 1 + D_fe + M_IN + m`` (with the slice's own ``D_fe`` and margin),
+and it is placed on the tick after that.
+
+With FINE_EN set, the last slice of the old epoch and the first slice of the
+new one overlap by ``m_old + m_new`` ticks. A slice claims hits of its own
+epoch only, so every hit is still sent in exactly one slice. At a timestamp
+reset the new epoch's first slice starts ``m_new`` ticks before tick 0 of
+the new timeline, and its header gives ``V`` = 65,528 when ``m_new`` is 8.
 
 The header gives the slice's own epoch number and lane count, and ``V`` is
 the first tick of the slice in that epoch's timeline. A slice never claims
@@ -118,6 +130,55 @@ internal tick 11,300. The epoch gives slices [10,000, 10,511], [10,512,
 11,023] and [11,024, 11,299], and a triggerless new epoch with the same
 length starts with [11,300, 11,811]. The first slice is placed at tick
 10,848.
+
+With FINE_EN set in both epochs, and the old epoch current from 10,008 so
+that its first slice again starts at 10,000, the old epoch's last slice
+runs to 11,307 and the new epoch starts 8 ticks before the switch. Every
+slice waits 8 ticks longer to be complete:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Slice
+     - FINE_EN clear
+     - Placed at
+     - FINE_EN set
+     - Placed at
+   * - Old, first
+     - [10,000, 10,511]
+     - 10,848
+     - [10,000, 10,511]
+     - 10,856
+   * - Old, second
+     - [10,512, 11,023]
+     - 11,360
+     - [10,512, 11,023]
+     - 11,368
+   * - Old, last
+     - [11,024, 11,299]
+     - 11,636
+     - [11,024, 11,307]
+     - 11,652
+   * - New, first
+     - [11,300, 11,811]
+     - 12,148
+     - [11,292, 11,803]
+     - 12,148
+   * - New, second
+     - [11,812, 12,323]
+     - 12,660
+     - [11,804, 12,315]
+     - 12,660
+
+With FINE_EN set, an old-epoch hit at ``T`` = 11,299 with ``O`` = -128 has
+``T_c`` = 11,307 and is sent in the old epoch's last slice, and a new-epoch
+hit at ``T`` = 11,300 with ``O`` = +127 and ``F`` = 0 has ``T_c`` = 11,292
+and is sent in the new epoch's first slice, once each. When the switch is a
+TS_RESET whose new timeline starts at internal tick 11,300 (bit 0 of its
+frame at 11,292), the slices and placement ticks are the same. The old
+slices keep their headers in the old timeline, and the first two new
+slices give ``V`` = 65,528 and 504 (with FINE_EN clear, 0 and 512).
 
 Slots
 ~~~~~
@@ -144,9 +205,14 @@ Broadcast and completeness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The windows of a slot are complete from the first tick ``c`` at which, for
-every epoch index ``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN``.
-``D_fe(e)`` is the value in the bank of index ``e``, which for a live epoch
-is its own ``D_fe``, because the bank of a live epoch never changes. A slot
+every epoch index ``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN +
+m(e)``. ``D_fe(e)`` is the value in the bank of index ``e``, and ``m(e)`` is
+the margin of that bank, 8 ticks when its FINE_EN is set and 0 otherwise
+(see Fine time and region offsets). For a live epoch these are its own
+values, because the bank of a live epoch never changes. The rule is the same
+for every kind of validation, and ``S_e + w_e`` is the last tick of the
+window (``V_x - L_e`` for a VALIDATE or a self-validation, the last tick for
+a slice). A slot
 is complete from the first tick at or after both ``c`` and its hold end
 ``h``, which lies ``L2_HOLD`` ticks after the placement of a VALIDATE slot
 and equals the placement tick for every other kind (see Second-level
@@ -162,6 +228,13 @@ source ever sees it. The broadcast unit decides between the two from the
 rejected bit as it stands in the cycle in which it acts on the slot, so a
 slot is either broadcast or skipped, never both.
 
+For example, a VALIDATE at ``V`` = 5,000 for an epoch with ``L`` = 100,
+``W`` = 20 and ``D_fe`` = 320 claims 4,880 to 4,900. With FINE_EN clear its
+windows are complete from 5,236. With FINE_EN set they are complete from
+5,244, because a hit at ``T`` = 4,908 with ``O`` = +127 and ``F`` = 0 has
+``T_c`` = 4,900, may be accepted as late as 5,228 and is in its buffer by
+5,244.
+
 There are at least four ticks between two broadcasts, and a broadcast is
 sent only when every source has room in its match queue. Every source
 reports, for each broadcast, whether it matched a hit or has a loss count for
@@ -172,15 +245,15 @@ one, but it never changes what they contain.
 **Claims of a released epoch.** The old epoch that a slot claims can be
 released in tick ``r`` while the slot still waits (see Registers, masks and
 monitor, Epoch switches and the shadow lock). This needs an old window that
-starts after the old epoch's last tick ``X - 1``, since a window that starts
-earlier holds the old horizon until the slot's nonempty bits are back. A
-VALIDATE gets such a window with an old latency below ``D_fe + M_IN``, and a
-self-validation whenever ``SELF_DELAY`` places the old window after
-``X - 1``. The claim can match nothing, because every old-epoch hit is
-stamped before ``X`` and no drop record overlaps the window. The release
-therefore drops it. Up to tick ``r + 3`` the claim counts with the old
-epoch's own ``D_fe``, and from tick ``r + 4`` on the slot no longer claims
-that index. Its completeness then no longer waits for the old window, and it
+starts after ``X - 1 + m_old``, the latest corrected time of an old-epoch
+hit, since a window that starts earlier holds the old horizon until the
+slot's nonempty bits are back. A VALIDATE gets such a window with an old
+latency below ``D_fe + M_IN``, and a self-validation whenever
+``SELF_DELAY`` places the old window after ``X - 1 + m_old``. The claim can
+match nothing, because no old-epoch hit has a time after ``X - 1 + m_old``
+and no drop record overlaps the window. The release therefore drops it. Up
+to tick ``r + 3`` the claim counts with the old epoch's own ``D_fe`` and
+margin, and from tick ``r + 4`` on the slot no longer claims that index. Its completeness then no longer waits for the old window, and it
 never claims a hit of a later epoch that takes the same index, whatever its
 window says. The event carries the other claims as usual, so only its timing
 changes.
@@ -199,6 +272,16 @@ with ``V`` = 7,892 claims 7,872 to 7,892 and 7,092 to 7,292, which by the old
 ``D_fe`` would complete at 8,931. It is complete at 8,588 too, and it is
 broadcast behind the first slot. Both events are empty, because no old-epoch
 hit lies after 7,499 and no new-epoch hit before 7,500.
+
+The same case with FINE_EN set in both epochs runs 8 ticks later. The
+``D_fe`` wait still allows the release from 8,539, and the validated bound
+now from 8,592, so ``r`` = 8,592. The first VALIDATE's new window is
+complete at 7,344, and its old window would be complete at 7,600 + 1,023 +
+16 + 8 = 8,647. The claim is dropped from tick 8,596, so the slot is
+complete at ``c`` = 8,596 and its event waits from 8,598. The second
+VALIDATE's old window would complete at 8,939, and it is complete at 8,596
+too. Both events are still empty, because no old-epoch hit has a corrected
+time after 7,507 and no new-epoch hit one before 7,492.
 
 A self-validation example: epoch 0 in self-validation mode with ``L`` =
 1,000, ``W`` = 100 and ``D_fe`` = 320 switches at ``X`` = 2,000 to epoch 1,
@@ -416,6 +499,9 @@ Future validations are covered with these bounds, in ticks before ``now``:
 
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
+
+Horizon of a newly live epoch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Second-level reject
 ~~~~~~~~~~~~~~~~~~~
