@@ -215,7 +215,12 @@ reset changes only ``base`` of the new epoch, so no stored time is ever
 rebased, and a queued time can age 2^17 ticks before an 18-bit comparison
 goes wrong. A 16-bit hit time ``T`` of epoch index ``e`` is extended once, at
 acceptance, as ``T_x = now - ((ts_e - T) mod 2^16)``. The late check has
-already bounded that age by ``D_fe``.
+already bounded that age by ``D_fe``. A pixel hit of a bank with FINE_EN set
+is then corrected by its region offset, and its ``T_cx`` is stored in place
+of ``T_x`` (see Fine time). The correction comes after the extension,
+because a negative offset can put the corrected time up to 8 ticks after
+``now``, which an extension of a corrected 16-bit time would read as almost
+2^16 ticks old.
 
 ``time_info_t`` leaves the timebase registered and leads real time by
 ``TIME_LEAD`` (one) tick. A unit that registers it once on entry therefore
@@ -280,8 +285,9 @@ a match queue can never overflow, and each source asserts that.
 
 Slots are broadcast strictly in slot order. The oldest slot not yet
 broadcast passes a four-stage pipeline that decides completeness, which for
-every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN``
-with the slot's own width (``W`` for a validation, the last tick of a slice
+every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN +
+m_e``, with ``m_e`` the fine-time margin of the index (see Fine time) and
+the slot's own width (``W`` for a validation, the last tick of a slice
 less its first), and ``now`` at or past the slot's hold end. It fires when
 it is complete, the spacing has run out and every source has a credit.
 Run-only slots are skipped, and so are rejected slots (see Second-level
@@ -458,8 +464,8 @@ settle sequence (end, clamp to the last tick of a retiring epoch, due time)
 before it offers the slice. After reset the slicer first waits one cycle,
 because its registered slice length still holds its reset value, so a bank
 that is triggerless from reset starts with a full slice at tick zero. When
-its index becomes current the slicer starts at the switch tick, and when it
-is retired its last slice ends at ``X - 1``.
+its index becomes current the slicer starts at ``X - m`` of its own margin,
+and when it is retired its last slice ends at ``X - 1 + m``.
 
 Second-level reject
 -------------------
@@ -593,7 +599,7 @@ fields land in the shadow bank and are refused while the shadow is locked.
 At release the active bank is copied into the released one, and a write in
 the same cycle lands on the copy (see Epoch control).
 
-The whole ``cfg_t`` (212 bits, two banks of 70 bits and 72 global bits)
+The whole ``cfg_t`` (214 bits, two banks of 71 bits and 72 global bits)
 sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
 every copy is reloaded with the vote, or with the write, so a single upset
 lasts one cycle. A bit whose copies disagree is a correction. The
@@ -609,7 +615,8 @@ drive ``mask_rsp_o`` to zero. The top ORs the responses. A mask write in
 cycle ``n`` is seen by hits looked up from cycle ``n + 2``. Mask writes go to
 the shadow bank, and reads to the bank that MASK_ADDR names. With ``hot``
 set the request belongs to ``mel_hot_pixels`` of a double column, and
-``mel_source_mask`` ignores it (see Hot pixels).
+``mel_source_mask`` ignores it (see Hot pixels). With ``offset`` set it
+belongs to the offset banks of a double column (see Fine time).
 
 Register reads pass three stages into a four-entry response FIFO. A read
 that finds the FIFO full is dropped and counted as a refused access, because
@@ -773,6 +780,91 @@ Assertions
      - ``mel_monitor``
      - global indices 18 to 31 read zero
 
+Fine time
+---------
+
+A double column folds the region correction into the input stages that it
+already has, so a pixel hit still takes three cycles from the handshake to
+the core write, and ``M_IN`` stays 16. The strip groups carry no fine code
+and do not change. The rules are specified in the interface specification
+(Fine time and region offsets).
+
+Offset banks
+~~~~~~~~~~~~
+
+Each double column keeps two banks of ``REGIONS_PER_DC`` (16) offsets of
+``OFFSET_W`` (8) bits, one per epoch index, in flops beside its mask banks.
+They are written and read back over the mask bus with the mask timing,
+copied from the active bank into the released one in the same cycle as the
+masks, and cleared only by reset. Like the masks they are not triplicated.
+The offset of a hit's region is read in the mask lookup stage, from the
+bank of the hit's epoch index, with pixel address bits 7:4 as the region.
+
+Column pipeline
+~~~~~~~~~~~~~~~
+
+With ``a`` the acceptance cycle of a pixel hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - What happens
+   * - ``a``
+     - Handshake. The fine code is captured with the rest of ``col_hit_t``.
+   * - ``a + 1``
+     - Mask lookup. The region's offset comes through a 16-to-1 mux of 8
+       bits next to the mask bit, and ``src_cfg.fine_en`` of the hit's
+       epoch index replaces it with zero when FINE_EN is clear. The
+       sign-extended offset is registered with the age of the hit.
+   * - ``a + 2``
+     - Checks on the raw ``T`` as before, and the extension to ``T_x``.
+       The same stage subtracts the registered offset from ``{T_x, F}`` in
+       22 bits, which gives ``T_cx`` and ``F_c``.
+   * - ``a + 3``
+     - Core write of the entry with ``T_cx`` and ``F_c``.
+
+With FINE_EN clear the offset term is zero, so ``T_cx = T_x`` and ``F_c =
+F`` hold by construction.
+
+Entry and readout word
+~~~~~~~~~~~~~~~~~~~~~~
+
+A pixel entry carries ``F_c`` beside ``T_cx``, four more bits in each of
+the 32 entries. The match, the expiry scan and the drop records use
+``T_cx`` as they used ``T_x`` before, and none of them looks at ``F_c``.
+The copier formats the pixel word with ``T_c = T_cx - base`` from the
+broadcast and ``F_c`` in bits 27:24, which were zero before, so the readout
+queue keeps its width.
+
+Margins
+~~~~~~~
+
+The margin of an index is ``OFF_MARGIN`` when ``fine_en`` of its bank is
+set and zero otherwise, and every unit that needs it takes it from the
+bank. The bank of a live index does not change, so no unit has to track a
+margin that moves under it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Where
+     - What the margin changes
+   * - ``mel_vt_broadcast``
+     - The completeness stage adds ``m`` of each claimed index to
+       ``D_fe + M_IN``.
+   * - ``mel_vt_slicer``
+     - A slicer whose index becomes current starts its first slice at
+       ``X - m``, and one whose index is retired clamps its last slice at
+       ``X - 1 + m`` of its own margin.
+   * - ``mel_reconfig``
+     - The release compares the old horizon with ``X - 1 + m_old``. The
+       arrival wait is unchanged.
+   * - ``mel_validation_table``
+     - The horizon of a newly live index (see Expiry horizon).
+
 Monitor
 -------
 
@@ -820,7 +912,8 @@ toggles in the next cycle.
 
 The old index is released once ``D_fe + M_IN`` ticks (with the old bank's
 ``D_fe``) have passed since ``X - 1`` and the old horizon has passed
-``X - 1`` or is invalid. The unit decides this three cycles before
+``X - 1 + m_old`` or is invalid, where ``m_old`` is the old bank's margin
+(see Fine time). The unit decides this three cycles before
 ``release_valid`` and passes the decision through a short register chain,
 because the units that see the release need it in different cycles. Take
 ``r`` as the release tick, the first tick at which an old-index hit at a
@@ -858,10 +951,11 @@ The wait is known at the switch, so it is met exactly. A release that the
 horizon decides lags the bound of the epoch's mode, because the horizon
 reaches us seven stages behind ``now`` (the tree and its output register),
 and the decision leads ``r`` by two more. For an epoch whose bound decides,
-``r`` is therefore ``X + L + W + 1,064`` in validated mode and
-``X + L + W + 17`` in self-validation mode. For example, after a switch at
-``X`` = 1,200 out of a validated epoch with ``L`` = 4,095 and ``W`` = 332,
-the old bank is released in tick 6,691 when no slot holds it.
+``r`` is therefore ``X + m_old + L + W + 1,064`` in validated mode and
+``X + m_old + L + W + 17`` in self-validation mode. For example, after a
+switch at ``X`` = 1,200 out of a validated epoch with ``L`` = 4,095 and
+``W`` = 332, the old bank is released in tick 6,691 when no slot holds it,
+or in 6,699 with FINE_EN set in the old bank.
 
 We do not shorten this by taking the bound straight from the bank
 registers. A slot written just before the decision shows in the horizon
@@ -877,6 +971,6 @@ Note that in validated mode the fixed age of the horizon keeps the old bank
 for more than ``L + W + 1,055`` ticks past ``X - 1``, which is longer than
 any ``D_fe + M_IN``, and in triggerless mode the last slice holds the
 horizon until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as
-well. The ``D_fe`` wait therefore decides the release only for a
+well (``D_fe + M_IN + 2 m_old`` with the margin). The ``D_fe`` wait therefore decides the release only for a
 self-validation epoch whose ``L + W`` is below its ``D_fe``, and for an
 epoch in mode off, whose horizon follows ``now``.
