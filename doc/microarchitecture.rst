@@ -39,7 +39,7 @@ and the readout queue are one design.
    * - ``mel_config``
      - 1
      - Register file, triplicated configuration, mask bus with the hot-bank
-       decode, read pipeline with the monitor snapshot, response queue
+       and offset-bank decode, read pipeline with the monitor snapshot, response queue
    * - ``mel_hot_timer``
      - 1
      - Rate interval counter in ``mel_config``, restart on a write of
@@ -61,8 +61,9 @@ and the readout queue are one design.
        around the source modules
    * - ``mel_source_check``
      - 1 per source
-     - Capture, mask lookup, liveness, mask, hot and late checks, extension
-       of ``T``, and the cluster close tick for strips
+     - Capture, mask and offset lookup, liveness, mask, hot and late checks,
+       extension of ``T`` and the fine-time correction, and the cluster
+       close tick for strips
    * - ``mel_source_mask``
      - 1 per source
      - Two mask banks, mask bus write and readback, copy at release
@@ -174,6 +175,9 @@ of the module named.
      - 3 cycles
      - ``mel_source_check``, from the handshake to the core write, or to the
        cluster table for strips
+   * - Region offsets
+     - 2 x 16 x 8 bits
+     - Per double column, in flops, one bank per epoch index
    * - Pixel counts and hot bits
      - 256 x 5 bits
      - ``mel_hot_pixels``, per double column, in flops
