@@ -633,3 +633,89 @@ here are specified in the Test plan.
        column (34 %), well above the 5,000 of the fix, so the 8 + 2 build
        grows by about 71,500 cells and the full-size build by about
        572,000.
+
+Fine-time codes and region offsets
+----------------------------------
+
+Fine-time codes and region offsets (the fine code on the column bus and in
+pixel words, the offset banks, FINE_EN and the margins) change the double
+column's input stages, the configuration, the validation table and the
+reconfiguration unit, so the plan was reviewed in the same way before its
+RTL was written. The reviewer had the requirements, the plan and this
+specification, and no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 10 30 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - With ``D_fe`` 320 and offset -128, a hit at ``T`` 1,000 with ``F`` 0
+       accepted at 1,004 corrects to 1,008. Extended to the internal
+       timeline as a corrected 16-bit time, its age read (1,004 - 1,008)
+       mod 2^16 = 65,532 ticks, so the entry never matched its window and
+       the scan expired it without a loss word. With ``D_fe`` 0 every hit
+       with a negative correction was lost.
+     - Silent loss
+     - The raw ``T`` is extended at acceptance, where the late check bounds
+       its age, and the offset is subtracted from the extended time with
+       the fine code appended, ``{T_cx, F_c} = {T_x, F} - sext(O)``. The
+       pixel word carries ``T_cx`` in the hit's own epoch timeline. The
+       late check and the hot-pixel count keep the raw ``T``.
+     - ``fine_dfe_zero`` (``D_fe`` 0, hits accepted 1 to 7 ticks after
+       ``T`` at offsets -1 and -128), ``fine_ts_reset_old_hit`` (an
+       old-epoch hit at ``R - 1`` with offset -128, sent as ``R + 7`` in
+       the old timeline), ``fine_offset_extremes`` (offsets -128, -1, 0, +1
+       and +127 with fine codes 0 and 15, across a tick and across the
+       timestamp wrap) and ``fine_window_edges`` (raw time inside a window
+       and corrected time outside, and the reverse, on both inclusive
+       edges).
+   * - F2
+     - A fixed margin of 8 ticks moved completeness, the release and the
+       slice tiling whatever the offsets held. The release example moved
+       from 8,584 to 8,592, which refuses a switch that the rules without
+       fine time accept and gives an event to a VALIDATE that got a
+       no-epoch run before, and the triggerless switch example gained a
+       shifted first slice. Every directed test that pins a tick would
+       fail.
+     - Regressions fail
+     - The epoch field FINE_EN (0x20 shadow, 0x28 active, reset 0, refused
+       under the lock like every epoch field) turns the correction and its
+       margin ``m_e`` on. With it clear the offsets are not applied and the
+       margin is 0, so with FINE_EN clear in both banks the ports behave as
+       before, except that pixel words carry the fine code. Completeness
+       uses the margin of each claimed epoch, the release the old epoch's
+       margin and the slice tiling the margin of each epoch. Offsets are
+       written to the shadow bank through MASK_ADDR bit 5, refused under the
+       lock, and kept off the strip groups.
+     - Every earlier test, unchanged with FINE_EN clear.
+       ``fine_switch_enable_on`` and ``fine_switch_enable_off`` (a switch
+       that turns FINE_EN on or off), ``fine_switch_offsets`` (a switch
+       that changes the offsets, with old- and new-epoch hits of one region
+       in one window), ``fine_release_old_hits`` (a release with old-epoch
+       hits corrected past ``X - 1``), ``fine_triggerless_switch``,
+       ``fine_triggerless_ts_reset``, ``fine_validated_switch`` and
+       ``fine_validated_ts_reset`` (hits corrected across the epoch
+       boundary, each sent exactly once). The register side is covered by
+       ``fine_locked_writes`` (FINE_EN and offsets written while locked),
+       ``fine_bank_readback``, ``fine_strip_group_access`` and
+       ``fine_hot_and_offset_bits`` (MASK_ADDR bits 6 and 5 together). The
+       full-load runs ``fullload_fine`` and ``reconfig_fine`` use random
+       fine codes and offsets over the whole range, and the latter changes
+       offsets and FINE_EN at its switches. The targets measured with
+       FINE_EN clear must not move.
+   * - F3
+     - The plan put the 8-tick extreme at offset +127 with ``F`` 15, which
+       gives ``T_c = T - 7``, so a completeness test built on it never
+       reached the edge of the margin.
+     - Test misses the edge
+     - ``T_c - T`` runs from -8 ticks (offset +127 with ``F`` 0) to +8
+       ticks (offset -128, any ``F``), and the specification states both
+       ends.
+     - ``fine_margin_ends`` (a short-latency validation with a hit at the
+       late bound at offset +127 with ``F`` 0, and one at offset -128) and
+       ``fine_offset_extremes``.
