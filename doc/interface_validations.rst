@@ -18,8 +18,8 @@ counted at its acceptance. A pixel hit of an epoch with FINE_EN set lies at
 its corrected time ``T_cx`` instead (see Fine time and region offsets),
 which takes the place of ``T_x`` everywhere below. A window of epoch index
 ``e`` with start ``S`` and width ``w`` claims the hit when ``(T_x - S) mod
-2^18 <= w``. Ticks named
-below are the ticks at which a request reaches the validation table.
+2^18 <= w``. Ticks named below are the ticks at which a request reaches the
+validation table.
 
 Validation kinds
 ~~~~~~~~~~~~~~~~
@@ -102,10 +102,11 @@ Slices
 ~~~~~~
 
 A live epoch in triggerless mode is cut into slices of ``SLICE_LEN`` ticks
-(256 to 1,024) of its own bank, with no gap and no overlap. With ``m`` the
-epoch's own margin (8 ticks with FINE_EN set, otherwise 0, see Fine time
-and region offsets), the first slice starts at ``X - m``, where ``X`` is the
-tick at which the epoch became current after a switch or a timestamp reset.
+(256 to 1,024) of its own bank, with no gap and no overlap between the
+slices of one epoch. With ``m`` the epoch's own margin (8 ticks with
+FINE_EN set, otherwise 0, see Fine time and region offsets), the first
+slice starts at ``X - m``, where ``X`` is the tick at which the epoch became
+current after a switch or a timestamp reset.
 The epoch after reset is never triggerless, because MODE resets to
 validated and writes reach only the shadow bank. When the epoch stops being
 current at ``X'``, its tiling runs on past ``X' - 1`` and its last slice
