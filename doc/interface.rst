@@ -533,8 +533,8 @@ code appended:
 
 ``T_cx`` is the corrected time on the internal timeline and ``F_c`` the
 corrected fine code. The pixel word carries ``T_c = (T_cx - base_e) mod
-2^16``, which is ``T_cx`` in the timeline of the hit's own epoch, as for
-every hit today, and ``F_c``. Since ``T_x`` and ``T`` agree in that
+2^16``, which is ``T_cx`` in the timeline of the hit's own epoch as for
+every other hit, and ``F_c``. Since ``T_x`` and ``T`` agree in that
 timeline, the same result comes from 20-bit arithmetic on the timestamp:
 
 ::
