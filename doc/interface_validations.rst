@@ -476,7 +476,9 @@ can never be claimed, and the source drops it as expired. A slot keeps its
 windows in the horizon until its nonempty bits are back from every source,
 or until it is skipped. A slot that waits for its hold end is not broadcast,
 so its windows stay in the horizon and its hits stay in their buffers.
-Future validations are covered with these bounds, in ticks before ``now``:
+The horizon of an epoch that has just become live follows a rule of its
+own, given at the end of this section. Future validations are covered with
+these bounds, in ticks before ``now``:
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +502,6 @@ Future validations are covered with these bounds, in ticks before ``now``:
 
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
-
-Horizon of a newly live epoch
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Second-level reject
 ~~~~~~~~~~~~~~~~~~~
