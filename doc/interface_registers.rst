@@ -923,15 +923,15 @@ and counted in global counter 10.
 when its word finds the queue full and the framer takes no word from it in
 that cycle. Until then it does all that a read does, so a dropped MON_DATA_LO
 read still takes its snapshot and a dropped MASK_DATA read still goes out on
-the mask bus, unless it is a hot read of a source number from 64 up, an
-offset read of a strip group in the build, or a read with MASK_ADDR bits 6
-and 5 both set. Reads that follow are answered normally once the queue has
+the mask bus, unless it is a hot or offset read of a source number from 64
+up, or a read with MASK_ADDR bits 6 and 5 both set. Reads that follow are answered normally once the queue has
 room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask
-bus and has no effect. It is not counted as refused. The same holds for an
-offset write. A hot clear to such a source has no effect either, and it is
+bus and has no effect. It is not counted as refused. An offset write to
+such a source has no effect and is not counted either, while the shadow is
+unlocked. A hot clear to such a source has no effect either, and it is
 never refused.
 
 **Hot read and a hot set in flight.** A hot read that reaches the
