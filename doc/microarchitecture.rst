@@ -790,24 +790,35 @@ Fine time
 A double column folds the region correction into the input stages that it
 already has, so a pixel hit still takes three cycles from the handshake to
 the core write, and ``M_IN`` stays 16. The strip groups carry no fine code
-and do not change. The rules are specified in the interface specification
-(Fine time and region offsets).
+and build ``mel_source_check`` without it. The rules are specified in the
+interface specification (Fine time and region offsets).
 
 Offset banks
 ~~~~~~~~~~~~
 
-Each double column keeps two banks of ``REGIONS_PER_DC`` (16) offsets of
-``OFFSET_W`` (8) bits, one per epoch index, in flops beside its mask banks.
-They are written and read back over the mask bus with the mask timing,
-copied from the active bank into the released one in the same cycle as the
-masks, and cleared only by reset. Like the masks they are not triplicated.
-The offset of a hit's region is read in the mask lookup stage, from the
-bank of the hit's epoch index, with pixel address bits 7:4 as the region.
+``mel_region_offsets`` sits beside ``mel_source_mask`` in every double
+column and holds two banks of ``REGIONS_PER_DC`` (16) offsets of
+``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
+request with ``offset`` set and ``hot`` clear, with the timing of the mask
+banks: a write lands two cycles after the request at its port, and a read
+answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero. The
+double column ORs the mask, hot and offset responses, of which at most one
+is valid. A release copies the active bank into the released one in the
+same cycle as the masks. The banks are cleared only by reset and are not
+triplicated.
+
+``mel_config`` keeps MASK_ADDR bit 5 as ``mask_offset_q``. It puts an offset
+access on the bus only for a double column number, and never an access
+with bits 6 and 5 both set. A read that stays off the bus is answered by
+the read pipeline itself, with zero for a strip group in the build and with
+the invalid flag otherwise. An offset write is refused under the lock like
+a mask write, also when it stays off the bus.
 
 Column pipeline
 ~~~~~~~~~~~~~~~
 
-With ``a`` the acceptance cycle of a pixel hit:
+``mel_source_check`` with ``FINE_TIME`` set forms the corrected time in two
+halves. With ``a`` the acceptance cycle of a pixel hit:
 
 .. list-table::
    :header-rows: 1
@@ -816,39 +827,44 @@ With ``a`` the acceptance cycle of a pixel hit:
    * - Cycle
      - What happens
    * - ``a``
-     - Handshake. The fine code is captured with the rest of ``col_hit_t``.
+     - Handshake. The fine code is captured with the rest of the hit.
    * - ``a + 1``
-     - Mask lookup. The region's offset comes through a 16-to-1 mux of 8
-       bits next to the mask bit, and ``src_cfg.fine_en`` of the hit's
-       epoch index replaces it with zero when FINE_EN is clear. The
-       sign-extended offset is registered with the age of the hit.
+     - Lookup. The offset of region ``addr[7:4]`` in the bank of the hit's
+       epoch index is read beside the mask bit, and it is replaced by zero
+       when ``src_cfg.fine_en`` of that index is clear. The stage registers
+       ``{now, F} - sext(O)`` in 22 bits, next to the age of the hit.
    * - ``a + 2``
-     - Checks on the raw ``T`` as before, and the extension to ``T_x``.
-       The same stage subtracts the registered offset from ``{T_x, F}`` in
-       22 bits, which gives ``T_cx`` and ``F_c``.
+     - Checks on the raw age as before. The extension adds the complement
+       of ``{age, 4'hF}`` to the registered value, which takes off
+       ``age + 1`` ticks (the extra tick is the lead of ``time_info``) and
+       leaves ``{T_cx, F_c}``.
    * - ``a + 3``
-     - Core write of the entry with ``T_cx`` and ``F_c``.
+     - Outcome registers and the core write with ``T_cx`` and ``F_c``.
 
-With FINE_EN clear the offset term is zero, so ``T_cx = T_x`` and ``F_c =
-F`` hold by construction.
+The check stage thus keeps one add behind the registered lookup, 22 bits
+wide instead of 18, and the subtract of the offset sits in the lookup stage
+next to the 16-to-1 mux, so the correction adds no stage. With FINE_EN clear
+the offset term is zero, and ``T_cx = T_x`` and ``F_c = F`` hold by
+construction. Strip groups take the raw path, whose extension is the
+18-bit add it was before.
 
 Entry and readout word
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A pixel entry carries ``F_c`` beside ``T_cx``, four more bits in each of
-the 32 entries. The match, the expiry scan and the drop records use
-``T_cx`` as they used ``T_x`` before, and none of them looks at ``F_c``.
-The copier formats the pixel word with ``T_c = T_cx - base`` from the
-broadcast and ``F_c`` in bits 27:24, which were zero before, so the readout
-queue keeps its width.
+The payload of a pixel entry carries ``F_c`` beside the address and the
+ToT, four more bits in each of the 32 entries. The entry's time is
+``T_cx``, so the match, the expiry scan and the drop records use the
+corrected time without a change, and none of them looks at ``F_c``. The
+copier formats the pixel word with ``T_c = T_cx - base`` from the broadcast
+and ``F_c`` in bits 27:24, which were zero before, so the readout queue
+keeps its width.
 
 Margins
 ~~~~~~~
 
 The margin of an index is ``OFF_MARGIN`` when ``fine_en`` of its bank is
-set and zero otherwise, and every unit that needs it takes it from the
-bank. The bank of a live index does not change, so no unit has to track a
-margin that moves under it.
+set and zero otherwise, and every unit takes it from the bank. The bank of
+a live index does not change, so no unit has to follow a margin that moves.
 
 .. list-table::
    :header-rows: 1
@@ -856,18 +872,22 @@ margin that moves under it.
 
    * - Where
      - What the margin changes
-   * - ``mel_vt_broadcast``
-     - The completeness stage adds ``m`` of each claimed index to
-       ``D_fe + M_IN``.
+   * - ``mel_validation_table``
+     - The per-index constant ``D_fe + M_IN`` of the completeness test
+       becomes ``D_fe + M_IN + m``.
    * - ``mel_vt_slicer``
      - A slicer whose index becomes current starts its first slice at
        ``X - m``, and one whose index is retired clamps its last slice at
-       ``X - 1 + m`` of its own margin.
+       ``X - 1 + m``. Its own due time adds ``m`` as well.
    * - ``mel_reconfig``
-     - The release compares the old horizon with ``X - 1 + m_old``. The
-       arrival wait is unchanged.
-   * - ``mel_validation_table``
-     - The horizon of a newly live index (see Expiry horizon).
+     - At the toggle the unit stores ``X - 1 + m_old`` from the old bank
+       beside ``X - 1``, and the release waits until the old horizon has
+       passed it. The arrival wait keeps ``X - 1``.
+   * - ``mel_validation_table``, ``mel_vt_horizon``
+     - A newly live index is left out of the horizon in its switch cycle,
+       and the horizon pipeline drops what the index's previous epoch left
+       in it, so the horizon never shows a value after ``X - m`` that the
+       previous epoch of that index computed.
 
 Monitor
 -------
