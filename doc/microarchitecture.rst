@@ -67,6 +67,10 @@ and the readout queue are one design.
    * - ``mel_source_mask``
      - 1 per source
      - Two mask banks, mask bus write and readback, copy at release
+   * - ``mel_region_offsets``
+     - 1 per double column
+     - Two banks of region offsets, mask bus write and readback, copy at
+       release
    * - ``mel_release_squash``
      - 1 per source
      - Registered release and the squash of a checked hit of the released
@@ -800,8 +804,8 @@ Offset banks
 column and holds two banks of ``REGIONS_PER_DC`` (16) offsets of
 ``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
 request with ``offset`` set and ``hot`` clear, with the timing of the mask
-banks: a write lands two cycles after the request at its port, and a read
-answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero. The
+banks: a write is in the bank two cycles after the request at its port, and
+a read answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero. The
 double column ORs the mask, hot and offset responses, of which at most one
 is valid. A release copies the active bank into the released one in the
 same cycle as the masks. The banks are cleared only by reset and are not
