@@ -666,8 +666,10 @@ specification, and no RTL.
        the fine code appended, ``{T_cx, F_c} = {T_x, F} - sext(O)``. The
        pixel word carries ``T_cx`` in the hit's own epoch timeline. The
        late check and the hot-pixel count keep the raw ``T``.
-     - ``fine_dfe_zero`` (``D_fe`` 0, hits accepted 1 to 7 ticks after
-       ``T`` at offsets -1 and -128), ``fine_ts_reset_old_hit`` (an
+     - ``fine_dfe_zero`` (hits at offsets -1 and -128 accepted 2 to 7
+       ticks after ``T`` with ``D_fe`` 7, so that the corrected time lies
+       after the acceptance tick, and all of them late after a switch to
+       ``D_fe`` 0), ``fine_ts_reset_old_hit`` (an
        old-epoch hit at ``R - 1`` with offset -128, sent as ``R + 7`` in
        the old timeline), ``fine_offset_extremes`` (offsets -128, -1, 0, +1
        and +127 with fine codes 0 and 15, across a tick and across the
