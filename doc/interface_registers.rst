@@ -397,8 +397,8 @@ An offset access has the timing and the refusal rule of a mask access:
   addressed region, whatever MASK_ADDR bit 7 holds, and ignores data bits
   15:8. It drives the mask bus in cycle ``n + 1``, and the region's hits
   accepted from cycle ``n + 2`` on see it. While the shadow is locked it is
-  refused and counted in global counter 11, in the same cycles as a mask
-  write (see Refusals).
+  refused like a mask write and stands in global counter 11 from cycle
+  ``n + 6`` (see Refusals).
 - A MASK_DATA read returns the offset of the addressed region in the bank
   that MASK_ADDR bit 7 names, in bits 7:0 of the register data with bits
   15:8 zero. It uses the response word and the timing of a mask read. A
