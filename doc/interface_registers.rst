@@ -217,16 +217,16 @@ banks.
      - active
      - FINE_EN of the active bank
 
-Addresses 0x0E, 0x0F, 0x21 to 0x27 and 0x29 to 0xFF are not mapped. A write to
-SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
-before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
-1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
+Addresses 0x0E, 0x0F, 0x21 to 0x27 and 0x29 to 0xFF are not mapped. A
+write to SLICE_LEN clamps the whole 16-bit data word to the range 256 to
+1,024 before it is stored, so writing 100 stores 256 and writing 0x5A5A
+stores 1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
 the same way, so writing 12 or 0x0100 stores 10.
 
 Between the tick ``X`` of a switch and the release of the old epoch, the
 bank behind 0x10 to 0x17 and 0x20 is the one that the old epoch still uses,
-so a read there returns the old epoch's settings. After the release it holds a copy of
-the active bank.
+so a read there returns the old epoch's settings. After the release it
+holds a copy of the active bank.
 
 COMP_GAMMA and COMP_FOCAL are global and take effect at once. A VALIDATE
 uses the value written by the commands that came before it on the line, so
