@@ -134,9 +134,9 @@ before any later command can arrive. A mask or offset write and a hit that
 looks up the same bank in the same cycle cannot meet, because these writes
 only reach the shadow bank and hits of a live epoch only read active banks.
 
-Every pixel hit carries a 4-bit fine code ``F`` from the front end's TDC,
-and its time is ``T + F/16`` ticks. Strip hits have no fine code. How the
-block uses ``F`` is given under Fine time and region offsets.
+Every pixel hit also carries the 4-bit fine code ``F`` of its front end's
+TDC, which the block uses as given under Fine time and region offsets.
+Strip hits have no fine code.
 
 Time and the matching rule
 --------------------------
