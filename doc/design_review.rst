@@ -705,11 +705,14 @@ specification, and no RTL.
        boundary, each sent exactly once). The register side is covered by
        ``fine_locked_writes`` (FINE_EN and offsets written while locked),
        ``fine_bank_readback``, ``fine_strip_group_access`` and
-       ``fine_hot_and_offset_bits`` (MASK_ADDR bits 6 and 5 together). The
-       full-load runs ``fullload_fine`` and ``reconfig_fine`` use random
-       fine codes and offsets over the whole range, and the latter changes
-       offsets and FINE_EN at its switches. The targets measured with
-       FINE_EN clear must not move.
+       ``fine_hot_and_offset_bits`` (MASK_ADDR bits 6 and 5 together).
+       ``triggerless_fine_256`` flips FINE_EN at three switches inside
+       triggerless traffic, one of them a timestamp reset, and
+       ``lossfree_fine_1`` runs random offsets word for word on the 8 + 2
+       build. The full-load runs ``fullload_fine`` and ``reconfig_fine`` use
+       random fine codes and offsets over the whole range, and the latter
+       changes offsets and FINE_EN at its switches. The targets measured
+       with FINE_EN clear must not move.
    * - F3
      - The plan put the 8-tick extreme at offset +127 with ``F`` 15, which
        gives ``T_c = T - 7``, so a completeness test built on it never
