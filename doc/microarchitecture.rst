@@ -893,6 +893,68 @@ a live index does not change, so no unit has to follow a margin that moves.
        in it, so the horizon never shows a value after ``X - m`` that the
        previous epoch of that index computed.
 
+Assertions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Assertion
+     - Module
+     - Holds that
+   * - ``a_fine_rule``
+     - ``mel_source_check``
+     - the time and fine code that leave the checks are ``{T_x, F} -
+       sext(O)``, with ``O`` taken as zero when FINE_EN is clear
+   * - ``a_fine_off``
+     - ``mel_source_check``
+     - with FINE_EN clear the hit leaves with its raw ``T_x`` and ``F``
+   * - ``a_fine_span``
+     - ``mel_source_check``
+     - the corrected time lies within ``OFF_MARGIN`` ticks of the raw one
+   * - ``a_raw_time``
+     - ``mel_source_check``
+     - a strip leaves with its raw ``T_x`` and no fine code
+   * - ``a_core_corrected``
+     - ``mel_dc_buffer``
+     - every core write carries the corrected time formed from the column
+       bus and the banks beside the pipeline
+   * - ``a_late_raw``, ``a_pass_raw``
+     - ``mel_dc_buffer``
+     - the late check decides by the raw age
+   * - ``a_fine_en_clear``
+     - ``mel_dc_buffer``
+     - a passed hit of a bank with FINE_EN clear is written with its raw
+       time
+   * - ``a_offset_rsp_high``
+     - ``mel_region_offsets``
+     - bits 15:8 of an offset reply are zero
+   * - ``a_offset_write_only``
+     - ``mel_region_offsets``
+     - an offset changes only by an offset write or a release copy
+   * - ``a_mask_no_offset``
+     - ``mel_source_mask``
+     - an offset request never reaches the mask banks
+   * - ``a_offset_never_to_strip``
+     - ``mel_config``
+     - no offset request on the mask bus names a strip group or has the
+       hot flag set
+   * - ``a_offset_write_refused``
+     - ``mel_config``
+     - an offset write is carried out exactly when the shadow is unlocked
+   * - ``a_no_bank_off_bus``
+     - ``mel_config``
+     - an access with bits 6 and 5 set never reaches the bus, is never
+       refused and reads as invalid zero
+   * - ``a_fine_en_locked``
+     - ``mel_config``
+     - a FINE_EN write under the lock changes no bank
+   * - ``a_release_after_margin``
+     - ``mel_reconfig``
+     - the release is decided only once the old horizon has passed
+       ``X - 1 + m_old``
+
 Monitor
 -------
 
