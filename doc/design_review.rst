@@ -642,7 +642,8 @@ pixel words, the offset banks, FINE_EN and the margins) change the double
 column's input stages, the configuration, the validation table and the
 reconfiguration unit, so the plan was reviewed in the same way before its
 RTL was written. The reviewer had the requirements, the plan and this
-specification, and no RTL.
+specification, and no RTL. The tests named here are specified in the Test
+plan, and this table does not record their results.
 
 .. list-table::
    :header-rows: 1
