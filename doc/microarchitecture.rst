@@ -877,21 +877,26 @@ a live index does not change, so no unit has to follow a margin that moves.
    * - Where
      - What the margin changes
    * - ``mel_validation_table``
-     - The per-index constant ``D_fe + M_IN`` of the completeness test
-       becomes ``D_fe + M_IN + m``.
+     - The registered per-index constant ``D_fe + M_IN`` that the
+       completeness test adds to a window's last tick becomes
+       ``D_fe + M_IN + m``.
    * - ``mel_vt_slicer``
      - A slicer whose index becomes current starts its first slice at
        ``X - m``, and one whose index is retired clamps its last slice at
-       ``X - 1 + m``. Its own due time adds ``m`` as well.
+       ``X - 1 + m``. Its own due time adds ``m`` as well. The slicer
+       registers ``m`` from the bank, so the value read at the switch is
+       the one of the epoch that owns the index.
    * - ``mel_reconfig``
      - At the toggle the unit stores ``X - 1 + m_old`` from the old bank
        beside ``X - 1``, and the release waits until the old horizon has
        passed it. The arrival wait keeps ``X - 1``.
    * - ``mel_validation_table``, ``mel_vt_horizon``
-     - A newly live index is left out of the horizon in its switch cycle,
-       and the horizon pipeline drops what the index's previous epoch left
-       in it, so the horizon never shows a value after ``X - m`` that the
-       previous epoch of that index computed.
+     - The table leaves a newly live index out of the horizon in its switch
+       tick, when its slicer still holds the previous epoch's state, and
+       ``restart_i`` clears whatever that epoch left in the horizon
+       pipeline when the index comes live again. The horizon of the index
+       is therefore invalid from ``X`` to ``X + 7`` and never shows a value
+       after ``X - m`` that the previous epoch computed.
 
 Assertions
 ~~~~~~~~~~
@@ -954,6 +959,22 @@ Assertions
      - ``mel_reconfig``
      - the release is decided only once the old horizon has passed
        ``X - 1 + m_old``
+   * - ``a_complete_with_margin``
+     - ``mel_validation_table``
+     - a broadcast window of a live index is complete by that index's
+       ``D_fe + M_IN + m``
+   * - ``a_fresh_horizon_floor``
+     - ``mel_validation_table``
+     - the horizon of a newly live index stays at or before ``X - m`` while
+       a validation or slice can still claim that tick
+   * - ``a_first_slice_at_floor``
+     - ``mel_validation_table``
+     - the first slice of a newly live triggerless index starts at
+       ``X - m``
+   * - ``a_slice_no_gap_no_overlap``, ``a_last_slice_at_range_end``
+     - ``mel_vt_slicer``
+     - the slices of one epoch tile ``X - m`` to ``X' - 1 + m`` with no gap
+       and no overlap
 
 Monitor
 -------
