@@ -339,7 +339,8 @@ takes the oldest of these candidates:
 ``mel_vt_horizon`` turns every candidate into an age, keeps the largest age
 in a registered tree and subtracts it from the ``now`` of its first stage,
 so the horizon only lags. The horizon stays invalid after reset until the
-bank constants behind it have settled. It is registered once more on entry
+bank constants behind it have settled, and for the first eight ticks of an
+index that has just become live (see Fine time, Margins). It is registered once more on entry
 to every source. A rotating scan visits one entry per cycle and marks it
 dead when it is of epoch ``e`` and its ``T_x`` lies before
 ``horizon.time_x[e]``. A drop record is freed when its latest time lies
@@ -877,9 +878,9 @@ a live index does not change, so no unit has to follow a margin that moves.
    * - Where
      - What the margin changes
    * - ``mel_validation_table``
-     - The registered per-index constant ``D_fe + M_IN`` that the
-       completeness test adds to a window's last tick becomes
-       ``D_fe + M_IN + m``.
+     - The registered per-index constant ``D_fe + M_IN`` that
+       ``mel_vt_broadcast`` adds to a window's last tick in its
+       completeness pipeline becomes ``D_fe + M_IN + m``.
    * - ``mel_vt_slicer``
      - A slicer whose index becomes current starts its first slice at
        ``X - m``, and one whose index is retired clamps its last slice at
