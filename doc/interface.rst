@@ -88,9 +88,9 @@ bits 7:0 and zero elsewhere, unscrambled). The synchronizer releases the
 reset on the second rising edge after ``rst_n`` rises. In the first cycle
 after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
 line is unlocked, both configuration banks hold their reset values, every
-mask bit, hot bit, region offset and pixel count is clear, every buffer, queue, slot and
-counter is empty or zero, and the first rate interval starts (see Automatic
-hot-pixel masking). A handshake on a column or strip bus in the first cycle
+mask bit, hot bit, region offset and pixel count is clear, every buffer,
+queue, slot and counter is empty or zero, and the first rate interval
+starts (see Automatic hot-pixel masking). A handshake on a column or strip bus in the first cycle
 that shows ``col_ready`` high is accepted as in any other cycle.
 
 The block has one clock domain, so a reset always resets all of it. A reset
@@ -197,9 +197,10 @@ Epochs
 An epoch is a period with one configuration. The configuration has two
 banks, one per epoch index, and the bank of the current epoch is active.
 Register writes to epoch fields, mask writes and offset writes land in the
-other bank, the shadow. An EPOCH_SWITCH command names a future timestamp ``X`` of the current
-timeline. From its acceptance the shadow is locked. At tick ``X`` the epoch
-index on ``time_bus`` toggles, the shadow becomes the active bank of the new
+other bank, the shadow. An EPOCH_SWITCH command names a future timestamp
+``X`` of the current timeline. From its acceptance the shadow is locked. At
+tick ``X`` the epoch index on ``time_bus`` toggles, the shadow becomes the
+active bank of the new
 epoch, and the epoch number (8 bits, 0 after reset) is incremented. From
 then on two epochs are live. Every hit carries the epoch index that the
 front end captured with its ``T``, and it is judged by the bank of that
