@@ -200,9 +200,8 @@ Register writes to epoch fields, mask writes and offset writes land in the
 other bank, the shadow. An EPOCH_SWITCH command names a future timestamp
 ``X`` of the current timeline. From its acceptance the shadow is locked. At
 tick ``X`` the epoch index on ``time_bus`` toggles, the shadow becomes the
-active bank of the new
-epoch, and the epoch number (8 bits, 0 after reset) is incremented. From
-then on two epochs are live. Every hit carries the epoch index that the
+active bank of the new epoch, and the epoch number (8 bits, 0 after reset)
+is incremented. From then on two epochs are live. Every hit carries the epoch index that the
 front end captured with its ``T``, and it is judged by the bank of that
 index only: its mask, region offsets, FINE_EN, ``D_fe``, latency and window.
 
