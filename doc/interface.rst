@@ -89,9 +89,10 @@ reset on the second rising edge after ``rst_n`` rises. In the first cycle
 after release ``time_bus`` shows epoch index 0 and timestamp 0, the command
 line is unlocked, both configuration banks hold their reset values, every
 mask bit, hot bit, region offset and pixel count is clear, every buffer,
-queue, slot and counter is empty or zero, and the first rate interval
-starts (see Automatic hot-pixel masking). A handshake on a column or strip bus in the first cycle
-that shows ``col_ready`` high is accepted as in any other cycle.
+queue, slot and counter is empty or zero, and the first rate interval starts
+(see Automatic hot-pixel masking). A handshake on a column or strip bus in
+the first cycle that shows ``col_ready`` high is accepted as in any other
+cycle.
 
 The block has one clock domain, so a reset always resets all of it. A reset
 in mid-traffic discards every buffered hit, pending validation and partly
@@ -201,9 +202,10 @@ other bank, the shadow. An EPOCH_SWITCH command names a future timestamp
 ``X`` of the current timeline. From its acceptance the shadow is locked. At
 tick ``X`` the epoch index on ``time_bus`` toggles, the shadow becomes the
 active bank of the new epoch, and the epoch number (8 bits, 0 after reset)
-is incremented. From then on two epochs are live. Every hit carries the epoch index that the
-front end captured with its ``T``, and it is judged by the bank of that
-index only: its mask, region offsets, FINE_EN, ``D_fe``, latency and window.
+is incremented. From then on two epochs are live. Every hit carries the
+epoch index that the front end captured with its ``T``, and it is judged by
+the bank of that index only: its mask, region offsets, FINE_EN, ``D_fe``,
+latency and window.
 
 The old epoch is released once two things hold. Every old-epoch hit has
 arrived, which is ``D_fe + M_IN`` ticks after ``X - 1`` (with the old

@@ -217,10 +217,10 @@ banks.
      - active
      - FINE_EN of the active bank
 
-Addresses 0x0E, 0x0F, 0x21 to 0x27 and 0x29 to 0xFF are not mapped. A
-write to SLICE_LEN clamps the whole 16-bit data word to the range 256 to
-1,024 before it is stored, so writing 100 stores 256 and writing 0x5A5A
-stores 1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
+Addresses 0x0E, 0x0F, 0x21 to 0x27 and 0x29 to 0xFF are not mapped. A write
+to SLICE_LEN clamps the whole 16-bit data word to the range 256 to 1,024
+before it is stored, so writing 100 stores 256 and writing 0x5A5A stores
+1,024. A write to HOT_INTERVAL clamps the whole data word to at most 10 in
 the same way, so writing 12 or 0x0100 stores 10.
 
 Between the tick ``X`` of a switch and the release of the old epoch, the
@@ -713,21 +713,22 @@ release.
 **The release gap.** The release tick is fixed at the ports only when the
 ``D_fe`` wait or the bound is the last condition to hold, and every cut
 above is then fixed too. When a slot that claims an old-epoch window
-starting before ``X + m_old`` holds the horizon instead, the release comes after
-that slot is complete and before its trailer has left the lanes, at a cycle
-that depends on broadcast credits and queues inside the block. We call that
-interval the release gap. It opens at the later of the tick at which the
-last such slot is complete and the first tick at which the old epoch's own
-bounds allow the release, and it closes with the lane strobe that takes the
-block holding that slot's trailer. Each row of the table gives the held
+starting before ``X + m_old`` holds the horizon instead, the release comes
+after that slot is complete and before its trailer has left the lanes, at a
+cycle that depends on broadcast credits and queues inside the block. We call
+that interval the release gap. It opens at the later of the tick at which
+the last such slot is complete and the first tick at which the old epoch's
+own bounds allow the release, and it closes with the lane strobe that takes
+the block holding that slot's trailer. Each row of the table gives the held
 outcome exactly when ``r`` reaches the request's own threshold: ``r >= n``
 for a switch, a reset, a write and STATUS bit 2, ``r >= n + 1`` for a read
-of 0x10 to 0x17, of 0x20, of a mask word or of an offset, ``r >= n + 2`` for STATUS bit 3, ``r >=
-p - 1`` for a VALIDATE, ``r >= t + 4`` for a strip pulse and ``r >= a + 1``
-for a hit. The block may release in any tick of the gap, so a request whose
-threshold lies inside the gap has both outcomes of its row. One whose
-threshold lies at or before the gap's first tick finds the old epoch held,
-and one whose threshold lies after the gap has closed finds it released.
+of 0x10 to 0x17, of 0x20, of a mask word or of an offset, ``r >= n + 2`` for
+STATUS bit 3, ``r >= p - 1`` for a VALIDATE, ``r >= t + 4`` for a strip
+pulse and ``r >= a + 1`` for a hit. The block may release in any tick of the
+gap, so a request whose threshold lies inside the gap has both outcomes of
+its row. One whose threshold lies at or before the gap's first tick finds
+the old epoch held, and one whose threshold lies after the gap has closed
+finds it released.
 
 A rejected slot (see Validations and events, Second-level reject) moves
 both ends of the gap. A skip takes the slot out of the horizon without
@@ -757,8 +758,8 @@ The ports show the two outcomes as follows.
   A write that is carried out reads back as written (SLICE_LEN clamped).
   Counter 11 tells the two apart, and so does the readback whenever the
   written value differs from the active one.
-- Read of 0x10 to 0x17 or 0x20, or MASK_DATA readback of the old index: the reply
-  carries the old epoch's value or the active one, which tells the two
+- Read of 0x10 to 0x17 or 0x20, or MASK_DATA readback of the old index: the
+  reply carries the old epoch's value or the active one, which tells the two
   apart whenever they differ.
 - STATUS: bits 2 and 3 show the column of the table that applied in tick
   ``n``, with the two ticks ``r - 1`` and ``r`` where bit 3 is already clear
@@ -794,12 +795,13 @@ The ports show the two outcomes as follows.
 
 For example, after a switch at ``X`` = 1,200 out of an epoch with ``L`` =
 4,095 and ``W`` = 332, the epoch's own bounds allow the release from tick
-6,691 (6,699 with FINE_EN set in the old bank). A focal-plane VALIDATE with compensation 1,023, framed at tick 6,624,
-still claims hits stamped up to 1,199, and its 40-hit event leaves one lane
-several hundred ticks later, so a switch that reaches the unit at tick 6,772
-may be taken or refused. A read of LATENCY (0x10) in that tick returns 4,095
-or the latency of the active bank, and a VALIDATE placed then gets an event
-or a no-epoch run when the new epoch is not in validated mode.
+6,691 (6,699 with FINE_EN set in the old bank). A focal-plane VALIDATE with
+compensation 1,023, framed at tick 6,624, still claims hits stamped up to
+1,199, and its 40-hit event leaves one lane several hundred ticks later, so
+a switch that reaches the unit at tick 6,772 may be taken or refused. A read
+of LATENCY (0x10) in that tick returns 4,095 or the latency of the active
+bank, and a VALIDATE placed then gets an event or a no-epoch run when the
+new epoch is not in validated mode.
 
 Refusals
 ~~~~~~~~
@@ -909,23 +911,23 @@ before it returns the old value.
 
 **Register write and shadow lock.** The lock is tested in cycle ``n`` of the
 write. A write to an epoch field, a configured mask or an offset that lands
-just before an EPOCH_SWITCH or TS_RESET on the line becomes part of the new epoch. One that
-comes after an accepted switch or reset is refused up to and including the
-release cycle, because the lock is set from the cycle after the acceptance
-and the release copy would overwrite it.
+just before an EPOCH_SWITCH or TS_RESET on the line becomes part of the new
+epoch. One that comes after an accepted switch or reset is refused up to and
+including the release cycle, because the lock is set from the cycle after
+the acceptance and the release copy would overwrite it.
 
 **Switch and timestamp reset.** EPOCH_SWITCH and TS_RESET are separate
 frames, so they never reach the reconfiguration unit in the same cycle.
 When the first one is accepted, the other is refused while the lock is set
 and counted in global counter 10.
 
-**Read and a full response queue.** A read is dropped only in cycle ``n + 3``,
-when its word finds the queue full and the framer takes no word from it in
-that cycle. Until then it does all that a read does, so a dropped MON_DATA_LO
-read still takes its snapshot and a dropped MASK_DATA read still goes out on
-the mask bus, unless it is a hot or offset read of a source number from 64
-up, or a read with MASK_ADDR bits 6 and 5 both set. Reads that follow are answered normally once the queue has
-room.
+**Read and a full response queue.** A read is dropped only in cycle ``n +
+3``, when its word finds the queue full and the framer takes no word from it
+in that cycle. Until then it does all that a read does, so a dropped
+MON_DATA_LO read still takes its snapshot and a dropped MASK_DATA read still
+goes out on the mask bus, unless it is a hot or offset read of a source
+number from 64 up, or a read with MASK_ADDR bits 6 and 5 both set. Reads
+that follow are answered normally once the queue has room.
 
 **Mask write to a missing source.** A MASK_DATA write whose MASK_ADDR names a
 source number that is not present in this build is carried out on the mask

@@ -249,15 +249,15 @@ monitor, Epoch switches and the shadow lock). This needs an old window that
 starts after ``X - 1 + m_old``, the latest corrected time of an old-epoch
 hit, since a window that starts earlier holds the old horizon until the
 slot's nonempty bits are back. A VALIDATE gets such a window with an old
-latency below ``D_fe + M_IN``, and a self-validation whenever
-``SELF_DELAY`` places the old window after ``X - 1 + m_old``. The claim can
-match nothing, because no old-epoch hit has a time after ``X - 1 + m_old``
-and no drop record overlaps the window. The release therefore drops it. Up
-to tick ``r + 3`` the claim counts with the old epoch's own ``D_fe`` and
-margin, and from tick ``r + 4`` on the slot no longer claims that index. Its completeness then no longer waits for the old window, and it
-never claims a hit of a later epoch that takes the same index, whatever its
-window says. The event carries the other claims as usual, so only its timing
-changes.
+latency below ``D_fe + M_IN``, and a self-validation whenever ``SELF_DELAY``
+places the old window after ``X - 1 + m_old``. The claim can match nothing,
+because no old-epoch hit has a time after ``X - 1 + m_old`` and no drop
+record overlaps the window. The release therefore drops it. Up to tick ``r +
+3`` the claim counts with the old epoch's own ``D_fe`` and margin, and from
+tick ``r + 4`` on the slot no longer claims that index. Its completeness
+then no longer waits for the old window, and it never claims a hit of a
+later epoch that takes the same index, whatever its window says. The event
+carries the other claims as usual, so only its timing changes.
 
 For example, take an old epoch in validated mode with ``L`` = 0, ``W`` = 20
 and ``D_fe`` = 1,023, a switch at ``X`` = 7,500 to a validated epoch with

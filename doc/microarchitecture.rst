@@ -39,7 +39,8 @@ and the readout queue are one design.
    * - ``mel_config``
      - 1
      - Register file, triplicated configuration, mask bus with the hot-bank
-       and offset-bank decode, read pipeline with the monitor snapshot, response queue
+       and offset-bank decode, read pipeline with the monitor snapshot,
+       response queue
    * - ``mel_hot_timer``
      - 1
      - Rate interval counter in ``mel_config``, restart on a write of
@@ -340,12 +341,12 @@ takes the oldest of these candidates:
 in a registered tree and subtracts it from the ``now`` of its first stage,
 so the horizon only lags. The horizon stays invalid after reset until the
 bank constants behind it have settled, and for the first eight ticks of an
-index that has just become live (see Fine time, Margins). It is registered once more on entry
-to every source. A rotating scan visits one entry per cycle and marks it
-dead when it is of epoch ``e`` and its ``T_x`` lies before
-``horizon.time_x[e]``. A drop record is freed when its latest time lies
-before the horizon of its epoch. The table asserts that the horizon of a
-validated epoch never moves back and never passes the window start of a
+index that has just become live (see Fine time, Margins). It is registered
+once more on entry to every source. A rotating scan visits one entry per
+cycle and marks it dead when it is of epoch ``e`` and its ``T_x`` lies
+before ``horizon.time_x[e]``. A drop record is freed when its latest time
+lies before the horizon of its epoch. The table asserts that the horizon of
+a validated epoch never moves back and never passes the window start of a
 VALIDATE on its way to a slot.
 
 Release
@@ -1083,6 +1084,7 @@ Note that in validated mode the fixed age of the horizon keeps the old bank
 for more than ``L + W + 1,055`` ticks past ``X - 1``, which is longer than
 any ``D_fe + M_IN``, and in triggerless mode the last slice holds the
 horizon until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as
-well (``D_fe + M_IN + 2 m_old`` with the margin). The ``D_fe`` wait therefore decides the release only for a
-self-validation epoch whose ``L + W`` is below its ``D_fe``, and for an
-epoch in mode off, whose horizon follows ``now``.
+well (``D_fe + M_IN + 2 m_old`` with the margin). The ``D_fe`` wait
+therefore decides the release only for a self-validation epoch whose ``L +
+W`` is below its ``D_fe``, and for an epoch in mode off, whose horizon
+follows ``now``.
