@@ -247,12 +247,12 @@ Second review
      - The synthesis scripts put a keep attribute on the three copies, and
        ``make synth`` fails unless every configuration bit has three copy
        flops in the netlist.
-     - ``make synth`` (636 copy flops for 212 bits, before FINE_EN added a
-       bit to each bank), and ``tmr_flip`` in
+     - ``make synth`` (636 copy flops for 212 bits), and ``tmr_flip`` in
        ``make gls-test``, which flips one bit in each of the three copy flops
        of the 2 + 1 netlist in turn and checks the vote, the scrub and the
-       correction counter. Both ran on the current RTL. ``tmr_scrub``
-       checks the vote and the scrub at RTL.
+       correction counter. Both ran on the RTL before fine time, whose
+       FINE_EN adds a bit to each bank. ``tmr_scrub`` checks the vote and
+       the scrub at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
