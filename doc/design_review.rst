@@ -165,7 +165,8 @@ First review
        8 + 2, the strip group and the validation table included, and meets
        every check after routing with the current SDC. Three units were
        laid out on RTL that was later edited without a change of logic and
-       proved equivalent to the current RTL with Yosys. ``make pnr`` has
+       proved equivalent to the later RTL with Yosys. These layouts and
+       proofs were made on the RTL before fine time. ``make pnr`` has
        not been run as one command, and the top was not laid out as a
        whole. The README's Layout section has the figures.
    * - R10
