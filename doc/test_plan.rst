@@ -111,8 +111,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``corner_full_buffer``, ``corner_loss_switch``, ``corner_strip_edge``,
   ``corner_switch_open`` and ``self_mask_switch``;
 - seeded tests ``lossfree_1``, ``lossfree_2``, ``cmderr_1``, ``cmderr_2``,
-  ``knobs_short_latency``, ``knobs_four_lanes``, ``self_validation_3`` and
-  ``slices_3``;
+  ``knobs_short_latency``, ``knobs_four_lanes``, ``self_validation_3``,
+  ``slices_3`` and ``lossfree_fine_1``;
 - scripted tests ``tmr_scrub``, ``lane_changes``, ``lane_changes_2``,
   ``cmd_errors_detail``, ``noepoch_runs``, ``runs_two_kinds``,
   ``runs_three_kinds``, ``runs_full_slices``, ``ts_reset_pending``,
@@ -257,6 +257,34 @@ only the other.
        changing latency, window, masks, ``D_fe``, mode and lane count. Any
        hit judged by the wrong epoch and any lost validation fails the test,
        and the loss is reported
+   * - ``fullload_fine``
+     - The load, seeds and limits of ``fullload_2`` (runs
+       ``fullload_fine_1`` to ``fullload_fine_8``, pooled as
+       ``fullload_fine``) with ``FINE_EN`` set, a random fine code on every
+       pixel hit and a random offset in every region of the 64 double
+       columns. Each run and the pool fail at 0.2% loss or more and at a
+       99th-percentile latency of 667 cycles or more
+   * - ``reconfig_fine``
+     - ``reconfig_1`` on the same seed with fine codes. Every region starts
+       with a random offset, each epoch draws ``FINE_EN`` at random, and one
+       to four regions get new offsets before each switch. Any hit judged
+       by the wrong epoch and any lost validation fails the test
+   * - ``triggerless_fine_256``
+     - ``triggerless_256`` with ``FINE_EN`` set, random fine codes and
+       offsets, and three switches inside the traffic that each flip
+       ``FINE_EN`` and move a few offsets. The middle one is a timestamp
+       reset. The run is compared word for word, and any run record or loss
+       word fails it, so every hit must land in one slice of its own epoch
+   * - ``lossfree_fine_1``
+     - Traffic at 4 MHz of pixel hits, 40 kHz of validations and a
+       1,024-tick window on the 8 + 2 build, with ``FINE_EN`` set and random
+       offsets in every region of its eight double columns, compared word
+       for word. After the traffic it reads one region's offset from both
+       banks, writes and reads the offset of strip group 64 and an address
+       with ``MASK_ADDR`` bits 6 and 5 both set, then turns ``FINE_EN`` off
+       and on again by two switches. An offset write right after the first
+       switch meets the lock, and the active ``FINE_EN`` and both banks of
+       that region are read in each epoch
    * - ``tmr_scrub``
      - Upsets of single configuration copies under traffic, an upset of two
        copies of one bit (which moves the vote until the register is
@@ -912,6 +940,206 @@ to 15 bits over every SYNC and IDLE mix. The walk is a model of those rules,
 not of the RTL. The decoder itself meets slips in ``cmd_slips`` and
 ``cmd_slips_2``.
 
+Fine time and region offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directed fine-time tests are scripted in ``dv/tb/mel_stim_fine.py`` and
+run on the 8 + 2 coverage build. Each one writes its offsets and FINE_EN
+into the shadow bank and makes them current with a switch, so the epoch
+after reset never has fine time. Pixel records carry the fine code as their
+last field, and every hit that matters is pinned to its acceptance cycle:
+the script keeps hits of one column three cycles apart and refuses to write
+a stimulus in which a hit would be taken later than planned. The expected
+words and counters come from the model. Where a test reads a counter back,
+the table gives the value that the scenario is built for.
+
+The front-end model offers a hit two cycles after its stamp at the
+earliest, so no hit of this testbench can pass the late check with
+``D_fe`` 0. We therefore show corrected times after the acceptance tick
+with ``D_fe`` 7 and ages of 2 to 7 cycles, and use ``D_fe`` 0 only to
+show that every hit is then late whatever its offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it covers
+   * - ``fine_offset_extremes``
+     - Offsets -128, -1, 0, +1 and +127 on region 3 of five double
+       columns, and +127 and -128 on the neighbouring regions 3 and 4 of a
+       sixth (pixels 63 and 64), with fine codes 0 and 15 on two adjacent
+       stamps. One group sits in the middle of the timeline and one on
+       ticks 65,535 and 0, so the corrections borrow and carry across a
+       tick and across the wrap (for example -128 on 65,535 gives 7, and
+       +127 with F 0 on 0 gives 65,528 with F 1). Each group lies in one
+       window at L 600 and W 200
+   * - ``fine_window_edges``
+     - Both inclusive edges of one window at L 600 and W 200, with a
+       region per case on each edge. Hits on the raw edge move out by +1,
+       -16, -1 with F 15 and -128, hits one tick outside move in by -16
+       and -1 with F 15, and hits 8 ticks outside move in by +127 with F 0
+       and -128, each next to a hit one step further that stays out.
+       Offset 0 gives the raw edges. The adjacent windows before and after
+       take the hits that move out, so every hit is sent once
+   * - ``fine_margin_ends``
+     - A window at L 10, W 50 and ``D_fe`` 320 with every hit accepted
+       exactly ``D_fe`` after its stamp. The hit stamped 8 ticks after the
+       late edge with +127 and F 0 corrects onto the edge and arrives last,
+       so the slot must wait the full margin, and -128 moves hits stamped 8
+       ticks before either edge onto it. Hits accepted 1 to 8 ticks past
+       ``D_fe`` at -128 are late although their corrected age is within
+       ``D_fe``, and a hit at +127 accepted on the last legal tick is kept
+       although its corrected age is 8 ticks more
+   * - ``fine_dfe_zero``
+     - At L 0, W 30 and ``D_fe`` 7, hits at -1 and -128 with F 0 and 15
+       accepted 2 to 7 cycles after their stamp, so at -128 the corrected
+       time lies 1 to 6 ticks after the acceptance tick and inside a window
+       that ends on ``V``. Hits 8 cycles old are late, and after a switch
+       to ``D_fe`` 0 the same 27 hits are all late, so global counter 3
+       reads 30
+   * - ``fine_ts_reset_old_hit``
+     - A timestamp reset with old-epoch hits stamped on ``R - 1`` and ``R
+       - 8`` at -128, -1 and +127, so the first is sent as ``R + 7`` in the
+       old timeline and -1 with F 15 gives ``R`` with F 0. The new epoch
+       has other offsets on the same regions, and its hits on ``T`` = 0
+       and 1 correct back to 65,528 and 65,535. One VALIDATE claims both
+       epochs around the restart and the next one the 201 ticks after
+   * - ``fine_locked_writes``
+     - Offset and FINE_EN writes while the shadow is locked, before the
+       switch tick and after it, when the shadow is the bank that the old
+       epoch still uses with FINE_EN set. Old-epoch hits accepted after
+       the refused writes must keep their old correction. Each round has
+       three refusals by the lock and one write to the read-only 0x28, so
+       global counter 11 reads 4 and then 8, and both offset banks and
+       both FINE_EN addresses read back unchanged. After the release the
+       same writes are taken
+   * - ``fine_bank_readback``
+     - Offsets in six regions of four double columns, written with data in
+       bits 15:8, read back from both banks with bits 15:8 zero, before the
+       switch, between the switch tick and the release and after the
+       release copy, and once more after one region is changed. FINE_EN
+       is read at 0x20 and 0x28 with bits 15:1 zero (a write of 0xFFFE
+       stores 0), 0x21, 0x27 and 0x29 answer with the invalid flag, and a
+       write to 0x28 is refused. Hits in every written region show the
+       active bank in use
+   * - ``fine_strip_group_access``
+     - Offset writes and reads to strip groups 64 and 65, unlocked and
+       while the shadow is locked before and after the switch tick. Reads
+       answer 0 with the invalid flag clear, the configured strip masks of
+       both banks read back as written, strips on masked and unmasked
+       positions are claimed as usual, and only the six writes of each
+       locked round count as refused (global counter 11 reads 12). Double column 8 and strip group 66,
+       absent from the 8 + 2 build, answer with the invalid flag, and the
+       write to double column 8 leaves the -128 of double column 0 alone
+   * - ``fine_hot_and_offset_bits``
+     - MASK_ADDR bits 6 and 5 together, to a double column with a hot
+       pixel, a configured mask and an offset, to strip group 64 and to the
+       absent double column 8, unlocked and in the lock. Writes of 0xFFFF
+       change nothing and are never counted (global counter 11 reads 0),
+       reads answer 0 with the invalid flag set, and the hot word, both
+       mask banks and the offset read back as before, which the hits of
+       that column confirm
+   * - ``fine_switch_offsets``
+     - A switch that swaps +127 and -128 between two regions of one double
+       column and turns -1 into +1 on a third, with old-epoch and
+       new-epoch hits of those regions in the eight ticks on each side of
+       ``X`` and one VALIDATE whose windows hold them all. Each hit must be
+       corrected by its own epoch's bank
+   * - ``fine_switch_enable_on``, ``fine_switch_enable_off``
+     - A switch that turns FINE_EN on, and one that turns it off, with the
+       offsets unchanged (-128, +127 and -1). Hits of the epoch with FINE_EN
+       clear keep ``T`` and ``F``, the others are corrected. A second
+       VALIDATE has windows that end on ``X + 7``
+   * - ``fine_release_old_hits``
+     - At L 0 and W 20, old-epoch hits stamped from ``X - 8`` to ``X - 1``
+       at -128 carry ``X`` to ``X + 7``. A VALIDATE whose old window starts
+       on ``X + 7`` must still get the last of them, and one whose window
+       starts on ``X + 24`` none. A chain of eight switches without
+       VALIDATEs then reads STATUS once per switch, 1,082 to 1,093 ticks
+       after ``X``, which spans the release with and without the old
+       epoch's margin (``X + L + W + 1,064`` and 8 ticks later)
+   * - ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``
+     - Triggerless epochs with FINE_EN and SLICE_LEN 256 across a switch
+       or a timestamp reset and back to validated mode, with random traffic
+       and random fine codes on every column, offsets from the whole range
+       on every region of two columns, and pinned hits in the eight ticks
+       on each side of every boundary at -128 (old) and +127 (new). The old
+       slices run to ``X + 7`` and the new ones start at ``X - 8`` (at a
+       timestamp reset, at 65,528), and every hit must be sent exactly once
+   * - ``fine_validated_switch``, ``fine_validated_ts_reset``
+     - The same boundaries in validated mode at L 600 and W 200, with ten
+       VALIDATEs whose windows tile 2,010 ticks around the boundary in both
+       epochs, so every hit there is sent exactly once
+
+Each test was also run against reference models with one fine-time rule
+planted wrong, in a scratch copy of the tree with its own testbench build.
+The table lists the tests that failed against each of them. The runs used
+the RTL of the double-column buffer, the configuration and the
+reconfiguration unit with fine time, and the validation table without the
+slice tiling of the margins. Both triggerless tests fail against that RTL
+with the real model too, so they are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rule planted wrong in the model
+     - Tests that fail
+   * - The offset added instead of subtracted
+     - every test above except the two triggerless ones
+   * - No carry or borrow from the fine code into the tick
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_switch_offsets``, ``fine_switch_enable_on``,
+       ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_validated_switch``, ``fine_validated_ts_reset``
+   * - Margin 0 with FINE_EN set
+     - ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
+       ``fine_switch_offsets``, ``fine_switch_enable_on``,
+       ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_validated_switch``, ``fine_validated_ts_reset``
+   * - A new epoch takes the offsets of the other bank
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_strip_group_access``, ``fine_hot_and_offset_bits``,
+       ``fine_switch_offsets``, ``fine_switch_enable_off``,
+       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_validated_ts_reset``
+   * - Late check on the corrected time
+     - ``fine_margin_ends``, ``fine_dfe_zero``
+   * - Offsets applied with FINE_EN clear
+     - ``fine_switch_enable_on``, ``fine_switch_enable_off``
+   * - Offset writes not refused under the lock
+     - ``fine_locked_writes``, ``fine_strip_group_access``
+   * - Release copies no offsets into the shadow bank
+     - ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_strip_group_access``, ``fine_switch_enable_on``,
+       ``fine_release_old_hits``
+   * - Region taken from pixel address bits 6:3
+     - ``fine_offset_extremes``, ``fine_window_edges``,
+       ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_hot_and_offset_bits``, ``fine_switch_offsets``,
+       ``fine_switch_enable_on``, ``fine_switch_enable_off``,
+       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_validated_ts_reset``
+   * - Corrected time extended to the timeline as a 16-bit time
+     - ``fine_offset_extremes``, ``fine_window_edges``, ``fine_dfe_zero``,
+       ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
+       ``fine_bank_readback``, ``fine_strip_group_access``
+   * - Offset writes to a strip group land in its configured mask
+     - ``fine_strip_group_access``
+   * - MASK_ADDR bits 6 and 5 together taken as a hot clear
+     - ``fine_hot_and_offset_bits``
+
+Note that ``fine_margin_ends`` does not fail against the model with margin
+0. The model stores a hit at its acceptance tick, so the late hit is in its
+event whenever the slot is broadcast, and only the event's timing changes.
+The test is aimed at a block that broadcasts before that hit is stored.
+
 Hot pixels at full load
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -968,6 +1196,39 @@ global counter 17 must equal the hits of the four pixels accepted after
 their sets. The checker still compares the stream and every counter with
 the model, which also discards those hits rather than expecting them, so
 they are not counted as lost.
+
+Fine codes in generated tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator gives every pixel hit a fine code from 0 to 15, drawn from a
+random stream of its own that is seeded from the test seed. Every other
+record of a generated stimulus is therefore byte for byte what it was
+before fine codes existed, and we regenerated the committed stimulus files
+with the command on their first line. With the fine field taken out, every
+committed file and the stimulus of every test in ``seeds.txt``,
+``measure.txt`` and the runner compares equal to the output of the
+generator without fine codes. A pixel record carries its fine code only
+when it is not 0, after the extra field (``P 2100 9 14 30 0 11``). These
+tests keep ``FINE_EN`` clear, so the fine code passes through and their
+expected words change only in bits 27:24 of pixel words. The loss, latency
+and reconfiguration targets are still taken from them with ``FINE_EN``
+clear.
+
+Offsets and ``FINE_EN`` draw from a second stream. With ``--offset-dcs N``
+the generator writes a random offset from -128 to +127 to every region of
+the first N double columns through ``MASK_ADDR`` bit 5, which takes six
+frames a region, about 98,000 ticks for all 64. With ``--fine-en 1`` it
+writes ``FINE_EN`` to the shadow bank, and the switch before the traffic
+makes both active. In the ``reconfig`` profile the same option makes every
+epoch draw its own ``FINE_EN``, and in the ``triggerless`` profile
+``--fine-switches N`` adds N switches inside the traffic. When an epoch has
+``FINE_EN`` set, the generator waits 8 more ticks (16 in triggerless mode)
+before it takes the old bank as released.
+
+The testbench checks two answers of the offset access by itself. A
+``MASK_DATA`` read with ``MASK_ADDR`` bits 6 and 5 both set must answer data
+0 with the invalid flag set, and an offset read of a strip group present in
+the build must answer data 0 with the invalid flag clear.
 
 Reference model readings
 ------------------------
@@ -1068,6 +1329,53 @@ possible acceptance range, from its ``T`` to ``T + D_fe``.
 upset of HOT_LIMIT or HOT_INTERVAL, which would move the limit or the
 period without a write. The upset tests therefore keep hot-pixel traffic
 away from double upsets of those bits.
+
+**Corrected time on the tick count.** The model keeps every hit on its own
+64-bit tick count, which never wraps, and subtracts the offset there in
+sixteenths of a tick with a floor division. This gives the same ``T_c`` and
+``F_c`` as the subtraction modulo 2^22 on the extended time, because the
+late check has already bounded the hit's age. For example, a hit at
+``T`` = 3 with ``F`` = 0 and ``O`` = +127 gives -79 sixteenths, so ``T_c``
+is 65,531 in its timeline and ``F_c`` is 1. Strips are never corrected.
+
+**Margins of the release.** We take the old epoch's own release bound from
+the last corrected time ``X - 1 + m_old``. In validated and self-validation
+mode the horizon bound moves by ``m_old``. In triggerless mode it moves by
+``2 m_old``, since the last slice ends at ``X - 1 + m_old`` and is complete
+``m_old`` ticks after that. A slot whose old window starts at or before
+``X - 1 + m_old`` holds the release like any slot with an old window before
+``X``, and only a window starting later is dropped from ``r + 4``. The
+arrival bound stays in raw time. The release tick itself stays an interval
+narrowed from the ports, as in the gap.
+
+**Expiry with offsets.** A triggerless hit is held ``m_e`` ticks longer
+before the model counts it as expired, because its slice completes that much
+later. In the other modes the hold already runs from ``T_c``.
+
+**Lifetime in the checker.** The checker places a received hit on the tick
+count from its ``T_c`` and the header, and it accepts the tick from ``m_e``
+ticks before the epoch's first tick to ``m_e`` ticks after its last one. The
+hot-pixel check widens the hit's acceptance range by ``m_e`` on both sides in
+the same way, so it never fails a hit that a raw ``T`` within the margin
+could explain.
+
+**Offset access to strip groups.** A strip-group number present in the build
+answers an offset read with data 0 and the invalid flag clear, and an
+offset write there is refused and counted while the shadow is locked,
+although it changes nothing. With MASK_ADDR bits 6 and 5 both set, a write
+is neither carried out nor counted and a read answers with the invalid flag
+set for every source number. MASK_ADDR reads back bit 5.
+
+The self-test scenarios ``fine``, ``fine_slices``, ``fine_tiling`` and
+``fine_tiling_ts_reset`` hold hand-written words for the offsets -128, -1,
+0, +1 and +127 with ``F`` 0 and 15, across the wrap and across a timestamp
+reset, for hits moved across both window edges, and for the slice overlap
+at a switch and at a timestamp reset. The model must produce exactly those
+words, the register replies, the refusal count and the slice placements of
+the specification's tiling example. ``make checker-test`` also requires the
+checker to fail a pixel word with a wrong ``F_c``, a hit moved by its offset
+past the first tick of its window, and an old-epoch hit of the overlap sent
+in the new epoch's first slice.
 
 Testbench
 ~~~~~~~~~
@@ -1259,6 +1567,28 @@ stream and from the model's placement of the event that the checker matched.
    * - ``cg_hot.cp_access``
      - A hot-bank read with a bit set, and a hot read and a hot write
        addressed to a strip group
+   * - ``cg_fine.cp_fine_code``
+     - Pixel words with ``F_c`` 0 and 15
+   * - ``cg_fine.cp_crossed``
+     - A pixel word whose ``T_c`` differs from the raw ``T`` of its hit. The
+       testbench keeps the last four hits accepted on each pixel and pairs
+       the word with the hit of the same epoch index and ToT whose
+       ``{T, F}`` lies nearest, at most 128 sixteenths of a tick away
+   * - ``cg_fine.cp_offset_refused``
+     - An offset write to a double column decoded at least four cycles
+       after a switch command and before the epoch toggle on ``time_bus``
+       at the tick it names, so inside the lock
+   * - ``cg_fine.cp_offset_read``
+     - Offset reads of a double column from bank 0 and from bank 1,
+       answered without the invalid flag
+   * - ``cg_fine.cp_strip_group``
+     - An offset read and an offset write addressed to a strip group
+   * - ``cg_fine.cp_both_bits``
+     - A read and a write with ``MASK_ADDR`` bits 6 and 5 both set
+   * - ``cg_fine.cp_fine_en_switch``
+     - Reads of the active ``FINE_EN`` (0x28) in two neighbouring epochs
+       that differ, once turned off and once turned on. A read in cycle
+       ``n`` is placed in the epoch that ``time_bus`` shows in ``n + 1``
 
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each
