@@ -977,6 +977,10 @@ Assertions
      - ``mel_vt_slicer``
      - the slices of one epoch tile ``X - m`` to ``X' - 1 + m`` with no gap
        and no overlap
+   * - ``a_release_after_last_slice``
+     - ``mel_vt_slicer``
+     - a triggerless index is released only after its last slice, which
+       ends at ``X - 1 + m``, has been taken
 
 Monitor
 -------
