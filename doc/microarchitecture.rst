@@ -50,8 +50,8 @@ and the readout queue are one design.
      - Counters, counter select for register reads, service frames
    * - ``mel_dc_buffer``
      - ``NUM_DC``
-     - Column handshake and pixel words around the source modules and the
-       hot pixels
+     - Column handshake and pixel words around the source modules, the hot
+       pixels and the region offsets
    * - ``mel_hot_pixels``
      - 1 per double column
      - Pixel counts and hot bits, interval and software clears, hot-bank
@@ -807,8 +807,8 @@ column and holds two banks of ``REGIONS_PER_DC`` (16) offsets of
 ``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
 request with ``offset`` set and ``hot`` clear, with the timing of the mask
 banks: a write is in the bank two cycles after the request at its port, and
-a read answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero. The
-double column ORs the mask, hot and offset responses, of which at most one
+a read answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero.
+The double column ORs the mask, hot and offset responses, of which at most one
 is valid. A release copies the active bank into the released one in the
 same cycle as the masks. The banks are cleared only by reset and are not
 triplicated.
