@@ -39,7 +39,8 @@ and the readout queue are one design.
    * - ``mel_config``
      - 1
      - Register file, triplicated configuration, mask bus with the hot-bank
-       decode, read pipeline with the monitor snapshot, response queue
+       and offset-bank decode, read pipeline with the monitor snapshot,
+       response queue
    * - ``mel_hot_timer``
      - 1
      - Rate interval counter in ``mel_config``, restart on a write of
@@ -49,8 +50,8 @@ and the readout queue are one design.
      - Counters, counter select for register reads, service frames
    * - ``mel_dc_buffer``
      - ``NUM_DC``
-     - Column handshake and pixel words around the source modules and the
-       hot pixels
+     - Column handshake and pixel words around the source modules, the hot
+       pixels and the region offsets
    * - ``mel_hot_pixels``
      - 1 per double column
      - Pixel counts and hot bits, interval and software clears, hot-bank
@@ -61,11 +62,16 @@ and the readout queue are one design.
        around the source modules
    * - ``mel_source_check``
      - 1 per source
-     - Capture, mask lookup, liveness, mask, hot and late checks, extension
-       of ``T``, and the cluster close tick for strips
+     - Capture, mask and offset lookup, liveness, mask, hot and late checks,
+       extension of ``T`` and the fine-time correction, and the cluster
+       close tick for strips
    * - ``mel_source_mask``
      - 1 per source
      - Two mask banks, mask bus write and readback, copy at release
+   * - ``mel_region_offsets``
+     - 1 per double column
+     - Two banks of region offsets, mask bus write and readback, copy at
+       release
    * - ``mel_release_squash``
      - 1 per source
      - Registered release and the squash of a checked hit of the released
@@ -174,6 +180,9 @@ of the module named.
      - 3 cycles
      - ``mel_source_check``, from the handshake to the core write, or to the
        cluster table for strips
+   * - Region offsets
+     - 2 x 16 x 8 bits
+     - Per double column, in flops, one bank per epoch index
    * - Pixel counts and hot bits
      - 256 x 5 bits
      - ``mel_hot_pixels``, per double column, in flops
@@ -215,7 +224,12 @@ reset changes only ``base`` of the new epoch, so no stored time is ever
 rebased, and a queued time can age 2^17 ticks before an 18-bit comparison
 goes wrong. A 16-bit hit time ``T`` of epoch index ``e`` is extended once, at
 acceptance, as ``T_x = now - ((ts_e - T) mod 2^16)``. The late check has
-already bounded that age by ``D_fe``.
+already bounded that age by ``D_fe``. A pixel hit of a bank with FINE_EN set
+is then corrected by its region offset, and its ``T_cx`` is stored in place
+of ``T_x`` (see Fine time). The correction comes after the extension,
+because a negative offset can put the corrected time up to 8 ticks after
+``now``, which an extension of a corrected 16-bit time would read as almost
+2^16 ticks old.
 
 ``time_info_t`` leaves the timebase registered and leads real time by
 ``TIME_LEAD`` (one) tick. A unit that registers it once on entry therefore
@@ -280,8 +294,9 @@ a match queue can never overflow, and each source asserts that.
 
 Slots are broadcast strictly in slot order. The oldest slot not yet
 broadcast passes a four-stage pipeline that decides completeness, which for
-every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN``
-with the slot's own width (``W`` for a validation, the last tick of a slice
+every claimed epoch ``e`` is ``now >= start_e + width_e + D_fe,e + M_IN +
+m_e``, with ``m_e`` the fine-time margin of the index (see Fine time) and
+the slot's own width (``W`` for a validation, the last tick of a slice
 less its first), and ``now`` at or past the slot's hold end. It fires when
 it is complete, the spacing has run out and every source has a credit.
 Run-only slots are skipped, and so are rejected slots (see Second-level
@@ -325,12 +340,13 @@ takes the oldest of these candidates:
 ``mel_vt_horizon`` turns every candidate into an age, keeps the largest age
 in a registered tree and subtracts it from the ``now`` of its first stage,
 so the horizon only lags. The horizon stays invalid after reset until the
-bank constants behind it have settled. It is registered once more on entry
-to every source. A rotating scan visits one entry per cycle and marks it
-dead when it is of epoch ``e`` and its ``T_x`` lies before
-``horizon.time_x[e]``. A drop record is freed when its latest time lies
-before the horizon of its epoch. The table asserts that the horizon of a
-validated epoch never moves back and never passes the window start of a
+bank constants behind it have settled, and for the first eight ticks of an
+index that has just become live (see Fine time, Margins). It is registered
+once more on entry to every source. A rotating scan visits one entry per
+cycle and marks it dead when it is of epoch ``e`` and its ``T_x`` lies
+before ``horizon.time_x[e]``. A drop record is freed when its latest time
+lies before the horizon of its epoch. The table asserts that the horizon of
+a validated epoch never moves back and never passes the window start of a
 VALIDATE on its way to a slot.
 
 Release
@@ -458,8 +474,8 @@ settle sequence (end, clamp to the last tick of a retiring epoch, due time)
 before it offers the slice. After reset the slicer first waits one cycle,
 because its registered slice length still holds its reset value, so a bank
 that is triggerless from reset starts with a full slice at tick zero. When
-its index becomes current the slicer starts at the switch tick, and when it
-is retired its last slice ends at ``X - 1``.
+its index becomes current the slicer starts at ``X - m`` of its own margin,
+and when it is retired its last slice ends at ``X - 1 + m``.
 
 Second-level reject
 -------------------
@@ -593,7 +609,7 @@ fields land in the shadow bank and are refused while the shadow is locked.
 At release the active bank is copied into the released one, and a write in
 the same cycle lands on the copy (see Epoch control).
 
-The whole ``cfg_t`` (212 bits, two banks of 70 bits and 72 global bits)
+The whole ``cfg_t`` (214 bits, two banks of 71 bits and 72 global bits)
 sits in one ``mel_tmr_reg``. Its three copies are voted bit by bit every cycle, and
 every copy is reloaded with the vote, or with the write, so a single upset
 lasts one cycle. A bit whose copies disagree is a correction. The
@@ -609,7 +625,8 @@ drive ``mask_rsp_o`` to zero. The top ORs the responses. A mask write in
 cycle ``n`` is seen by hits looked up from cycle ``n + 2``. Mask writes go to
 the shadow bank, and reads to the bank that MASK_ADDR names. With ``hot``
 set the request belongs to ``mel_hot_pixels`` of a double column, and
-``mel_source_mask`` ignores it (see Hot pixels).
+``mel_source_mask`` ignores it (see Hot pixels). With ``offset`` set it
+belongs to the offset banks of a double column (see Fine time).
 
 Register reads pass three stages into a four-entry response FIFO. A read
 that finds the FIFO full is dropped and counted as a refused access, because
@@ -773,6 +790,198 @@ Assertions
      - ``mel_monitor``
      - global indices 18 to 31 read zero
 
+Fine time
+---------
+
+A double column folds the region correction into the input stages that it
+already has, so a pixel hit still takes three cycles from the handshake to
+the core write, and ``M_IN`` stays 16. The strip groups carry no fine code
+and build ``mel_source_check`` without it. The rules are specified in the
+interface specification (Fine time and region offsets).
+
+Offset banks
+~~~~~~~~~~~~
+
+``mel_region_offsets`` sits beside ``mel_source_mask`` in every double
+column and holds two banks of ``REGIONS_PER_DC`` (16) offsets of
+``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
+request with ``offset`` set and ``hot`` clear, with the timing of the mask
+banks: a write is in the bank two cycles after the request at its port, and
+a read answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero.
+The double column ORs the mask, hot and offset responses, of which at most one
+is valid. A release copies the active bank into the released one in the
+same cycle as the masks. The banks are cleared only by reset and are not
+triplicated.
+
+``mel_config`` keeps MASK_ADDR bit 5 as ``mask_offset_q``. It puts an offset
+access on the bus only for a double column number, and never an access
+with bits 6 and 5 both set. A read that stays off the bus is answered by
+the read pipeline itself, with zero for a strip group in the build and with
+the invalid flag otherwise. An offset write is refused under the lock like
+a mask write, also when it stays off the bus.
+
+Column pipeline
+~~~~~~~~~~~~~~~
+
+``mel_source_check`` with ``FINE_TIME`` set forms the corrected time in two
+halves. With ``a`` the acceptance cycle of a pixel hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - What happens
+   * - ``a``
+     - Handshake. The fine code is captured with the rest of the hit.
+   * - ``a + 1``
+     - Lookup. The offset of region ``addr[7:4]`` in the bank of the hit's
+       epoch index is read beside the mask bit, and it is replaced by zero
+       when ``src_cfg.fine_en`` of that index is clear. The stage registers
+       ``{now, F} - sext(O)`` in 22 bits, next to the age of the hit.
+   * - ``a + 2``
+     - Checks on the raw age as before. The extension adds the complement
+       of ``{age, 4'hF}`` to the registered value, which takes off
+       ``age + 1`` ticks (the extra tick is the lead of ``time_info``) and
+       leaves ``{T_cx, F_c}``.
+   * - ``a + 3``
+     - Outcome registers and the core write with ``T_cx`` and ``F_c``.
+
+The check stage thus keeps one add behind the registered lookup, 22 bits
+wide instead of 18, and the subtract of the offset sits in the lookup stage
+next to the 16-to-1 mux, so the correction adds no stage. With FINE_EN clear
+the offset term is zero, and ``T_cx = T_x`` and ``F_c = F`` hold by
+construction. Strip groups take the raw path, whose extension is the
+18-bit add it was before.
+
+Entry and readout word
+~~~~~~~~~~~~~~~~~~~~~~
+
+The payload of a pixel entry carries ``F_c`` beside the address and the
+ToT, four more bits in each of the 32 entries. The entry's time is
+``T_cx``, so the match, the expiry scan and the drop records use the
+corrected time without a change, and none of them looks at ``F_c``. The
+copier formats the pixel word with ``T_c = T_cx - base`` from the broadcast
+and ``F_c`` in bits 27:24, which were zero before, so the readout queue
+keeps its width.
+
+Margins
+~~~~~~~
+
+The margin of an index is ``OFF_MARGIN`` when ``fine_en`` of its bank is
+set and zero otherwise, and every unit takes it from the bank. The bank of
+a live index does not change, so no unit has to follow a margin that moves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Where
+     - What the margin changes
+   * - ``mel_validation_table``
+     - The registered per-index constant ``D_fe + M_IN`` that
+       ``mel_vt_broadcast`` adds to a window's last tick in its
+       completeness pipeline becomes ``D_fe + M_IN + m``.
+   * - ``mel_vt_slicer``
+     - A slicer whose index becomes current starts its first slice at
+       ``X - m``, and one whose index is retired clamps its last slice at
+       ``X - 1 + m``. Its own due time adds ``m`` as well. The slicer
+       registers ``m`` from the bank, so the value read at the switch is
+       the one of the epoch that owns the index.
+   * - ``mel_reconfig``
+     - At the toggle the unit stores ``X - 1 + m_old`` from the old bank
+       beside ``X - 1``, and the release waits until the old horizon has
+       passed it. The arrival wait keeps ``X - 1``.
+   * - ``mel_validation_table``, ``mel_vt_horizon``
+     - The table leaves a newly live index out of the horizon in its switch
+       tick, when its slicer still holds the previous epoch's state, and
+       ``restart_i`` clears whatever that epoch left in the horizon
+       pipeline when the index comes live again. The horizon of the index
+       is therefore invalid from ``X`` to ``X + 7`` and never shows a value
+       after ``X - m`` that the previous epoch computed.
+
+Assertions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Assertion
+     - Module
+     - Holds that
+   * - ``a_fine_rule``
+     - ``mel_source_check``
+     - the time and fine code that leave the checks are ``{T_x, F} -
+       sext(O)``, with ``O`` taken as zero when FINE_EN is clear
+   * - ``a_fine_off``
+     - ``mel_source_check``
+     - with FINE_EN clear the hit leaves with its raw ``T_x`` and ``F``
+   * - ``a_fine_span``
+     - ``mel_source_check``
+     - the corrected time lies within ``OFF_MARGIN`` ticks of the raw one
+   * - ``a_raw_time``
+     - ``mel_source_check``
+     - a strip leaves with its raw ``T_x`` and no fine code
+   * - ``a_core_corrected``
+     - ``mel_dc_buffer``
+     - every core write carries the corrected time formed from the column
+       bus and the banks beside the pipeline
+   * - ``a_late_raw``, ``a_pass_raw``
+     - ``mel_dc_buffer``
+     - the late check decides by the raw age
+   * - ``a_fine_en_clear``
+     - ``mel_dc_buffer``
+     - a passed hit of a bank with FINE_EN clear is written with its raw
+       time
+   * - ``a_offset_rsp_high``
+     - ``mel_region_offsets``
+     - bits 15:8 of an offset reply are zero
+   * - ``a_offset_write_only``
+     - ``mel_region_offsets``
+     - an offset changes only by an offset write or a release copy
+   * - ``a_mask_no_offset``
+     - ``mel_source_mask``
+     - an offset request never reaches the mask banks
+   * - ``a_offset_never_to_strip``
+     - ``mel_config``
+     - no offset request on the mask bus names a strip group or has the
+       hot flag set
+   * - ``a_offset_write_refused``
+     - ``mel_config``
+     - an offset write is carried out exactly when the shadow is unlocked
+   * - ``a_no_bank_off_bus``
+     - ``mel_config``
+     - an access with bits 6 and 5 set never reaches the bus, is never
+       refused and reads as invalid zero
+   * - ``a_fine_en_locked``
+     - ``mel_config``
+     - a FINE_EN write under the lock changes no bank
+   * - ``a_release_after_margin``
+     - ``mel_reconfig``
+     - the release is decided only once the old horizon has passed
+       ``X - 1 + m_old``
+   * - ``a_complete_with_margin``
+     - ``mel_validation_table``
+     - a broadcast window of a live index is complete by that index's
+       ``D_fe + M_IN + m``
+   * - ``a_fresh_horizon_floor``
+     - ``mel_validation_table``
+     - the horizon of a newly live index stays at or before ``X - m`` while
+       a validation or slice can still claim that tick
+   * - ``a_first_slice_at_floor``
+     - ``mel_validation_table``
+     - the first slice of a newly live triggerless index starts at
+       ``X - m``
+   * - ``a_slice_no_gap_no_overlap``, ``a_last_slice_at_range_end``
+     - ``mel_vt_slicer``
+     - the slices of one epoch tile ``X - m`` to ``X' - 1 + m`` with no gap
+       and no overlap
+   * - ``a_release_after_last_slice``
+     - ``mel_vt_slicer``
+     - a triggerless index is released only after its last slice, which
+       ends at ``X - 1 + m``, has been taken
+
 Monitor
 -------
 
@@ -820,7 +1029,8 @@ toggles in the next cycle.
 
 The old index is released once ``D_fe + M_IN`` ticks (with the old bank's
 ``D_fe``) have passed since ``X - 1`` and the old horizon has passed
-``X - 1`` or is invalid. The unit decides this three cycles before
+``X - 1 + m_old`` or is invalid, where ``m_old`` is the old bank's margin
+(see Fine time). The unit decides this three cycles before
 ``release_valid`` and passes the decision through a short register chain,
 because the units that see the release need it in different cycles. Take
 ``r`` as the release tick, the first tick at which an old-index hit at a
@@ -858,10 +1068,11 @@ The wait is known at the switch, so it is met exactly. A release that the
 horizon decides lags the bound of the epoch's mode, because the horizon
 reaches us seven stages behind ``now`` (the tree and its output register),
 and the decision leads ``r`` by two more. For an epoch whose bound decides,
-``r`` is therefore ``X + L + W + 1,064`` in validated mode and
-``X + L + W + 17`` in self-validation mode. For example, after a switch at
-``X`` = 1,200 out of a validated epoch with ``L`` = 4,095 and ``W`` = 332,
-the old bank is released in tick 6,691 when no slot holds it.
+``r`` is therefore ``X + m_old + L + W + 1,064`` in validated mode and
+``X + m_old + L + W + 17`` in self-validation mode. For example, after a
+switch at ``X`` = 1,200 out of a validated epoch with ``L`` = 4,095 and
+``W`` = 332, the old bank is released in tick 6,691 when no slot holds it,
+or in 6,699 with FINE_EN set in the old bank.
 
 We do not shorten this by taking the bound straight from the bank
 registers. A slot written just before the decision shows in the horizon
@@ -877,6 +1088,7 @@ Note that in validated mode the fixed age of the horizon keeps the old bank
 for more than ``L + W + 1,055`` ticks past ``X - 1``, which is longer than
 any ``D_fe + M_IN``, and in triggerless mode the last slice holds the
 horizon until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as
-well. The ``D_fe`` wait therefore decides the release only for a
-self-validation epoch whose ``L + W`` is below its ``D_fe``, and for an
-epoch in mode off, whose horizon follows ``now``.
+well (``D_fe + M_IN + 2 m_old`` with the margin). The ``D_fe`` wait
+therefore decides the release only for a self-validation epoch whose ``L +
+W`` is below its ``D_fe``, and for an epoch in mode off, whose horizon
+follows ``now``.
