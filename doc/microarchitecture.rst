@@ -889,9 +889,10 @@ a live index does not change, so no unit has to follow a margin that moves.
        registers ``m`` from the bank, so the value read at the switch is
        the one of the epoch that owns the index.
    * - ``mel_reconfig``
-     - At the toggle the unit stores ``X - 1 + m_old`` from the old bank
-       beside ``X - 1``, and the release waits until the old horizon has
-       passed it. The arrival wait keeps ``X - 1``.
+     - The unit keeps ``X - 1`` from the toggle and adds the margin of the
+       old bank, which stays locked until the release, to get
+       ``X - 1 + m_old``. The release waits until the old horizon has passed
+       that tick, and the arrival wait keeps ``X - 1``.
    * - ``mel_validation_table``, ``mel_vt_horizon``
      - The table leaves a newly live index out of the horizon in its switch
        tick, when its slicer still holds the previous epoch's state, and
