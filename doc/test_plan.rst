@@ -263,7 +263,8 @@ only the other.
        ``fullload_fine``) with ``FINE_EN`` set, a random fine code on every
        pixel hit and a random offset in every region of the 64 double
        columns. Each run and the pool fail at 0.2% loss or more and at a
-       99th-percentile latency of 667 cycles or more
+       99th-percentile latency of 667 cycles or more, and the pool also
+       below 1,100 validations or 34,000 in-window hits
    * - ``reconfig_fine``
      - ``reconfig_1`` on the same seed with fine codes. Every region starts
        with a random offset, each epoch draws ``FINE_EN`` at random, and one
