@@ -1366,13 +1366,14 @@ although it changes nothing. With MASK_ADDR bits 6 and 5 both set, a write
 is neither carried out nor counted and a read answers with the invalid flag
 set for every source number. MASK_ADDR reads back bit 5.
 
-The self-test scenarios ``fine``, ``fine_slices``, ``fine_tiling`` and
-``fine_tiling_ts_reset`` hold hand-written words for the offsets -128, -1,
-0, +1 and +127 with ``F`` 0 and 15, across the wrap and across a timestamp
-reset, for hits moved across both window edges, and for the slice overlap
-at a switch and at a timestamp reset. The model must produce exactly those
-words, the register replies, the refusal count and the slice placements of
-the specification's tiling example. ``make checker-test`` also requires the
+The self-test scenarios ``fine``, ``fine_slices``, ``fine_tiling``,
+``fine_tiling_ts_reset`` and ``fine_release_claims`` hold hand-written
+words for the offsets -128, -1, 0, +1 and +127 with ``F`` 0 and 15, across
+the wrap and across a timestamp reset, for hits moved across both window
+edges, and for the slice overlap at a switch and at a timestamp reset. The
+model must produce exactly those words, the register replies and the
+refusal count, and the slice placements, completeness ticks and release
+tick of the specification's examples with FINE_EN set. ``make checker-test`` also requires the
 checker to fail a pixel word with a wrong ``F_c``, a hit moved by its offset
 past the first tick of its window, and an old-epoch hit of the overlap sent
 in the new epoch's first slice.

@@ -119,16 +119,17 @@ hot: $(BUILD)/mel_selftest
 	$(BUILD)/mel_selftest scenario:hot_gap --lag 5000 --corrupt gap_twice || fail=1; \
 	exit $$fail
 
-# Fine time. The scenarios must end with the words, replies, refusals and
-# slice placements that they give by hand, fine and fine_slices also behind
-# a 5,000-tick lane lag. The tiling scenarios run without the lag, because
-# their last switch waits for a release that the lag would hold. The checker
+# Fine time. The scenarios must end with the words, replies, refusals, slice
+# placements, completeness and release ticks that they give by hand, fine
+# and fine_slices also behind a 5,000-tick lane lag. The others run without
+# the lag, because it would hold the release that their ticks depend on
+# behind an earlier slot's trailer. The checker
 # must fail a pixel word whose F_c differs from the model's, a hit moved by
 # its offset to the early side of its window's first tick, and an old-epoch
 # hit of the overlap sent in the new epoch's first slice. make checker-test
 # reaches these through release-gap.
 FINE_SCENARIOS = fine fine_slices
-FINE_TILING = fine_tiling fine_tiling_ts_reset
+FINE_UNLAGGED = fine_tiling fine_tiling_ts_reset fine_release_claims
 
 .PHONY: fine
 fine: $(BUILD)/mel_selftest
@@ -137,7 +138,7 @@ fine: $(BUILD)/mel_selftest
 	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
 	  done; \
 	done; \
-	for s in $(FINE_TILING); do $(BUILD)/mel_selftest scenario:$$s || fail=1; done; \
+	for s in $(FINE_UNLAGGED); do $(BUILD)/mel_selftest scenario:$$s || fail=1; done; \
 	for c in fine_code fine_edge; do \
 	  $(BUILD)/mel_selftest scenario:fine --corrupt $$c || fail=1; \
 	done; \

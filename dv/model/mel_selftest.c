@@ -198,6 +198,13 @@ static struct {
     long placed;
   } slices[8];
   int num_slices;
+  struct {
+    int tag;
+    long ready;
+  } slots[4];
+  int num_slots;
+  int release_epoch;
+  long release_tick;
 } fine_expect;
 
 /* Pixel words and register replies as the checker received them, with the header of each pixel word */
@@ -604,7 +611,10 @@ enum {
   REG_MON_SEL = 0x0A,
   REG_MON_DATA_LO = 0x0B,
   REG_HOT_INTERVAL = 0x0D,
+  REG_LATENCY = 0x10,
+  REG_WINDOW = 0x11,
   REG_MODE = 0x12,
+  REG_DFE = 0x14,
   REG_SLICE_LEN = 0x15,
   REG_FINE_EN = 0x20,
   REG_ACT_FINE_EN = 0x28
@@ -1155,6 +1165,50 @@ static long scenario_fine_tiling(outcomes_t *prompt, outcomes_t *delayed, int ts
   return 14000;
 }
 
+/*
+ * Completeness and a released epoch's claims with FINE_EN in both epochs.
+ * Epoch 1 (L = 0, W = 20, D_fe = 1,023) becomes current at 1,000, and tag 0
+ * (V = 3,008) claims 2,988 to 3,008 of it, complete at 3,008 + 1,023 + 16 +
+ * 8 = 4,055. Epoch 1 switches at X = 7,500 to epoch 2 (L = 600, W = 200,
+ * D_fe = 320). The D_fe wait allows the release from 8,539 and the validated
+ * bound from 7,500 + 8 + 20 + 1,064 = 8,592, so r = 8,592. Tag 1 (V = 7,600)
+ * claims the old window 7,580 to 7,600, which starts after X - 1 + 8 and
+ * would be complete at 7,600 + 1,023 + 16 + 8 = 8,647. The release drops it
+ * from r + 4, so the slot is complete at 8,596. Tag 2 (V = 7,892, phase 4)
+ * would complete at 8,939 and is complete at 8,596 too. The events are
+ * empty.
+ */
+static long scenario_fine_release_claims(outcomes_t *prompt, outcomes_t *delayed) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_LATENCY, 0);
+  tick = write_reg(tick, REG_WINDOW, 20);
+  tick = write_reg(tick, REG_DFE, 1023);
+  tick = write_reg(tick, REG_FINE_EN, 1);
+  epoch_switch(tick, 1000);
+
+  tick = write_reg(6608, REG_LATENCY, 600);
+  tick = write_reg(tick, REG_WINDOW, 200);
+  tick = write_reg(tick, REG_DFE, 320);
+  tick = write_reg(tick, REG_FINE_EN, 1);
+  epoch_switch(tick, 7500);
+
+  send(3008, frame_of((1 << 11) | 0));
+  send(7600, frame_of((1 << 11) | 1));
+  send(7888, frame_of((1 << 11) | (4 << 6) | 2));
+  static const long ready[3] = {4055, 8596, 8596};
+  for (int tag = 0; tag < 3; tag++) {
+    fine_expect.slots[fine_expect.num_slots].tag = tag;
+    fine_expect.slots[fine_expect.num_slots++].ready = ready[tag];
+  }
+  fine_expect.release_epoch = 1;
+  fine_expect.release_tick = 8592;
+
+  fine_expect.active = 1;
+  *prompt = (outcomes_t){0, 0, 0, 0, 0};
+  *delayed = *prompt;
+  return 10000;
+}
+
 static int build_scenario(const char *name, long *end, outcomes_t *prompt, outcomes_t *delayed) {
   if (!strcmp(name, "reject"))
     *end = scenario_reject(prompt, delayed);
@@ -1178,6 +1232,8 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_fine_tiling(prompt, delayed, 0);
   else if (!strcmp(name, "fine_tiling_ts_reset"))
     *end = scenario_fine_tiling(prompt, delayed, 1);
+  else if (!strcmp(name, "fine_release_claims"))
+    *end = scenario_fine_release_claims(prompt, delayed);
   else
     return 1;
   return 0;
@@ -1261,6 +1317,28 @@ static int check_fine(void) {
     if (placed != fine_expect.slices[i].placed) {
       snprintf(outcome_error, sizeof(outcome_error), "slice of epoch %d with V %d placed at tick %ld, expected %ld",
                fine_expect.slices[i].epoch_num, fine_expect.slices[i].v, placed, fine_expect.slices[i].placed);
+      return 1;
+    }
+  }
+  for (int i = 0; i < fine_expect.num_slots; i++) {
+    long ready = -1;
+    for (int k = 0; k < mel_exp.num_items; k++) {
+      const mel_item *it = &mel_exp.items[k];
+      if (it->type == ITEM_EVENT && it->kind == KIND_VALIDATE && it->evt_num == fine_expect.slots[i].tag)
+        ready = (long)it->ready_tick;
+    }
+    if (ready != fine_expect.slots[i].ready) {
+      snprintf(outcome_error, sizeof(outcome_error), "slot of tag %d complete at tick %ld, expected %ld",
+               fine_expect.slots[i].tag, ready, fine_expect.slots[i].ready);
+      return 1;
+    }
+  }
+  if (fine_expect.release_epoch) {
+    const mel_epoch *e = fine_expect.release_epoch < mel_exp.num_epochs ? &mel_exp.epochs[fine_expect.release_epoch] : NULL;
+    long released = e ? (long)e->release_tick : -1;
+    if (released != fine_expect.release_tick) {
+      snprintf(outcome_error, sizeof(outcome_error), "epoch %d released at tick %ld, expected %ld",
+               fine_expect.release_epoch, released, fine_expect.release_tick);
       return 1;
     }
   }
