@@ -1073,12 +1073,9 @@ show that every hit is then late whatever its offset.
        epochs, so every hit there is sent exactly once
 
 Each test was also run against reference models with one fine-time rule
-planted wrong, in a scratch copy of the tree with its own testbench build.
-The table lists the tests that failed against each of them. The runs used
-the RTL of the double-column buffer, the configuration and the
-reconfiguration unit with fine time, and the validation table without the
-slice tiling of the margins. Both triggerless tests fail against that RTL
-with the real model too, so they are not listed.
+planted wrong, each in a scratch copy of the tree with its own 8 + 2
+testbench build on the same RTL, where all 17 tests pass with the real
+model. The table lists the tests that failed against each of them.
 
 .. list-table::
    :header-rows: 1
@@ -1087,18 +1084,20 @@ with the real model too, so they are not listed.
    * - Rule planted wrong in the model
      - Tests that fail
    * - The offset added instead of subtracted
-     - every test above except the two triggerless ones
+     - every test above
    * - No carry or borrow from the fine code into the tick
      - ``fine_offset_extremes``, ``fine_window_edges``,
        ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
        ``fine_locked_writes``, ``fine_bank_readback``,
        ``fine_switch_offsets``, ``fine_switch_enable_on``,
        ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``,
        ``fine_validated_switch``, ``fine_validated_ts_reset``
    * - Margin 0 with FINE_EN set
      - ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
        ``fine_switch_offsets``, ``fine_switch_enable_on``,
        ``fine_switch_enable_off``, ``fine_release_old_hits``,
+       ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``,
        ``fine_validated_switch``, ``fine_validated_ts_reset``
    * - A new epoch takes the offsets of the other bank
      - ``fine_offset_extremes``, ``fine_window_edges``,
@@ -1106,7 +1105,8 @@ with the real model too, so they are not listed.
        ``fine_locked_writes``, ``fine_bank_readback``,
        ``fine_strip_group_access``, ``fine_hot_and_offset_bits``,
        ``fine_switch_offsets``, ``fine_switch_enable_off``,
-       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_release_old_hits``, ``fine_triggerless_switch``,
+       ``fine_triggerless_ts_reset``, ``fine_validated_switch``,
        ``fine_validated_ts_reset``
    * - Late check on the corrected time
      - ``fine_margin_ends``, ``fine_dfe_zero``
@@ -1124,12 +1124,17 @@ with the real model too, so they are not listed.
        ``fine_locked_writes``, ``fine_bank_readback``,
        ``fine_hot_and_offset_bits``, ``fine_switch_offsets``,
        ``fine_switch_enable_on``, ``fine_switch_enable_off``,
-       ``fine_release_old_hits``, ``fine_validated_switch``,
+       ``fine_release_old_hits``, ``fine_triggerless_switch``,
+       ``fine_triggerless_ts_reset``, ``fine_validated_switch``,
        ``fine_validated_ts_reset``
    * - Corrected time extended to the timeline as a 16-bit time
      - ``fine_offset_extremes``, ``fine_window_edges``, ``fine_dfe_zero``,
        ``fine_ts_reset_old_hit``, ``fine_locked_writes``,
-       ``fine_bank_readback``, ``fine_strip_group_access``
+       ``fine_bank_readback``, ``fine_strip_group_access``,
+       ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``
+   * - The first slice of a new triggerless epoch at ``X`` instead of
+       ``X - 8``
+     - ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``
    * - Offset writes to a strip group land in its configured mask
      - ``fine_strip_group_access``
    * - MASK_ADDR bits 6 and 5 together taken as a hot clear
