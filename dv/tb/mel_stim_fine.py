@@ -3,6 +3,7 @@
 from mel_stim import (DECODE_DELAY, DFE, FRAME, GLOBAL, LATENCY, MASK_ADDR, MASK_DATA, MODE,
                       OP_TS_RESET, SLICE_LEN, STATUS, TS_RESET_DELAY, WINDOW, opcode_frame,
                       switch_lead, validate_on)
+from mel_stim_hot import read_mask
 from mel_stim_hot_epoch import check_offers
 
 FINE_EN, ACT_FINE_EN = 0x20, 0x28
@@ -45,11 +46,6 @@ def read_offsets(stim, tick, places, banks=(0, 1)):
         for bank in banks:
             tick = read_offset(stim, tick, source, region, bank)
     return tick
-
-
-def read_mask(stim, tick, source, word, bank):
-    tick = stim.write(tick, MASK_ADDR, source << 8 | bank << 7 | word)
-    return stim.read(tick, MASK_DATA)
 
 
 def read_counters(stim, tick, counters):
