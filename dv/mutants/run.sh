@@ -64,7 +64,7 @@ TOP_TESTS="corner_edges corner_full_buffer corner_late corner_same_tick corner_s
 corner_switch_open corner_loss_switch corner_table_full corner_wrap corner_reset
 corner_release_race corner_strip_order"
 TOP_SEEDED="cmderr_1 fullload_1 self_validation_3 slices_3 monitor_fullload_1 triggerless_256"
-TOP_SCRIPTED="monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
+TOP_SCRIPTED="release_lock_edge:release_lock_edge monitor_service:monitor registers_map:registers cmd_errors_detail:cmd_errors
 tmr_scrub:tmr lane_changes:lanes noepoch_runs:noepoch truncation_counters:truncation
 counter_select:counter_select runs_two_kinds:runs service_defer:defer
 ts_reset_pending:ts_reset pairs_full_queue:pairs compensation_writes:compensation
