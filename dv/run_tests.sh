@@ -113,7 +113,8 @@ pool_of() {
 }
 
 pooled fullload_2 1100 34000
-pooled fullload_fine 1100 34000
+# The fine-time load runs only from its own seed list (make load-fine)
+grep -q '^fullload_fine_' "$seed_list" && pooled fullload_fine 1100 34000
 
 # generated <name> <profile> <seed> <setting lines> [generator options]
 generated() {

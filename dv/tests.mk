@@ -23,7 +23,7 @@ COV_BUILD  := $(BUILD)/cov
 COV_SIM    := $(COV_BUILD)/sim/Vmel_tb_top
 RUN_TESTS  := SMALL_SIM=$(COV_SIM) SMALL_WORK=$(COV_BUILD)/run dv/run_tests.sh $(TB_BUILD)
 
-.PHONY: test test-full measure tb-full tb-small tb-cov tb-gen tb-model slip-check checker-test
+.PHONY: test test-full measure load-fine tb-full tb-small tb-cov tb-gen tb-model slip-check checker-test
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
@@ -106,3 +106,8 @@ test-full: slip-check checker-test tb-full tb-gen
 # The stated load on one and on four lanes, outside CI
 measure: tb-full tb-gen
 	SEED_LIST=tests/cases/measure.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^measure_'
+
+# The stated load with the fine-time correction on, pooled over eight runs,
+# outside CI because it would double the time of the full-size tests
+load-fine: tb-full tb-gen
+	SEED_LIST=tests/cases/load_fine.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^fullload_fine'
