@@ -11,9 +11,10 @@ collects the copies in validation order, and the framer sends them as
 scrambled 64b/66b blocks on one to four lanes. Configuration changes at epoch
 boundaries while data flows, and every hit is judged by the configuration of
 the epoch in which it was stamped. A second-level trigger can remove a
-validated event that is still queued for output with a REJECT command, and a
+validated event that is still queued for output with a REJECT command, a
 pixel that fires faster than a programmed rate is masked by the block
-itself.
+itself, and pixel hits carry a fine-time code that a per-region offset can
+correct.
 
 The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
 3 ns timestamp tick.
@@ -75,6 +76,14 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   discarded. Software reads and clears the hot bits through the mask access
   (`MASK_ADDR` bit 6), and two global counters count the pixels that became
   hot and the hits they lost.
+- Fine time: every pixel hit carries a 4-bit TDC code (1/16 tick, sent in
+  pixel-word bits 27:24), and each region of 16 pixels has an 8-bit offset
+  per epoch bank (`MASK_ADDR` bit 5). An epoch with `FINE_EN` set has the
+  offset subtracted from its hits' time and code after the time is extended
+  to the internal timeline, so matching, expiry, loss accounting and the
+  output use the corrected time, and its completeness, release and slice
+  tiling keep a margin of 8 ticks. With `FINE_EN` clear the ports behave as
+  before, apart from the fine code in the pixel word.
 
 The interface, register map and every record are specified in
 `doc/interface.rst`. `doc/microarchitecture.rst` describes how the units talk
@@ -105,7 +114,8 @@ make ci
 It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
-driven net), `unit-test` (the match-core and hot-pixel testbenches), `test` (`make
+driven net), `unit-test` (the match-core, hot-pixel and fine-time input
+testbenches), `test` (`make
 test-full`, which runs the command-line slip check, the checker self-tests
 and the top-level tests that run at full size, among them the load and
 reconfiguration measurements),
@@ -140,6 +150,8 @@ the double-column buffer and the strip group. `dv/mutants/README.rst` gives
 the method and its checks.
 
 Outside CI, `make measure` runs the stated load on one and four lanes,
+`make load-fine` runs it on two lanes with `FINE_EN` set, random fine codes
+and random offsets (eight pooled runs),
 `make mutants-table` runs the whole mutant table with every proof, `make
 mutants-all` plants every row in a copy of its own, `make
 mutants-schemata-check` proves in Yosys that the selector copy at each row
