@@ -1033,6 +1033,13 @@ static void profile_reconfig(const knobs_t *k) {
     /* With fine codes on, each epoch draws its FINE_EN and a few regions get new offsets */
     if (k->fine_en) next.fine_en = (int)(xorshift(&offset_rng_state) & 1);
     write_changed(REG_FINE_EN, current.fine_en, next.fine_en);
+
+    /*
+     * A FINE_EN write can land in the release gap, and nothing else at the
+     * ports tells whether it was refused before the switch takes the shadow,
+     * so its readback decides it for the model.
+     */
+    if (current.fine_en != next.fine_en) reg_read(REG_FINE_EN);
     if (k->offset_dcs) offsets_some(k->offset_dcs);
 
     write_changed(REG_LATENCY, current.latency, next.latency);

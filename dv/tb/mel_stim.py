@@ -331,7 +331,7 @@ def scenario_registers(stim):
 
     # Read-only and unmapped writes are refused
     for addr in (ID, STATUS, MON_DATA_LO, MON_DATA_HI, 0x18, 0x1B, 0x1F, 0x0E, 0x0F,
-                 0x20, 0x80, 0xFF):
+                 0x21, 0x80, 0xFF):
         tick = stim.write(tick, addr, 0x0F0F)
     for addr in (ID, STATUS, 0x18, 0x1B, 0x1F, 0x0E):
         tick = stim.read(tick, addr)
