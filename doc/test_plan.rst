@@ -149,7 +149,15 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``hot_gap_sweep_backlog``, ``hot_gap_sweep_backlog_2``,
   ``hot_gap_sweep_stall``, ``hot_read_clear``, ``hot_clear_locked``,
   ``hot_and_mask``, ``hot_old_epoch_window``, ``hot_ts_reset`` and
-  ``hot_reset_mid_interval``.
+  ``hot_reset_mid_interval``;
+- directed fine-time tests ``fine_offset_extremes``, ``fine_window_edges``,
+  ``fine_margin_ends``, ``fine_dfe_zero``, ``fine_ts_reset_old_hit``,
+  ``fine_locked_writes``, ``fine_bank_readback``,
+  ``fine_strip_group_access``, ``fine_hot_and_offset_bits``,
+  ``fine_switch_offsets``, ``fine_switch_enable_on``,
+  ``fine_switch_enable_off``, ``fine_release_old_hits``,
+  ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``,
+  ``fine_validated_switch`` and ``fine_validated_ts_reset``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -264,12 +272,16 @@ only the other.
        pixel hit and a random offset in every region of the 64 double
        columns. Each run and the pool fail at 0.2% loss or more and at a
        99th-percentile latency of 667 cycles or more, and the pool also
-       below 1,100 validations or 34,000 in-window hits
+       below 1,100 validations or 34,000 in-window hits. The eight runs
+       double the time of the full-size tests, so ``make load-fine`` runs
+       them outside CI from their own seed list
    * - ``reconfig_fine``
      - ``reconfig_1`` on the same seed with fine codes. Every region starts
        with a random offset, each epoch draws ``FINE_EN`` at random, and one
        to four regions get new offsets before each switch. Any hit judged
-       by the wrong epoch and any lost validation fails the test
+       by the wrong epoch and any lost validation fails the test. Every
+       ``FINE_EN`` write is read back, because a write that lands in the
+       release gap is decided for the model by its readback
    * - ``triggerless_fine_256``
      - ``triggerless_256`` with ``FINE_EN`` set, random fine codes and
        offsets, and three switches inside the traffic that each flip
