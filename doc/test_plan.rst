@@ -1072,6 +1072,15 @@ show that every hit is then late whatever its offset.
      - The same boundaries in validated mode at L 600 and W 200, with ten
        VALIDATEs whose windows tile 2,010 ticks around the boundary in both
        epochs, so every hit there is sent exactly once
+   * - ``triggerless_late_bound``
+     - Triggerless slices of 256 ticks at ``D_fe`` 20 with FINE_EN clear,
+       then at ``D_fe`` 30 with FINE_EN set and -128 on one region, with
+       hits on the last tick of each slice (and 8 ticks before it at -128)
+       accepted ``D_fe`` after their stamp. VALIDATEs sent from 12 ticks
+       before to 12 ticks after the tick on which each slice is placed, and
+       around the last slice after the return to validated mode, must keep
+       their order against the slices, and every late-bound hit must be in
+       its slice
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2

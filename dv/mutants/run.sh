@@ -100,7 +100,8 @@ fine_release_old_hits:fine_release_old_hits
 fine_triggerless_switch:fine_triggerless_switch
 fine_triggerless_ts_reset:fine_triggerless_ts_reset
 fine_validated_switch:fine_validated_switch
-fine_validated_ts_reset:fine_validated_ts_reset"
+fine_validated_ts_reset:fine_validated_ts_reset
+triggerless_late_bound:fine_triggerless_late_bound"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 

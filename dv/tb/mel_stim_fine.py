@@ -714,5 +714,49 @@ def scenario_fine_validated_ts_reset(stim):
     return validated_run(stim, True)
 
 
+# Triggerless slices with a short D_fe (20 ticks with FINE_EN clear, then
+# 30 with FINE_EN set). Hits sit on the last tick of each slice and are
+# accepted D_fe after their stamp, the last cycle the late check allows.
+# In the second epoch an offset of -128 on region 2 moves hits stamped 8
+# ticks before a slice end onto it. A slice is placed only on the tick
+# after its completeness wait, and slots leave in placement order, so
+# VALIDATEs sent a few ticks either side of that tick must keep their
+# place in the stream. In the first epoch they claim windows of the
+# validated epoch after reset, in the second they are refused, and after
+# the return to validated mode they share the ticks with the last slice.
+def late_bound_round(stim, first, slice_len, count, dfe, margin, shifted=False):
+    for index in range(count):
+        end = first + (index + 1) * slice_len - 1
+        for dc in range(stim.num_dc):
+            fine_hit(stim, end, dc, pixel_of(1, index), 5 * dc % 16, end + dfe)
+            if (dc + index) % 2 == 0:
+                fine_hit(stim, end - 40, dc, pixel_of(1, 8 + index), dc, end - 40 + dfe)
+            if shifted:
+                fine_hit(stim, end - 8, dc, pixel_of(2, index), 0, end - 8 + dfe - 4)
+        placed = end + dfe + 16 + margin + 1
+        if end >= 4500:
+            validate_on(stim, placed - 12 + 8 * (index % 4))
+
+
+def scenario_fine_triggerless_late_bound(stim):
+    slice_len = 256
+    tick = stim.sync(0)
+    x1 = next_epoch(stim, tick, [(MODE, 1), (SLICE_LEN, slice_len), (DFE, 20)])
+    late_bound_round(stim, x1, slice_len, 18, 20, 0)
+
+    offsets = [(dc, 2, -128) for dc in range(stim.num_dc)]
+    x2 = next_epoch(stim, x1 + RELEASE_FIRST, [(DFE, 30), (FINE_EN, 1)], offsets)
+    late_bound_round(stim, x2 - MARGIN, slice_len, 4, 30, MARGIN, shifted=True)
+
+    tick = stim.writes(x2 + 1200, [(MODE, 0), (LATENCY, 0), (WINDOW, 60)])
+    x3 = switch_lead(stim, tick, 100)
+    fine_hit(stim, x3 - 1 + MARGIN, 0, pixel_of(3, 0), 0, x3 + 7 + 30)
+    fine_hit(stim, x3 + 5, 1, pixel_of(3, 1), 0, x3 + 35)
+    for v in (x3 + 20, x3 + 40, x3 + 60, x3 + 80):
+        validate_on(stim, v)
+    check_offers(stim)
+    return 3000
+
+
 FINE_SCENARIOS = {name[len('scenario_'):]: function for name, function in list(globals().items())
                   if name.startswith('scenario_fine_')}
