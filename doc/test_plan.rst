@@ -1081,6 +1081,14 @@ show that every hit is then late whatever its offset.
        around the last slice after the return to validated mode, must keep
        their order against the slices, and every late-bound hit must be in
        its slice
+   * - ``triggerless_newly_live``
+     - A triggerless epoch with FINE_EN set becomes current on an index
+       whose previous triggerless epoch has ended, after a triggerless, an
+       off, a self-validation and a validated epoch on the other index, and
+       once by a timestamp reset. Hits at +127 and F 0 stamped on ``X`` to
+       ``X + 2`` and taken two cycles later correct to ``X - 8`` and on. They
+       are written while the horizon of the index must still be invalid,
+       and each must be sent in the first slice of its epoch
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2

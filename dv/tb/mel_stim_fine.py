@@ -758,5 +758,46 @@ def scenario_fine_triggerless_late_bound(stim):
     return 3000
 
 
+# A triggerless epoch with FINE_EN set that becomes current on an index
+# whose previous triggerless epoch has ended. Every column gets hits at
+# +127 stamped on X to X + 2 and taken two cycles later, the earliest the
+# front end allows, so they are written with corrected times down to X - 8
+# while the horizon of the index is still invalid. Between the triggerless
+# epochs the other index runs a triggerless, off, self-validation and
+# validated epoch, and the last triggerless epoch comes with a timestamp
+# reset. Each hit must be sent in the slice that starts at X - 8.
+def newly_live_hits(stim, x):
+    for dc in range(stim.num_dc):
+        stamp = x + dc % 3
+        fine_hit(stim, stamp, dc, pixel_of(0, dc), 0, stamp + 2)
+        stamp = x + 4 + dc % 3
+        fine_hit(stim, stamp, dc, pixel_of(0, 8 + dc), 15, stamp + 3)
+
+
+def scenario_fine_triggerless_newly_live(stim):
+    offsets = [(dc, 0, 127) for dc in range(stim.num_dc)]
+    tick = stim.sync(0)
+    x = next_epoch(stim, tick, [(MODE, 1), (SLICE_LEN, 256), (DFE, 40), (FINE_EN, 1)], offsets)
+    newly_live_hits(stim, x)
+
+    tick = x + RELEASE_FIRST
+    for mode in (1, 3, 2, 0):
+        tick = next_epoch(stim, tick, [(MODE, mode), (LATENCY, 100), (WINDOW, 50)])
+        newly_live_hits(stim, tick)
+        tick = stim.write(tick + 1500, MODE, 1)
+        tick = write_offsets(stim, tick, offsets)
+        if mode == 0:
+            x = ts_reset(stim, tick)
+        else:
+            x = switch_lead(stim, tick, 100)
+        newly_live_hits(stim, x)
+        tick = x + 1500
+
+    tick = stim.write(tick, MODE, 0)
+    switch_lead(stim, tick, 100, x)
+    check_offers(stim)
+    return 3000
+
+
 FINE_SCENARIOS = {name[len('scenario_'):]: function for name, function in list(globals().items())
                   if name.startswith('scenario_fine_')}
