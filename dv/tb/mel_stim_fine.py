@@ -10,6 +10,7 @@ FINE_EN, ACT_FINE_EN = 0x20, 0x28
 HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 OFFSET_BANK, HOT_BANK, READBACK_BANK = 0x20, 0x40, 0x80
 MARGIN = 8
+M_IN = 16
 COUNTER_LATE, COUNTER_MASKED, COUNTER_REFUSED_ACCESS = 3, 4, 11
 COUNTER_HOT_SET, COUNTER_HOT_DISCARD = 16, 17
 
@@ -723,7 +724,8 @@ def scenario_fine_validated_ts_reset(stim):
 # VALIDATEs sent a few ticks either side of that tick must keep their
 # place in the stream. In the first epoch they claim windows of the
 # validated epoch after reset, in the second they are refused, and after
-# the return to validated mode they share the ticks with the last slice.
+# the return to validated mode they share the ticks with the last slice,
+# which ends on X3 + 7 and holds an old-epoch hit stamped on X3 - 1.
 def late_bound_round(stim, first, slice_len, count, dfe, margin, shifted=False):
     for index in range(count):
         end = first + (index + 1) * slice_len - 1
@@ -733,7 +735,7 @@ def late_bound_round(stim, first, slice_len, count, dfe, margin, shifted=False):
                 fine_hit(stim, end - 40, dc, pixel_of(1, 8 + index), dc, end - 40 + dfe)
             if shifted:
                 fine_hit(stim, end - 8, dc, pixel_of(2, index), 0, end - 8 + dfe - 4)
-        placed = end + dfe + 16 + margin + 1
+        placed = end + dfe + M_IN + margin + 1
         if end >= 4500:
             validate_on(stim, placed - 12 + 8 * (index % 4))
 
@@ -750,8 +752,8 @@ def scenario_fine_triggerless_late_bound(stim):
 
     tick = stim.writes(x2 + 1200, [(MODE, 0), (LATENCY, 0), (WINDOW, 60)])
     x3 = switch_lead(stim, tick, 100)
-    fine_hit(stim, x3 - 1 + MARGIN, 0, pixel_of(3, 0), 0, x3 + 7 + 30)
-    fine_hit(stim, x3 + 5, 1, pixel_of(3, 1), 0, x3 + 35)
+    fine_hit(stim, x3 - 1, 0, pixel_of(2, 15), 0, x3 + 29)
+    fine_hit(stim, x3 + 5, 1, pixel_of(3, 1), 0, x3 + 25)
     for v in (x3 + 20, x3 + 40, x3 + 60, x3 + 80):
         validate_on(stim, v)
     check_offers(stim)
