@@ -1084,6 +1084,23 @@ show that every hit is then late whatever its offset.
      - The same boundaries in validated mode at L 600 and W 200, with ten
        VALIDATEs whose windows tile 2,010 ticks around the boundary in both
        epochs, so every hit there is sent exactly once
+   * - ``triggerless_late_bound``
+     - Triggerless slices of 256 ticks at ``D_fe`` 20 with FINE_EN clear,
+       then at ``D_fe`` 30 with FINE_EN set and -128 on one region, with
+       hits on the last tick of each slice (and 8 ticks before it at -128)
+       accepted ``D_fe`` after their stamp. VALIDATEs sent from 12 ticks
+       before to 12 ticks after the tick on which each slice is placed, and
+       around the last slice after the return to validated mode, must keep
+       their order against the slices, and every late-bound hit must be in
+       its slice
+   * - ``triggerless_newly_live``
+     - A triggerless epoch with FINE_EN set becomes current on an index
+       whose previous triggerless epoch has ended, after a triggerless, an
+       off, a self-validation and a validated epoch on the other index, and
+       once by a timestamp reset. Hits at +127 and F 0 stamped on ``X`` to
+       ``X + 2`` and taken two cycles later correct to ``X - 8`` and on. They
+       are written while the horizon of the index must still be invalid,
+       and each must be sent in the first slice of its epoch
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2

@@ -10,6 +10,7 @@ FINE_EN, ACT_FINE_EN = 0x20, 0x28
 HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 OFFSET_BANK, HOT_BANK, READBACK_BANK = 0x20, 0x40, 0x80
 MARGIN = 8
+M_IN = 16
 COUNTER_LATE, COUNTER_MASKED, COUNTER_REFUSED_ACCESS = 3, 4, 11
 COUNTER_HOT_SET, COUNTER_HOT_DISCARD = 16, 17
 
@@ -712,6 +713,92 @@ def scenario_fine_validated_switch(stim):
 
 def scenario_fine_validated_ts_reset(stim):
     return validated_run(stim, True)
+
+
+# Triggerless slices with a short D_fe (20 ticks with FINE_EN clear, then
+# 30 with FINE_EN set). Hits sit on the last tick of each slice and are
+# accepted D_fe after their stamp, the last cycle the late check allows.
+# In the second epoch an offset of -128 on region 2 moves hits stamped 8
+# ticks before a slice end onto it. A slice is placed only on the tick
+# after its completeness wait, and slots leave in placement order, so
+# VALIDATEs sent a few ticks either side of that tick must keep their
+# place in the stream. In the first epoch they claim windows of the
+# validated epoch after reset, in the second they are refused, and after
+# the return to validated mode they share the ticks with the last slice,
+# which ends on X3 + 7 and holds an old-epoch hit stamped on X3 - 1.
+def late_bound_round(stim, first, slice_len, count, dfe, margin, shifted=False):
+    for index in range(count):
+        end = first + (index + 1) * slice_len - 1
+        for dc in range(stim.num_dc):
+            fine_hit(stim, end, dc, pixel_of(1, index), 5 * dc % 16, end + dfe)
+            if (dc + index) % 2 == 0:
+                fine_hit(stim, end - 40, dc, pixel_of(1, 8 + index), dc, end - 40 + dfe)
+            if shifted:
+                fine_hit(stim, end - 8, dc, pixel_of(2, index), 0, end - 8 + dfe - 4)
+        placed = end + dfe + M_IN + margin + 1
+        if end >= 4500:
+            validate_on(stim, placed - 12 + 8 * (index % 4))
+
+
+def scenario_fine_triggerless_late_bound(stim):
+    slice_len = 256
+    tick = stim.sync(0)
+    x1 = next_epoch(stim, tick, [(MODE, 1), (SLICE_LEN, slice_len), (DFE, 20)])
+    late_bound_round(stim, x1, slice_len, 18, 20, 0)
+
+    offsets = [(dc, 2, -128) for dc in range(stim.num_dc)]
+    x2 = next_epoch(stim, x1 + RELEASE_FIRST, [(DFE, 30), (FINE_EN, 1)], offsets)
+    late_bound_round(stim, x2 - MARGIN, slice_len, 4, 30, MARGIN, shifted=True)
+
+    tick = stim.writes(x2 + 1200, [(MODE, 0), (LATENCY, 0), (WINDOW, 60)])
+    x3 = switch_lead(stim, tick, 100)
+    fine_hit(stim, x3 - 1, 0, pixel_of(2, 15), 0, x3 + 29)
+    fine_hit(stim, x3 + 5, 1, pixel_of(3, 1), 0, x3 + 25)
+    for v in (x3 + 20, x3 + 40, x3 + 60, x3 + 80):
+        validate_on(stim, v)
+    check_offers(stim)
+    return 3000
+
+
+# A triggerless epoch with FINE_EN set that becomes current on an index
+# whose previous triggerless epoch has ended. Every column gets hits at
+# +127 stamped on X to X + 2 and taken two cycles later, the earliest the
+# front end allows, so they are written with corrected times down to X - 8
+# while the horizon of the index is still invalid. Between the triggerless
+# epochs the other index runs a triggerless, off, self-validation and
+# validated epoch, and the last triggerless epoch comes with a timestamp
+# reset. Each hit must be sent in the slice that starts at X - 8.
+def newly_live_hits(stim, x):
+    for dc in range(stim.num_dc):
+        stamp = x + dc % 3
+        fine_hit(stim, stamp, dc, pixel_of(0, dc), 0, stamp + 2)
+        stamp = x + 4 + dc % 3
+        fine_hit(stim, stamp, dc, pixel_of(0, 8 + dc), 15, stamp + 3)
+
+
+def scenario_fine_triggerless_newly_live(stim):
+    offsets = [(dc, 0, 127) for dc in range(stim.num_dc)]
+    tick = stim.sync(0)
+    x = next_epoch(stim, tick, [(MODE, 1), (SLICE_LEN, 256), (DFE, 40), (FINE_EN, 1)], offsets)
+    newly_live_hits(stim, x)
+
+    tick = x + RELEASE_FIRST
+    for mode in (1, 3, 2, 0):
+        tick = next_epoch(stim, tick, [(MODE, mode), (LATENCY, 100), (WINDOW, 50)])
+        newly_live_hits(stim, tick)
+        tick = stim.write(tick + 1500, MODE, 1)
+        tick = write_offsets(stim, tick, offsets)
+        if mode == 0:
+            x = ts_reset(stim, tick)
+        else:
+            x = switch_lead(stim, tick, 100)
+        newly_live_hits(stim, x)
+        tick = x + 1500
+
+    tick = stim.write(tick, MODE, 0)
+    switch_lead(stim, tick, 100, x)
+    check_offers(stim)
+    return 3000
 
 
 FINE_SCENARIOS = {name[len('scenario_'):]: function for name, function in list(globals().items())
