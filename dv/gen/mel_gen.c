@@ -307,11 +307,20 @@ static void offsets_all(int count) {
 }
 
 /* One to four regions of the first count double columns */
+/*
+ * These writes can land in the release gap, where only a readback tells the
+ * model whether they were refused, so both banks of the region are read back
+ */
 static void offsets_some(int count) {
   int regions = 1 + (int)(xorshift(&offset_rng_state) % 4);
   for (int i = 0; i < regions; i++) {
     int dc = (int)(xorshift(&offset_rng_state) % (uint64_t)count);
-    offset_write(dc, (int)(xorshift(&offset_rng_state) % REGIONS), draw_offset());
+    int region = (int)(xorshift(&offset_rng_state) % REGIONS);
+    offset_write(dc, region, draw_offset());
+    for (int bank = 0; bank < 2; bank++) {
+      reg_write(REG_MASK_ADDR, dc << 8 | bank << 7 | MASK_ADDR_OFFSET | region);
+      reg_read(REG_MASK_DATA);
+    }
   }
 }
 
