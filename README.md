@@ -308,6 +308,38 @@ weakness found by a test, a proof or by reading the design.
   35,100 cells (34 % more, against the 17 % planned), because the read
   of 1,280 stored bits needs 2,065 fan-out buffers and every stored bit a
   hold multiplexer. The full size gains about 570,000 cells.
+- The fine-time RTL is not closed. It changed the DC buffer, the
+  configuration, the reconfiguration control, the validation table and the
+  strip group's instance of the shared input checks, and none of these was
+  laid out again, so the Layout rows are of the RTL before it. `make
+  synth`, `make gls`, `make gls-test`, `make measure`, `make mutants-all`
+  and `make mutants-schemata-check` were not run on it, and the strip group
+  was not proved equivalent to its layout's RTL again. `make synth-unit
+  UNIT=mel_dc_buffer` was: 38,602 cells against 35,100 before (3,502 more,
+  10 %), of which the offset banks are 1,890 cells and the rest the wider
+  entries and input stage, against about 3,000 cells in the plan's budget.
+- `fine_dfe_zero` cannot show a corrected time after acceptance with
+  `D_fe` 0, because the testbench's front end offers a hit two cycles after
+  its stamp at the earliest, so every hit is late there. It checks the
+  correction past acceptance with `D_fe` 7 and hit ages of 2 to 7, then
+  the late discards with `D_fe` 0.
+- `fine_margin_ends` does not fail against a reference model that leaves
+  the margin out, because the model stores a hit when it is accepted and
+  only the event's timing moves. The margin is caught by the release-edge
+  reads, the triggerless tests and the switch tests (test plan, fine-time
+  section), and by the assertions of the table and the slicer.
+- The directed fine-time tests compare their counters with the reference
+  model only, and no test asserts the refusal counts of the test plan on
+  its own.
+- The last slice of a triggerless epoch with `FINE_EN` set ends at
+  `X - 1 + 8` and is complete another 8 ticks later, so its old bank is
+  released up to 16 ticks later than its raw hits need.
+- The hot-pixel stage takes a mask-bus request with both the hot and the
+  offset flag set as a hot access. The configuration unit never sends that
+  combination (assertion in `mel_config`), so nothing reaches it today.
+- The region offsets and the mask banks of a source are two modules of the
+  same shape (request capture, two banks, release copy, readback), which
+  one parameterized module could serve.
 - `make pnr` has not been run as one command. Every unit was laid out by
   its own `make pnr-unit` run, and the strip group's on RTL that was
   edited afterwards without a change of logic, which Yosys and ABC proved
