@@ -281,7 +281,9 @@ only the other.
        to four regions get new offsets before each switch. Any hit judged
        by the wrong epoch and any lost validation fails the test. Every
        ``FINE_EN`` write is read back, because a write that lands in the
-       release gap is decided for the model by its readback
+       release gap is decided for the model by its readback. It runs
+       outside CI in ``make load-fine``, to keep the two-core CI run within
+       its budget
    * - ``triggerless_fine_256``
      - ``triggerless_256`` with ``FINE_EN`` set, random fine codes and
        offsets, and three switches inside the traffic that each flip

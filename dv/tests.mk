@@ -108,6 +108,7 @@ measure: tb-full tb-gen
 	SEED_LIST=tests/cases/measure.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^measure_'
 
 # The stated load with the fine-time correction on, pooled over eight runs,
+# and the 200-switch run with offsets and FINE_EN changed at switches,
 # outside CI because it would double the time of the full-size tests
 load-fine: tb-full tb-gen
-	SEED_LIST=tests/cases/load_fine.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^fullload_fine'
+	SEED_LIST=tests/cases/load_fine.txt TEST_SIZES=full dv/run_tests.sh $(TB_BUILD) '^(fullload_fine|reconfig_fine)'
