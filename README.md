@@ -178,19 +178,20 @@ Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
 `make coverage`, `make formal` and `make mutants-ci` come from the eight-core
-`.ci/run` of the release 1.2 RTL, with automatic hot-pixel masking. `make
-synth`, `make gls`, `make gls-test`, `make mutants-all`, `make
-mutants-schemata-check` and the layout of the DC buffer ran on that RTL
-too. `make measure` and the proofs of M02, M14 and the 64-entry M40 ran on
-the RTL before the hot-pixel stage, as their rows say.
+`.ci/run` of the RTL as it is now, with fine-time codes, and `make
+load-fine` ran on that RTL too. `make synth`, `make gls`, `make gls-test`,
+`make mutants-all`, `make mutants-schemata-check` and the layouts ran on the
+release 1.2 RTL, before fine time, and `make measure` and the proofs of
+M02, M14 and the 64-entry M40 on the RTL before the hot-pixel stage, as
+their rows say.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Lint, Verilator -Wall and slang, full and 8 + 2 builds | clean | clean | `make lint` |
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
-| Unit tests of the match core and of the hot-pixel stage | all pass | 26 of 26 (21 of the match core, 5 of the hot-pixel stage) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 55 of 55 at full size (44 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 102 of 102 on the 8 + 2 coverage build (60 tests, the 22 reject tests and the 20 hot-pixel tests), 19 of 19 checks that the checker fails on a corrupted model stream (8 of them on rejects and 6 on hot pixels) and 34 of 34 model self-test scenarios, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 57 of 57 at full size (46 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run; `reconfig_fine` has moved to `make load-fine` since), 122 of 122 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 19 directed fine-time tests and `lossfree_fine_1`), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 41 of 41 model self-test scenarios, no known failure | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | on the RTL before the hot-pixel stage, at `HOT_LIMIT` 0: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_1`) |
@@ -199,23 +200,27 @@ the RTL before the hot-pixel stage, as their rows say.
 | Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
 | Automatic hot-pixel masking at the stated load, two lanes, four injected pixels at 500 kHz each in four double columns, `HOT_LIMIT` 15 and `HOT_INTERVAL` 6 (65,536 cycles) | the four pixels hot within their first interval, no other pixel hot, loss of the remaining hits below 0.2% | the four pixels hot 9,580 to 12,916 cycles after the restart and read back hot before the interval ended, no other hot bit in the 1,024 hot words read after the traffic, counter 16 at 4 and counter 17 at 2,191 (the testbench checks each against the stimulus), 0 of 3,630 in-window hits lost over 117 validations; latency median 246, 99th percentile 406, maximum 422 cycles (no target, since the latency target is measured with `HOT_LIMIT` at 0) | `make test-full` (`fullload_hot`, one run of 400,000 ticks of traffic on seed 41) |
+| Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 0 of 36,434 in-window hits lost over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
+| Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 19,153 hits lost over 528 events | `make load-fine` (`reconfig_fine`; it ran in the eight-core `.ci/run` before it moved there) |
+| Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.8% of branches over the 102 tests of the coverage build | `make coverage` |
-| Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes and the hot-pixel outcomes | every bin hit | 41 of 41 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached; 560 s on two jobs in the eight-core run, 883 s on one job in the two-core run. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (200 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 192 killed (the 6 rows M175 to M180 on the reject's lines of the configuration and the monitor, and the 20 rows M181 to M200 on the hot-pixel lines among them), 6 proved by proofs run in the stage (M40, M90, M91, M104, M118, M129), 2 proved by proofs that run outside CI (M02, M14), 0 waived, 0 errors; 1,492 s on two jobs in the eight-core run (`dv/mutants/README.rst`) | `make mutants-ci` |
-| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 8 of 8 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.8% of branches over the 122 tests of the coverage build | `make coverage` |
+| Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 53 of 53 bins hit | `make coverage` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 509 s on two jobs in the eight-core run of the current RTL, 560 s in that of the release 1.2 RTL, 883 s on one job in the two-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| Mutants, whole table in CI (223 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core run of the current RTL: 214 killed (the 23 rows M201 to M225 on the fine-time lines among them), 6 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), and M94 survived, so the stage failed. The fine code now fills the pixel word's last reserved bits, so M94's default of ones no longer shows. It was then proved equivalent in `mel_dc_buffer` by `dv/mutants/prove.sh` in 44 s, listed, and `dv/mutants/run.sh --schemata --ci M94` reported it proved in 189 s; the whole stage was not run again. 943 s on two jobs. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
+| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the current RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 440,124 cells and 61,799 flops (the full size, composed unit by unit, 2,744,745 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
+| Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,602 after (3,502 more), the offset banks 1,890 cells | `make synth-unit UNIT=mel_dc_buffer` |
 | Configuration copies in the netlist | three per bit | 636 flops for 212 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +984.2 ps (`mel_validation_table` at 8 + 2), +992.3 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
 | Top-level tests on the 2 + 1 netlist (177,091 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the release 1.2 RTL, before the last edits of documents, the mutant proof script and one stimulus helper (the stimulus it makes is byte-identical): 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | 26 minutes (1,563 s): test 1,558 s on four jobs, mutant stage 1,047 s on two, formal 560 s on two, coverage 384 s on two, unit-test 265 s, elab 68 s and lint 25 s; every stage passed, 183 passed and 0 failed. The machine was shared throughout with seven other builds and test runs of two jobs or fewer each, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 35 minutes (2,071 s), test 2,067 s on four jobs, mutant stage 943 s on two, formal 509 s on two, coverage 438 s on two, unit-test 267 s, elab 88 s and lint 36 s; 208 passed and 0 failed, every stage but the mutant stage passed (M94, Mutants row). `reconfig_fine` and its 340 s or so have moved out of the test stage since. On the release 1.2 RTL: 26 minutes (1,563 s), every stage passed, 183 passed and 0 failed. Both runs shared the machine with other builds and test runs, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
 
 ### Layout
 
