@@ -323,6 +323,14 @@ weakness found by a test, a proof or by reading the design.
   UNIT=mel_dc_buffer` was: 38,602 cells against 35,100 before (3,502 more,
   10 %), of which the offset banks are 1,890 cells and the rest the wider
   entries and input stage, against about 3,000 cells in the plan's budget.
+- The two-core `.ci/run` was not run on the fine-time RTL. Its test
+  stage took 2,067 s on four jobs in the eight-core run against 1,558 s
+  before, and the two-core run of the release 1.2 RTL took 65 of its 75
+  minutes, so the two-core run may now come close to its budget.
+  `reconfig_fine` moved to `make load-fine` for that reason.
+- The mutant stage of the last eight-core `.ci/run` failed on M94, which
+  the fine code made equivalent. Its proof was added and run alone in the
+  stage's form, but the whole stage was not run again.
 - `fine_dfe_zero` cannot show a corrected time after acceptance with
   `D_fe` 0, because the testbench's front end offers a hit two cycles after
   its stamp at the earliest, so every hit is late there. It checks the
