@@ -176,8 +176,7 @@ Checks at acceptance, in this order:
 4. Late check: with ``a`` the acceptance tick in the hit's epoch timeline,
    the hit is discarded and counted as late when ``(a - T) mod 2^16`` is
    greater than ``D_fe`` of its epoch. A hit whose ``T`` lies after ``a``
-   therefore counts as late too. The check takes the raw ``T`` from the
-   column bus, also when the epoch has FINE_EN set.
+   therefore counts as late too.
 
 A hit that passes is stored, or lost to overflow when its buffer is full.
 The specification's input depth ``M_IN`` is 16 ticks: a hit with timestamp
@@ -185,12 +184,10 @@ The specification's input depth ``M_IN`` is 16 ticks: a hit with timestamp
 with the ``D_fe`` of its epoch. This also holds for a strip, which waits in
 its cluster until ``D_fe + CLUSTER_CLOSE`` ticks after ``T`` (see Strip
 clusters). A validation is broadcast to the sources only when its window is
-complete for every epoch that it claims, that is when the current tick in
-that epoch's timeline has reached ``V - L + D_fe + M_IN + m`` (a slice has
-its last tick in place of ``V - L``). The margin ``m`` is 8 ticks for an
-epoch with FINE_EN set and 0 otherwise (see Fine time and region offsets).
-A validation with a short latency therefore waits, and at the maximum
-latency it is complete on arrival.
+complete in this sense for every epoch that it claims, with the epoch's
+fine-time margin added (see Validations and events, Broadcast and
+completeness). A validation with a short latency therefore waits, and at
+the maximum latency it is complete on arrival.
 
 Epochs
 ------
@@ -543,8 +540,7 @@ timeline, the same result comes from 20-bit arithmetic on the timestamp:
 
     {T_c, F_c} = ({T, F} - sext(O)) mod 2^20
 
-For an epoch with FINE_EN clear, ``T_cx = T_x``, ``T_c = T`` and ``F_c =
-F``. ``T_c - T`` lies between -8 ticks (``O`` = +127 with ``F`` = 0) and +8
+``T_c - T`` lies between -8 ticks (``O`` = +127 with ``F`` = 0) and +8
 ticks (``O`` = -128, any ``F``). Note that ``O`` = +127 with ``F`` = 15
 gives only -7.
 
@@ -741,12 +737,13 @@ are zero. Numbers are unsigned. A receiver ignores filler words.
    * - 28
      - Epoch index of the hit
    * - 27:24
-     - Fine code, ``F_c`` when FINE_EN of the hit's epoch is set and the raw
-       ``F`` when it is clear
+     - Corrected fine code ``F_c``, the raw ``F`` when FINE_EN of the hit's
+       epoch is clear
    * - 23:16
      - ToT
    * - 15:0
-     - ``T``, or ``T_c`` when FINE_EN of the hit's epoch is set
+     - Corrected time ``T_c``, the raw ``T`` when FINE_EN of the hit's
+       epoch is clear
 
 .. list-table:: Strip cluster (0x3)
    :header-rows: 1

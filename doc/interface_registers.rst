@@ -633,9 +633,9 @@ and both of these hold:
 - ``r >= X + D_fe + M_IN``, with the old bank's ``D_fe``, so every
   old-epoch hit has arrived. This wait is in raw time and does not depend
   on FINE_EN, because the late check uses the raw ``T``.
-- ``r >= X + m_old + B + 9``, where ``m_old`` is the old epoch's margin (8
-  ticks with FINE_EN set in its bank, otherwise 0, see Fine time and region
-  offsets) and ``B`` is the age of the mode's bound in the Expiry horizon
+- ``r >= X + m_old + B + 9``, where ``m_old`` is the old epoch's
+  fine-time margin (see Fine time and region offsets, Margins) and ``B`` is
+  the age of the mode's bound in the Expiry horizon
   table (``L + W + 1,055`` in validated mode, ``L + W + 8`` in
   self-validation mode and 0 otherwise). An old-epoch hit can carry a
   corrected time up to ``X - 1 + m_old``, and the nine ticks are the time

@@ -103,23 +103,25 @@ Slices
 
 A live epoch in triggerless mode is cut into slices of ``SLICE_LEN`` ticks
 (256 to 1,024) of its own bank, with no gap and no overlap between the
-slices of one epoch. With ``m`` the epoch's own margin (8 ticks with
-FINE_EN set, otherwise 0, see Fine time and region offsets), the first
-slice starts at ``X - m``, where ``X`` is the tick at which the epoch became
-current after a switch or a timestamp reset.
-The epoch after reset is never triggerless, because MODE resets to
-validated and writes reach only the shadow bank. When the epoch stops being
-current at ``X'``, its tiling runs on past ``X' - 1`` and its last slice
-ends at ``X' - 1 + m``, so the last slice is shorter when the tiling does
-not fit. A slice is complete at the first tick at which ``now >= start +
-length - 1 + D_fe + M_IN + m`` (with the slice's own ``D_fe`` and margin),
-and it is placed on the tick after that.
+slices of one epoch. With ``m`` the epoch's fine-time margin (see Fine time
+and region offsets, Margins), the first slice starts at ``X - m``, where
+``X`` is the tick at which the epoch became current after a switch or a
+timestamp reset. The epoch after reset is never triggerless, because MODE
+resets to validated and writes reach only the shadow bank. When the epoch
+stops being current at ``X'``, its tiling runs on past ``X' - 1`` and its
+last slice ends at ``X' - 1 + m``, so the last slice is shorter when the
+tiling does not fit. When a slice ends exactly at ``X' - 1`` and ``m`` is
+8, the last slice covers only ``X'`` to ``X' + 7``. A slice is complete at
+the first tick at which ``now >= start + length - 1 + D_fe + M_IN + m``
+(with the slice's own ``D_fe`` and margin), and it is placed on the tick
+after that.
 
-With FINE_EN set, the last slice of the old epoch and the first slice of the
-new one overlap by ``m_old + m_new`` ticks. A slice claims hits of its own
-epoch only, so every hit is still sent in exactly one slice. At a timestamp
-reset the new epoch's first slice starts ``m_new`` ticks before tick 0 of
-the new timeline, and its header gives ``V`` = 65,528 when ``m_new`` is 8.
+The last slice of the old epoch and the first slice of the new one
+therefore overlap by ``m_old + m_new`` ticks. A slice claims hits of its
+own epoch only, so every hit is still sent in exactly one slice. At a
+timestamp reset the new epoch's first slice starts ``m_new`` ticks before
+tick 0 of the new timeline, and its header gives ``V`` = 65,528 when
+``m_new`` is 8.
 
 The header gives the slice's own epoch number and lane count, and ``V`` is
 the first tick of the slice in that epoch's timeline. A slice never claims
@@ -208,9 +210,9 @@ Broadcast and completeness
 The windows of a slot are complete from the first tick ``c`` at which, for
 every epoch index ``e`` that it claims, ``c >= S_e + w_e + D_fe(e) + M_IN +
 m(e)``. ``D_fe(e)`` is the value in the bank of index ``e``, and ``m(e)`` is
-the margin of that bank, 8 ticks when its FINE_EN is set and 0 otherwise
-(see Fine time and region offsets). For a live epoch these are its own
-values, because the bank of a live epoch never changes. The rule is the same
+the fine-time margin of that bank (see Fine time and region offsets,
+Margins). For a live epoch these are its own values, because the bank of a
+live epoch never changes. The rule is the same
 for every kind of validation, and ``S_e + w_e`` is the last tick of the
 window (``V_x - L_e`` for a VALIDATE or a self-validation, the last tick for
 a slice). A slot
@@ -249,8 +251,8 @@ monitor, Epoch switches and the shadow lock). This needs an old window that
 starts after ``X - 1 + m_old``, the latest corrected time of an old-epoch
 hit, since a window that starts earlier holds the old horizon until the
 slot's nonempty bits are back. A VALIDATE gets such a window with an old
-latency below ``D_fe + M_IN``, and a self-validation whenever ``SELF_DELAY``
-places the old window after ``X - 1 + m_old``. The claim can match nothing,
+latency below ``D_fe + M_IN + m_old``, and a self-validation whenever
+``SELF_DELAY`` places the old window after ``X - 1 + m_old``. The claim can match nothing,
 because no old-epoch hit has a time after ``X - 1 + m_old`` and no drop
 record overlaps the window. The release therefore drops it. Up to tick ``r +
 3`` the claim counts with the old epoch's own ``D_fe`` and margin, and from
@@ -503,31 +505,26 @@ these bounds, in ticks before ``now``:
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
 
-**Newly live epoch.** With ``FINE_EN`` set, a hit of the epoch that becomes
-current at ``X`` can carry a corrected time down to ``X - m``, so the horizon
-of its index ``e`` must not pass ``X - m`` before the validations that can
-claim such hits are done with. Counted in the table's own ticks, where ``X``
-is the internal tick at which the switch or timestamp reset makes ``e``
-current, the horizon of ``e`` is invalid from ``X`` to ``X + 7`` and valid
-from ``X + 8``, and the sources apply it one tick later. An invalid horizon
-expires nothing. Two things are dropped to get there. Whatever the index's
-previous epoch left in the horizon pipeline is cleared at ``X - 1``, which
-matters when a timestamp reset taken in the release cycle brings the index
-back within a few ticks. The switch tick itself is left out too, because the
-slicer of ``e`` still holds its previous epoch's state in that tick. The
-first valid value is therefore computed at ``X + 1``, and it depends on the
-mode. A triggerless epoch shows exactly ``X - m``, the start of its first
-slice, from ``X + 8`` until that slice has its nonempty bits back from every
-source. A validated epoch shows at most ``X - 1,054 - L - W`` and a
-self-validation epoch at most ``X - 7 - L - W``, since the bounds of future
-validations above already lie before every window that a validation placed
-from ``X`` on can claim. For example, with ``m`` = 8 and a triggerless epoch
-with ``SLICE_LEN`` = 512 and ``D_fe`` = 320 current from ``X`` = 11,300, the
-first slice covers 11,292 to 11,803 and is complete at 12,147, and the
-horizon of ``e`` reads 11,292 from 11,308 until that slice's nonempty bits
-are back. With ``FINE_EN`` clear none of this shows at the ports, because no
-hit of the new epoch lies before ``X`` and every dropped value lies at or
-before ``X``.
+**Newly live epoch.** With FINE_EN set, a hit of the epoch that becomes
+current at ``X`` can carry a corrected time down to ``X - m``, so the
+horizon of its index ``e`` must not pass ``X - m`` before the validations
+that can claim such hits are done with it. Here ``X`` is the internal tick
+at which the switch or timestamp reset makes ``e`` current. Counted in the
+table's own ticks, the horizon of ``e`` is invalid from ``X`` to ``X + 7``,
+and an invalid horizon expires nothing. From ``X + 8`` on it is valid, the
+sources apply it one tick later, and its first valid value is the one
+computed at ``X + 1``. That value depends on the mode. A triggerless epoch
+shows exactly ``X - m``, the start of its first slice, until that slice has
+its nonempty bits back from every source. A validated epoch shows at most
+``X - 1,054 - L - W`` and a self-validation epoch at most ``X - 7 - L - W``,
+because the bounds of future validations above already lie before every
+window that a validation placed from ``X`` on can claim. Nothing that the
+index's previous epoch left in the horizon is used for ``e``. For example,
+with ``m`` = 8 and a triggerless epoch with ``SLICE_LEN`` = 512 and
+``D_fe`` = 320 current from ``X`` = 11,300, the first slice covers 11,292 to
+11,803 and is complete at 12,147, and the horizon of ``e`` reads 11,292 from 11,308
+until that slice's nonempty bits are back. With FINE_EN clear none of this
+shows at the ports, because no hit of the new epoch lies before ``X``.
 
 Second-level reject
 ~~~~~~~~~~~~~~~~~~~
