@@ -505,13 +505,12 @@ offset ``O`` per configuration bank, an 8-bit two's-complement number in
 are written and read through the mask access (see Registers, masks and
 monitor, Region offsets) and, like the masks, are not triplicated.
 
-The epoch field FINE_EN turns the correction and its margins on for the
-epochs of its bank. FINE_EN resets to 0. With FINE_EN clear the offsets of
-that bank are not applied, the hit keeps its raw ``T``, the fine code
-passes unchanged to bits 27:24 of the pixel word, and every margin of the
-epoch is 0. With FINE_EN clear in both banks the block behaves at every
-port exactly as it would without fine time, tick for tick, except that
-pixel words carry the fine code in bits 27:24.
+The epoch field FINE_EN (0x20 in the shadow bank, 0x28 in the active one,
+reset 0) turns the correction and its margins on for the epochs of its
+bank. With FINE_EN clear the offsets of that bank are not applied, so the
+hit keeps its raw ``T`` and ``F``. With FINE_EN clear in both banks the
+block behaves at every port exactly as it would without fine time, tick for
+tick, except that pixel words carry the fine code in bits 27:24.
 
 Strips have no fine code and no offsets, and the strip cluster word does
 not change.
