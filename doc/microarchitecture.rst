@@ -312,7 +312,7 @@ masks the stored claim with it for the broadcast and for the horizon. A slot
 can be in the completeness pipeline while its claim drops, so the broadcast
 register takes the claim from the slot at the fire and not from stage D.
 Only a self-validation, whose window can lie after the old epoch's end, or a
-VALIDATE at an old latency below ``D_fe + M_IN`` can still claim a released
+VALIDATE at an old latency below ``D_fe + M_IN + m_old`` can still claim a released
 index, and neither window can hold a hit of it, so the drop only lets the
 event go earlier. Without it, a later epoch that takes the index would be
 judged by the old window.
@@ -1091,5 +1091,6 @@ any ``D_fe + M_IN``, and in triggerless mode the last slice holds the
 horizon until it is complete, which is ``D_fe + M_IN`` past ``X - 1`` as
 well (``D_fe + M_IN + 2 m_old`` with the margin). The ``D_fe`` wait
 therefore decides the release only for a self-validation epoch whose ``L +
-W`` is below its ``D_fe``, and for an epoch in mode off, whose horizon
-follows ``now``.
+W + m_old`` is below ``D_fe - 1``, and for an epoch in mode off, whose
+horizon follows ``now``, unless its FINE_EN is set and its ``D_fe`` is 0,
+when ``X + m_old + 9`` decides.

@@ -760,7 +760,7 @@ static int64_t release_bound(int id, int64_t first_new) {
   mel_epoch *e = epoch_at(id);
   int margin = margin_of(id);
   int64_t arrive = first_new - 1 + e->cfg.dfe + MEL_M_IN + 1;
-  int64_t horizon = first_new;
+  int64_t horizon = first_new + margin + 1 + RELEASE_LAG;
   int span = e->cfg.latency + e->cfg.window;
   if (e->cfg.mode == MODE_VALIDATED)
     horizon = first_new + margin + HORIZON_MARGIN + HORIZON_COMP + span + 1 + RELEASE_LAG;
