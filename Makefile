@@ -84,6 +84,16 @@ pnr-recheck:
 pnr-units:
 	@echo $(PNR_UNITS)
 
+# Strip group of the working tree against that of EQUIV_REF, at its layout
+# parameters (outside CI). FAULT=1 plants the test fault in the copy of the
+# working tree, and the check must then report unequal.
+EQUIV_REF ?= 0f215d2
+
+.PHONY: equiv-strip-group
+
+equiv-strip-group:
+	syn/equiv/equiv.sh $(if $(filter 1,$(FAULT)),--fault) $(EQUIV_REF) $(BUILD)/equiv
+
 include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage.mk

@@ -152,6 +152,7 @@ the method and its checks.
 Outside CI, `make measure` runs the stated load on one and four lanes,
 `make load-fine` runs it on two lanes with `FINE_EN` set, random fine codes
 and random offsets (eight pooled runs),
+`make equiv-strip-group` proves the strip group equal to that of `EQUIV_REF`,
 `make mutants-table` runs the whole mutant table with every proof, `make
 mutants-all` plants every row in a copy of its own, `make
 mutants-schemata-check` proves in Yosys that the selector copy at each row
