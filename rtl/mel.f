@@ -13,8 +13,7 @@ rtl/mel_hot_timer.sv
 rtl/mel_config.sv
 rtl/mel_monitor.sv
 rtl/mel_match_buffer.sv
-rtl/mel_source_mask.sv
-rtl/mel_region_offsets.sv
+rtl/mel_bus_banks.sv
 rtl/mel_source_check.sv
 rtl/mel_source_readout.sv
 rtl/mel_release_squash.sv

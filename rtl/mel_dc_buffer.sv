@@ -60,9 +60,10 @@ module mel_dc_buffer
   logic      [1:0][PIXELS_PER_DC-1:0] mask_bank;
   mask_rsp_t                          mask_rsp;
 
-  mel_source_mask #(
+  mel_bus_banks #(
       .SRC_ID   (SRC_ID),
-      .MASK_BITS(PIXELS_PER_DC)
+      .WORDS    (PIXELS_PER_DC / MASK_WORD_W),
+      .WORD_BITS(MASK_WORD_W)
   ) u_mask (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -76,9 +77,11 @@ module mel_dc_buffer
   offset_t   [1:0][REGIONS_PER_DC-1:0] offset_bank;
   mask_rsp_t                           offset_rsp;
 
-  mel_region_offsets #(
-      .SRC_ID (SRC_ID),
-      .REGIONS(REGIONS_PER_DC)
+  mel_bus_banks #(
+      .SRC_ID       (SRC_ID),
+      .WORDS        (REGIONS_PER_DC),
+      .WORD_BITS    (OFFSET_W),
+      .OFFSET_ACCESS(1'b1)
   ) u_offsets (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -52,13 +52,17 @@ module mel_hot_pixels
   end
 
   // Mask bus capture
+  logic                    bus_for_hot;
   logic                    bus_sel;
   logic                    bus_sel_q;
   logic                    bus_write_q;
   logic [MASK_WADDR_W-1:0] bus_waddr_q;
   logic [ MASK_WORD_W-1:0] bus_data_q;
 
-  assign bus_sel = mask_req_i.valid && mask_req_i.hot && (mask_req_i.src == SRC_W'(SRC_ID));
+  // Bits 6 and 5 together address no bank, so a hot access needs the offset
+  // flag clear.
+  assign bus_for_hot = mask_req_i.hot && !mask_req_i.offset;
+  assign bus_sel = mask_req_i.valid && bus_for_hot && (mask_req_i.src == SRC_W'(SRC_ID));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +336,9 @@ module mel_hot_pixels
   // Readback answers exactly two cycles after an addressed read
   a_hot_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) mask_rsp_o.valid == $past(bus_read, 2));
+
+  a_hot_no_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_req_i.offset |-> !bus_sel);
 
   a_hot_rsp_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !mask_rsp_o.valid |-> mask_rsp_o.data == '0);

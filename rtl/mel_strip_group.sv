@@ -71,9 +71,10 @@ module mel_strip_group
   // Mask banks
   logic [1:0][STRIPS_PER_SG-1:0] mask_bank;
 
-  mel_source_mask #(
+  mel_bus_banks #(
       .SRC_ID   (SRC_ID),
-      .MASK_BITS(STRIPS_PER_SG)
+      .WORDS    (STRIPS_PER_SG / MASK_WORD_W),
+      .WORD_BITS(MASK_WORD_W)
   ) u_mask (
       .clk       (clk),
       .rst_n     (rst_n),
