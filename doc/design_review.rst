@@ -570,8 +570,8 @@ here are specified in the Test plan.
      - The configuration unit decodes MASK_ADDR bit 6 itself. It puts no
        hot access to a strip group number on the mask bus, answers a hot
        read of a strip group in the build with zero and the invalid flag
-       clear, and ``mel_source_mask`` ignores every request with
-       ``mask_req_t.hot`` set.
+       clear, and the mask banks (``mel_bus_banks``) ignore every request
+       with ``mask_req_t.hot`` set.
      - ``hot_strip_group_access`` (hot clears and reads to both strip
        groups with the shadow locked, before and after the switch tick,
        under strip traffic, with both configured banks read back and

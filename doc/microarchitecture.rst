@@ -65,13 +65,10 @@ and the readout queue are one design.
      - Capture, mask and offset lookup, liveness, mask, hot and late checks,
        extension of ``T`` and the fine-time correction, and the cluster
        close tick for strips
-   * - ``mel_source_mask``
-     - 1 per source
-     - Two mask banks, mask bus write and readback, copy at release
-   * - ``mel_region_offsets``
-     - 1 per double column
-     - Two banks of region offsets, mask bus write and readback, copy at
-       release
+   * - ``mel_bus_banks``
+     - 1 per source and 1 more per double column
+     - Two banks of mask words or of region offsets, mask bus write and
+       readback, copy at release
    * - ``mel_release_squash``
      - 1 per source
      - Registered release and the squash of a checked hit of the released
@@ -624,9 +621,9 @@ Mask bus: ``mask_req_t`` is broadcast to every source. A source whose
 drive ``mask_rsp_o`` to zero. The top ORs the responses. A mask write in
 cycle ``n`` is seen by hits looked up from cycle ``n + 2``. Mask writes go to
 the shadow bank, and reads to the bank that MASK_ADDR names. With ``hot``
-set the request belongs to ``mel_hot_pixels`` of a double column, and
-``mel_source_mask`` ignores it (see Hot pixels). With ``offset`` set it
-belongs to the offset banks of a double column (see Fine time).
+set the request belongs to ``mel_hot_pixels`` of a double column, and the
+mask banks (``mel_bus_banks``) ignore it (see Hot pixels). With ``offset``
+set it belongs to the offset banks of a double column (see Fine time).
 
 Register reads pass three stages into a four-entry response FIFO. A read
 that finds the FIFO full is dropped and counted as a refused access, because
@@ -723,7 +720,7 @@ Software access
 
 ``mel_config`` keeps MASK_ADDR bit 6 as ``mask_hot_q``. A hot access to a
 double column goes out on the mask bus with ``mask_req_t.hot`` set, with the
-same timing as a mask access. ``mel_source_mask`` ignores such a request, and
+same timing as a mask access. The mask banks ignore such a request, and
 ``mel_hot_pixels`` captures it in ``n + 2``, the cycle in which a mask write
 would land. A clear takes effect at the end of that cycle, so hits read from
 ``n + 3`` on, that is accepted from ``n + 2`` on, see it. A read samples the
@@ -802,9 +799,9 @@ interface specification (Fine time and region offsets).
 Offset banks
 ~~~~~~~~~~~~
 
-``mel_region_offsets`` sits beside ``mel_source_mask`` in every double
-column and holds two banks of ``REGIONS_PER_DC`` (16) offsets of
-``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
+A second ``mel_bus_banks`` (``u_offsets``) sits beside the mask banks in
+every double column and holds two banks of ``REGIONS_PER_DC`` (16) offsets
+of ``OFFSET_W`` (8) bits, one per epoch index, in flops. It takes a mask bus
 request with ``offset`` set and ``hot`` clear, with the timing of the mask
 banks: a write is in the bank two cycles after the request at its port, and
 a read answers on ``mask_rsp_o`` two cycles after it, with bits 15:8 zero.
@@ -936,13 +933,13 @@ Assertions
      - a passed hit of a bank with FINE_EN clear is written with its raw
        time
    * - ``a_offset_rsp_high``
-     - ``mel_region_offsets``
+     - ``mel_bus_banks``
      - bits 15:8 of an offset reply are zero
-   * - ``a_offset_write_only``
-     - ``mel_region_offsets``
-     - an offset changes only by an offset write or a release copy
+   * - ``a_bus_write_only``
+     - ``mel_bus_banks``
+     - a mask or an offset changes only by its own write or a release copy
    * - ``a_mask_no_offset``
-     - ``mel_source_mask``
+     - ``mel_bus_banks``
      - an offset request never reaches the mask banks
    * - ``a_offset_never_to_strip``
      - ``mel_config``
