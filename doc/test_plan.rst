@@ -1103,6 +1103,29 @@ show that every hit is then late whatever its offset.
        ``X + 2`` and taken two cycles later correct to ``X - 8`` and on. They
        are written while the horizon of the index must still be invalid,
        and each must be sent in the first slice of its epoch
+   * - ``fine_mode_off_release``
+     - Off epochs with ``D_fe`` 0 end at a switch to ``X``, so the release
+       comes at ``X + 17`` with FINE_EN set, where the margin bound decides,
+       and at ``X + 16`` with it clear. Each of sixteen rounds places one
+       request at the same distance from ``X`` with either setting: a
+       STATUS read 15 to 18 ticks after ``X``, and a switch and a WINDOW
+       write 17 and 18 ticks after it. Three old-index pixels stamped on
+       ``X - 1`` are taken on ``X + 15`` to ``X + 17`` in every round. With
+       FINE_EN set the switch and the write at ``X + 17`` are refused and
+       the pixel on ``X + 16`` is late, with it clear they are taken and
+       that pixel is a no-epoch discard. Global counters 3 and 5 read 24
+       each, and counters 10 and 11 read 1 each
+   * - ``fine_short_last_slice``
+     - A triggerless epoch with FINE_EN set and SLICE_LEN 256 ends at a
+       switch that falls on a slice boundary, so its last slice covers
+       only ``X`` to ``X + 7``. Old-epoch hits stamped on ``X - 8`` to
+       ``X - 1`` at -128, and on ``X - 1`` at -1 with F 15 and at -16,
+       correct onto those ticks and make a slice of 10 hits with ``V`` =
+       ``X``.
+       Hits that correct to ``X - 1`` stay in the full slice before it.
+       The new epoch is triggerless with FINE_EN clear, so its first slice
+       also starts on ``X`` and takes the new-epoch hits on ``X`` to
+       ``X + 7``. Every hit must be sent once, in the slice of its own epoch
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2
@@ -1171,6 +1194,13 @@ model. The table lists the tests that failed against each of them.
      - ``fine_strip_group_access``
    * - MASK_ADDR bits 6 and 5 together taken as a hot clear
      - ``fine_hot_and_offset_bits``
+   * - The release of an off epoch with FINE_EN set bound by the
+       ``D_fe`` wait alone
+     - ``fine_mode_off_release``
+   * - The short last slice of a triggerless epoch not placed
+     - ``fine_short_last_slice``
+   * - The short last slice merged into the slice before it
+     - ``fine_short_last_slice``
 
 Note that ``fine_margin_ends`` does not fail against the model with margin
 0. The model stores a hit at its acceptance tick, so the late hit is in its
