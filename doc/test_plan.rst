@@ -1125,7 +1125,10 @@ show that every hit is then late whatever its offset.
        Hits that correct to ``X - 1`` stay in the full slice before it.
        The new epoch is triggerless with FINE_EN clear, so its first slice
        also starts on ``X`` and takes the new-epoch hits on ``X`` to
-       ``X + 7``. Every hit must be sent once, in the slice of its own epoch
+       ``X + 7``. A third triggerless epoch with FINE_EN set ends the same
+       way at a timestamp reset, where the short slice gives ``V`` = ``R``
+       in the old timeline and the new epoch's first slice ``V`` = 0. Every
+       hit must be sent once, in the slice of its own epoch
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2

@@ -3,7 +3,7 @@
 from mel_stim import DECODE_DELAY, DFE, FRAME, MIN_SWITCH_LEAD, MODE, SLICE_LEN, STATUS, WINDOW
 from mel_stim_fine import (FINE_EN, MARGIN, M_IN, RELEASE_FIRST, COUNTER_LATE,
                            COUNTER_REFUSED_ACCESS, fine_hit, fine_hits, fine_traffic,
-                           keep_pinned_clear, next_epoch, pixel_of, read_counters)
+                           keep_pinned_clear, next_epoch, pixel_of, read_counters, ts_reset)
 from mel_stim_hot_epoch import check_offers
 
 COUNTER_NO_EPOCH, COUNTER_REFUSED_SWITCH = 5, 10
@@ -92,9 +92,20 @@ def scenario_fine_mode_off_release(stim):
 # 2). Next to them, -128 on X2 - 9, -1 with F 14 on X2 - 1 and offset 0 on
 # X2 - 1 stay in the full slice. The new epoch is triggerless with FINE_EN
 # clear, so its first slice starts on X2 and its hits on X2 to X2 + 7 keep
-# their raw time. Each hit must be sent once, in the slice of its own
-# epoch that holds its corrected time.
+# their raw time. A third triggerless epoch with FINE_EN set then ends the
+# same way at a timestamp reset, where the short slice gives V = R in the
+# old timeline and the new epoch's first slice V = 0. Each hit must be
+# sent once, in the slice of its own epoch that holds its corrected time.
 SLICE_OFFSETS = [(0, 0, -128), (1, 0, -128), (2, 1, -1), (2, 2, -16), (2, 3, 0)]
+
+
+def short_slice_hits(stim, x):
+    hits = [(x - 8 + step, step // 4, pixel_of(0, step), 15 * (step % 2)) for step in range(8)]
+    hits += [(x - 9, 0, pixel_of(0, 8), 0), (x - 1, 2, pixel_of(1, 0), 15),
+             (x - 1, 2, pixel_of(1, 1), 14), (x - 1, 2, pixel_of(2, 0), 0),
+             (x - 1, 2, pixel_of(3, 0), 7)]
+    hits += [(x + step, 3, pixel_of(0, step), 5 * step % 16) for step in range(8)]
+    fine_hits(stim, hits)
 
 
 def scenario_fine_short_last_slice(stim):
@@ -103,21 +114,32 @@ def scenario_fine_short_last_slice(stim):
     x1 = next_epoch(stim, tick, [(MODE, 1), (SLICE_LEN, slice_len), (DFE, dfe), (FINE_EN, 1)],
                     SLICE_OFFSETS)
 
+    # Switch on the first slice boundary that leaves the lead
     tick = stim.write(x1 + RELEASE_FIRST, FINE_EN, 0)
     start = stim.slot(tick, 3)
-    first_slice = x1 - MARGIN
-    count = -(-(start + THREE_FRAMES + MIN_SWITCH_LEAD - first_slice) // slice_len)
-    x2 = first_slice + count * slice_len
+    count = -(-(start + THREE_FRAMES + MIN_SWITCH_LEAD - (x1 - MARGIN)) // slice_len)
+    x2 = x1 - MARGIN + count * slice_len
     stim.switch(start, x2 & 0xFFFF)
+    short_slice_hits(stim, x2)
 
-    hits = [(x2 - 8 + step, step // 4, pixel_of(0, step), 15 * (step % 2)) for step in range(8)]
-    hits += [(x2 - 9, 0, pixel_of(0, 8), 0), (x2 - 1, 2, pixel_of(1, 0), 15),
-             (x2 - 1, 2, pixel_of(1, 1), 14), (x2 - 1, 2, pixel_of(2, 0), 0),
-             (x2 - 1, 2, pixel_of(3, 0), 7)]
-    hits += [(x2 + step, 3, pixel_of(0, step), 5 * step % 16) for step in range(8)]
-    fine_hits(stim, hits)
+    # The timestamp reset starts its timeline 23 ticks after a frame, so X3
+    # is put where the slice boundaries of its epoch meet that grid
+    tick = stim.write(x2 + 300, FINE_EN, 1)
+    start = stim.slot(tick, 3)
+    earliest = start + THREE_FRAMES + MIN_SWITCH_LEAD
+    x3 = earliest + (stim.origin + ONE_FRAME + 3 + MARGIN - earliest) % FRAME
+    stim.switch(start, x3 & 0xFFFF)
 
-    fine_traffic(stim, x2 - 700, x2 + 400, 0.01, columns=range(4, stim.num_dc))
+    tick = stim.write(x3 + 300, FINE_EN, 0)
+    frame = x3 - MARGIN - ONE_FRAME - 3
+    while frame < tick or stim.slot(frame) != frame:
+        frame += slice_len
+    x4 = ts_reset(stim, frame)
+    if (x4 - x3 + MARGIN) % slice_len:
+        raise ValueError('timestamp reset at %d is off the slice grid' % x4)
+    short_slice_hits(stim, x4)
+
+    fine_traffic(stim, x2 - 700, x4 + 400, 0.01, columns=range(4, stim.num_dc))
     keep_pinned_clear(stim)
     check_offers(stim)
     return 3000
