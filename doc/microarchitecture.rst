@@ -941,6 +941,13 @@ Assertions
    * - ``a_mask_no_offset``
      - ``mel_bus_banks``
      - an offset request never reaches the mask banks
+   * - ``a_bus_kind``
+     - ``mel_bus_banks``
+     - a hot request, or one of the other kind of bank, is never selected
+   * - ``a_hot_no_offset``
+     - ``mel_hot_pixels``
+     - a request with the offset flag never reaches the hot bank, so bits 6
+       and 5 together address nothing in a double column either
    * - ``a_offset_never_to_strip``
      - ``mel_config``
      - no offset request on the mask bus names a strip group or has the

@@ -129,6 +129,7 @@ module mel_dc_buffer_hot_tb
   int                                             cov_squash;
   int                                             cov_limit0_hot;
   int                                             cov_hot_read_one;
+  int                                             cov_hot_offset;
   int                                             cov_masked;
   int                                             cov_late;
   int                                             seen_hot_set;
@@ -298,7 +299,7 @@ module mel_dc_buffer_hot_tb
     end
     if (!plan_bus.exists(c) && $urandom_range(99) < 16) begin
       int p = pick_pixel();
-      int kind = $urandom_range(9);
+      int kind = $urandom_range(10);
       int word = p / MASK_WORD_W;
       if (kind < 4) begin
         plan_bus[c] = bus_req(
@@ -333,8 +334,13 @@ module mel_dc_buffer_hot_tb
         plan_bus[c] = bus_req(0, 0, SrcId, $urandom_range(1), word, 0);
       end else if (kind == 8) begin
         plan_bus[c] = bus_req(1, $urandom_range(1), SrcId + 1, 0, word, 'hffff);
-      end else begin
+      end else if (kind == 9) begin
         plan_bus[c] = bus_req(0, 1, SrcId + 1, 0, word, 0);
+      end else begin
+        // Hot and offset flags together address no bank
+        plan_bus[c] = bus_req($urandom_range(1), 1, SrcId, $urandom_range(1), word, 'hffff);
+        plan_bus[c].offset = 1'b1;
+        cov_hot_offset++;
       end
     end
     if (c - last_mask_write > 6 && $urandom_range(199) == 0) begin
@@ -466,7 +472,7 @@ module mel_dc_buffer_hot_tb
     // and the release copy of c
     if (plan_bus.exists(c - 1)) begin
       mask_req_t q = plan_bus[c-1];
-      if (q.write && !q.hot && q.src == SRC_W'(SrcId)) begin
+      if (q.write && !q.hot && !q.offset && q.src == SRC_W'(SrcId)) begin
         mask_now[q.bank][q.waddr*MASK_WORD_W+:MASK_WORD_W] = q.data;
       end
     end
@@ -474,7 +480,7 @@ module mel_dc_buffer_hot_tb
     mask_seen[c%Ring] = mask_now;
     if (plan_bus.exists(c)) begin
       mask_req_t q = plan_bus[c];
-      if (q.write && q.hot && q.src == SRC_W'(SrcId)) begin
+      if (q.write && q.hot && !q.offset && q.src == SRC_W'(SrcId)) begin
         for (int b = 0; b < MASK_WORD_W; b++) begin
           if (q.data[b]) begin
             int p = int'(q.waddr) * MASK_WORD_W + b;
@@ -490,7 +496,7 @@ module mel_dc_buffer_hot_tb
     mask_rsp_t r = '0;
     if (!plan_bus.exists(m)) return;
     q = plan_bus[m];
-    if (q.write || q.src != SRC_W'(SrcId)) return;
+    if (q.write || q.offset || q.src != SRC_W'(SrcId)) return;
     r.valid = 1'b1;
     for (int b = 0; b < MASK_WORD_W; b++) begin
       if (q.hot) begin
@@ -648,6 +654,7 @@ module mel_dc_buffer_hot_tb
       require("squashed count", cov_squash);
       require("hot at limit 0", cov_limit0_hot);
       require("hot read", cov_hot_read_one);
+      require("hot and offset request", cov_hot_offset);
       require("masked", cov_masked);
       require("late", cov_late);
     end else begin
