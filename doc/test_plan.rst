@@ -157,7 +157,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``fine_switch_offsets``, ``fine_switch_enable_on``,
   ``fine_switch_enable_off``, ``fine_release_old_hits``,
   ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``,
-  ``fine_validated_switch`` and ``fine_validated_ts_reset``.
+  ``fine_validated_switch``, ``fine_validated_ts_reset``,
+  ``fine_dfe_zero_accept`` and ``fine_margin_slice_order``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -965,14 +966,32 @@ after reset never has fine time. Pixel records carry the fine code as their
 last field, and every hit that matters is pinned to its acceptance cycle:
 the script keeps hits of one column three cycles apart and refuses to write
 a stimulus in which a hit would be taken later than planned. The expected
-words and counters come from the model. Where a test reads a counter back,
-the table gives the value that the scenario is built for.
+words and counters come from the model.
 
-The front-end model offers a hit two cycles after its stamp at the
-earliest, so no hit of this testbench can pass the late check with
-``D_fe`` 0. We therefore show corrected times after the acceptance tick
-with ``D_fe`` 7 and ages of 2 to 7 cycles, and use ``D_fe`` 0 only to
-show that every hit is then late whatever its offset.
+Each test also states the global counts that the specification gives for
+its scenario, and for the double columns and strip groups it pins, the hits
+stored (per-source counter 0) and, where every stored hit lies in a window,
+that none expired (counter 2). The counts in the table below are those
+literal values, with counter 0 (validations that took a slot) given as
+events. The testbench checks them against the service-frame sums at
+the end of the run, beside the comparison with the model, so a model and a
+block that are wrong the same way still fail. Every global counter that the
+table does not name must read 0. In the triggerless tests counter 0 counts
+slices and follows from the slice rule, and the random traffic of the
+boundary tests is left to the model.
+
+The front-end model normally captures ``time_bus`` at the end of a hit's
+stamp cycle and offers the hit ``ToT + 2 + extra`` cycles after its stamp,
+so a hit is two cycles old at the earliest, or one with an extra of -1. A
+pixel record whose ToT plus extra is -2 comes from a front end whose
+capture is matched to the block's input register: it drives ``time_bus``
+straight onto the column bus in the stamp cycle, so the hit can be accepted
+in the tick of its own stamp, which the late check passes with ``D_fe`` 0.
+The value is still one that ``time_bus`` held at a rising edge, the edge
+at which the block accepts the hit, as the interface specification asks
+(Front-end interface). When the column is not ready in that cycle, the
+front end holds the time it showed, as a capturing front end would. Strips
+cannot be offered that way.
 
 .. list-table::
    :header-rows: 1
@@ -988,7 +1007,8 @@ show that every hit is then late whatever its offset.
        ticks 65,535 and 0, so the corrections borrow and carry across a
        tick and across the wrap (for example -128 on 65,535 gives 7, and
        +127 with F 0 on 0 gives 65,528 with F 1). Each group lies in one
-       window at L 600 and W 200
+       window at L 600 and W 200. 2 events, 8 hits stored in each of the six
+       columns, none expired
    * - ``fine_window_edges``
      - Both inclusive edges of one window at L 600 and W 200, with a
        region per case on each edge. Hits on the raw edge move out by +1,
@@ -996,7 +1016,8 @@ show that every hit is then late whatever its offset.
        and -1 with F 15, and hits 8 ticks outside move in by +127 with F 0
        and -128, each next to a hit one step further that stays out.
        Offset 0 gives the raw edges. The adjacent windows before and after
-       take the hits that move out, so every hit is sent once
+       take the hits that move out, so every hit is sent once. 3 events, 12
+       and 13 hits stored in the two columns, none expired
    * - ``fine_margin_ends``
      - A window at L 10, W 50 and ``D_fe`` 320 with every hit accepted
        exactly ``D_fe`` after its stamp. The hit stamped 8 ticks after the
@@ -1005,21 +1026,23 @@ show that every hit is then late whatever its offset.
        ticks before either edge onto it. Hits accepted 1 to 8 ticks past
        ``D_fe`` at -128 are late although their corrected age is within
        ``D_fe``, and a hit at +127 accepted on the last legal tick is kept
-       although its corrected age is 8 ticks more
+       although its corrected age is 8 ticks more. 3 events, 4 late hits
+       (global counter 3) and 9 hits stored, none expired
    * - ``fine_dfe_zero``
      - At L 0, W 30 and ``D_fe`` 7, hits at -1 and -128 with F 0 and 15
        accepted 2 to 7 cycles after their stamp, so at -128 the corrected
        time lies 1 to 6 ticks after the acceptance tick and inside a window
        that ends on ``V``. Hits 8 cycles old are late, and after a switch
        to ``D_fe`` 0 the same 27 hits are all late, so global counter 3
-       reads 30
+       reads 30, with 4 events and 3 hits stored in each column
    * - ``fine_ts_reset_old_hit``
      - A timestamp reset with old-epoch hits stamped on ``R - 1`` and ``R
        - 8`` at -128, -1 and +127, so the first is sent as ``R + 7`` in the
        old timeline and -1 with F 15 gives ``R`` with F 0. The new epoch
        has other offsets on the same regions, and its hits on ``T`` = 0
        and 1 correct back to 65,528 and 65,535. One VALIDATE claims both
-       epochs around the restart and the next one the 201 ticks after
+       epochs around the restart and the next one the 201 ticks after. 2
+       events, 6 hits stored in each of three columns, none expired
    * - ``fine_locked_writes``
      - Offset and FINE_EN writes while the shadow is locked, before the
        switch tick and after it, when the shadow is the bank that the old
@@ -1028,7 +1051,8 @@ show that every hit is then late whatever its offset.
        three refusals by the lock and one write to the read-only 0x28, so
        global counter 11 reads 4 and then 8, and both offset banks and
        both FINE_EN addresses read back unchanged. After the release the
-       same writes are taken
+       same writes are taken, so counter 11 ends at 8. 1 event and 8 hits
+       stored in each of two columns, none expired
    * - ``fine_bank_readback``
      - Offsets in six regions of four double columns, written with data in
        bits 15:8, read back from both banks with bits 15:8 zero, before the
@@ -1037,16 +1061,19 @@ show that every hit is then late whatever its offset.
        is read at 0x20 and 0x28 with bits 15:1 zero (a write of 0xFFFE
        stores 0), 0x21, 0x27 and 0x29 answer with the invalid flag, and a
        write to 0x28 is refused. Hits in every written region show the
-       active bank in use
+       active bank in use. Global counter 11 reads 1 (the write to 0x28), 1
+       event, 14 hits stored, none expired
    * - ``fine_strip_group_access``
      - Offset writes and reads to strip groups 64 and 65, unlocked and
        while the shadow is locked before and after the switch tick. Reads
        answer 0 with the invalid flag clear, the configured strip masks of
        both banks read back as written, strips on masked and unmasked
        positions are claimed as usual, and only the six writes of each
-       locked round count as refused (global counter 11 reads 12). Double column 8 and strip group 66,
-       absent from the 8 + 2 build, answer with the invalid flag, and the
-       write to double column 8 leaves the -128 of double column 0 alone
+       locked round count as refused (global counter 11 reads 12). Double
+       column 8 and strip group 66, absent from the 8 + 2 build, answer with
+       the invalid flag, and the write to double column 8 leaves the -128 of
+       double column 0 alone. 3 events, 5 masked strips (counter 4), 17
+       and 18 clusters stored in the two groups
    * - ``fine_hot_and_offset_bits``
      - MASK_ADDR bits 6 and 5 together, to a double column with a hot
        pixel, a configured mask and an offset, to strip group 64 and to the
@@ -1054,18 +1081,21 @@ show that every hit is then late whatever its offset.
        change nothing and are never counted (global counter 11 reads 0),
        reads answer 0 with the invalid flag set, and the hot word, both
        mask banks and the offset read back as before, which the hits of
-       that column confirm
+       that column confirm. 1 event, 1 each in counters 4 (masked), 16
+       (hot set) and 17 (hot discard), and 5 hits stored
    * - ``fine_switch_offsets``
      - A switch that swaps +127 and -128 between two regions of one double
        column and turns -1 into +1 on a third, with old-epoch and
        new-epoch hits of those regions in the eight ticks on each side of
        ``X`` and one VALIDATE whose windows hold them all. Each hit must be
-       corrected by its own epoch's bank
+       corrected by its own epoch's bank. 1 event, 16 hits stored in each of
+       two columns, none expired
    * - ``fine_switch_enable_on``, ``fine_switch_enable_off``
      - A switch that turns FINE_EN on, and one that turns it off, with the
        offsets unchanged (-128, +127 and -1). Hits of the epoch with FINE_EN
        clear keep ``T`` and ``F``, the others are corrected. A second
-       VALIDATE has windows that end on ``X + 7``
+       VALIDATE has windows that end on ``X + 7``. 2 events, 16 hits stored
+       in each of two columns, none expired
    * - ``fine_release_old_hits``
      - At L 0 and W 20, old-epoch hits stamped from ``X - 8`` to ``X - 1``
        at -128 carry ``X`` to ``X + 7``. A VALIDATE whose old window starts
@@ -1073,7 +1103,8 @@ show that every hit is then late whatever its offset.
        starts on ``X + 24`` none. A chain of eight switches without
        VALIDATEs then reads STATUS once per switch, 1,082 to 1,093 ticks
        after ``X``, which spans the release with and without the old
-       epoch's margin (``X + L + W + 1,064`` and 8 ticks later)
+       epoch's margin (``X + L + W + 1,064`` and 8 ticks later). 3 events,
+       no refused switch, 12 hits stored in each of three columns
    * - ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``
      - Triggerless epochs with FINE_EN and SLICE_LEN 256 across a switch
        or a timestamp reset and back to validated mode, with random traffic
@@ -1081,11 +1112,42 @@ show that every hit is then late whatever its offset.
        on every region of two columns, and pinned hits in the eight ticks
        on each side of every boundary at -128 (old) and +127 (new). The old
        slices run to ``X + 7`` and the new ones start at ``X - 8`` (at a
-       timestamp reset, at 65,528), and every hit must be sent exactly once
+       timestamp reset, at 65,528), and every hit must be sent exactly once.
+       Counter 0 counts the slices of both triggerless epochs,
+       ``ceil((X' - X + 16) / 256)`` for an epoch current from ``X`` to
+       ``X'``
    * - ``fine_validated_switch``, ``fine_validated_ts_reset``
      - The same boundaries in validated mode at L 600 and W 200, with ten
        VALIDATEs whose windows tile 2,010 ticks around the boundary in both
-       epochs, so every hit there is sent exactly once
+       epochs, so every hit there is sent exactly once. 10 events
+   * - ``fine_dfe_zero_accept``
+     - ``D_fe`` 0 at L 600 and W 15, with hits accepted in the tick of
+       their stamp at -1 and -128 with F 0 and 15, and at 0. VALIDATEs 16
+       ticks apart tile the windows, and each of five ends on one hit's
+       corrected time (``T``, ``T + 1`` and twice ``T + 8``, the last two 8
+       ticks after the acceptance tick). The same cases accepted one tick
+       after their stamp are late. Two more hits offered in their stamp
+       cycle miss it, one while ``col_ready`` is low and one behind an
+       ordinary hit that holds the bus, so they keep their stamp and are late
+       by 1 and 2 ticks, and the ordinary hit by 3. Then a timestamp reset
+       at ``R``, where
+       old-epoch hits stamped and accepted on ``R - 1`` correct to ``R + 7``
+       (-128) and to ``R`` with F 0 (-1 with F 15). The VALIDATE at ``V`` =
+       607 of the new timeline has the old window ``[R - 8, R + 7]`` and the
+       new ``[65,528, 7]``, and new-epoch hits taken on tick 0 correct to 0
+       and 8, the first tick of the next window. An old-epoch hit stamped on
+       ``R - 1`` and taken on tick 0 is late. 9 events, 9 late hits, 11 hits
+       stored, none expired
+   * - ``fine_margin_slice_order``
+     - A switch from a validated epoch to a triggerless one, both with
+       FINE_EN, ``D_fe`` 320 and SLICE_LEN 256. The first slice runs from
+       ``X - 8`` to ``X + 247``, is complete at ``X + 591`` with the margin
+       and is placed at ``X + 592``. VALIDATEs of the old epoch are placed
+       at ``X + 572``, ``X + 588`` and ``X + 604``, so the middle one must
+       leave ahead of the slice, which it would follow without the margin.
+       Hits at +127 with F 0 correct onto the slice's first and last tick,
+       the latter accepted ``D_fe`` after its stamp. Counter 0 counts the 3
+       VALIDATEs and the slices of the triggerless epoch
    * - ``triggerless_late_bound``
      - Triggerless slices of 256 ticks at ``D_fe`` 20 with FINE_EN clear,
        then at ``D_fe`` 30 with FINE_EN set and -128 on one region, with
@@ -1106,8 +1168,14 @@ show that every hit is then late whatever its offset.
 
 Each test was also run against reference models with one fine-time rule
 planted wrong, each in a scratch copy of the tree with its own 8 + 2
-testbench build on the same RTL, where all 17 tests pass with the real
-model. The table lists the tests that failed against each of them.
+testbench build on the same RTL, where all the tests pass with the real
+model. The table lists the tests that failed against each of them. The
+rows down to the MASK_ADDR row were run before ``fine_dfe_zero_accept``,
+``fine_margin_slice_order`` and the count checks were added. The last three
+rows were run with the 19 tests whose names start with ``fine_`` and with
+``triggerless_late_bound``, as they stand. The count checks were also shown
+to fail on their own, with one expected count changed in a stimulus and
+the real model.
 
 .. list-table::
    :header-rows: 1
@@ -1171,11 +1239,29 @@ model. The table lists the tests that failed against each of them.
      - ``fine_strip_group_access``
    * - MASK_ADDR bits 6 and 5 together taken as a hot clear
      - ``fine_hot_and_offset_bits``
+   * - The corrected time extended against the acceptance tick as a 16-bit
+       time, so a ``T_c`` after that tick reads as 65,536 ticks older
+     - ``fine_offset_extremes``, ``fine_window_edges``, ``fine_dfe_zero``,
+       ``fine_dfe_zero_accept``, ``fine_ts_reset_old_hit``,
+       ``fine_locked_writes``, ``fine_bank_readback``,
+       ``fine_strip_group_access``, ``fine_triggerless_switch``,
+       ``fine_triggerless_ts_reset``
+   * - The late check on the corrected time of a pixel, modulo 2^16
+     - all 19 tests above whose names start with ``fine_``, and
+       ``triggerless_late_bound``
+   * - Completeness without the margin, while the slice tiling and the
+       release keep theirs
+     - ``fine_margin_slice_order``
 
-Note that ``fine_margin_ends`` does not fail against the model with margin
-0. The model stores a hit at its acceptance tick, so the late hit is in its
-event whenever the slot is broadcast, and only the event's timing changes.
-The test is aimed at a block that broadcasts before that hit is stored.
+Note that no hit can show the margin of the completeness rule in an
+event's contents. A hit whose corrected time is the last tick ``E`` of a
+window has ``T <= E + 8`` and is accepted by ``E + 8 + D_fe``, which is 16
+ticks before the window is complete with the margin and 8 ticks before it
+would be complete without it. The model stores a hit at its acceptance
+tick, so ``fine_margin_ends`` passes against a model without the margin and
+is aimed at a block that stores a hit late within its input depth. The
+margin shows at the ports where completeness places a slot, which
+``fine_margin_slice_order`` checks.
 
 Hot pixels at full load
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1627,6 +1713,10 @@ stream and from the model's placement of the event that the checker matched.
      - Reads of the active ``FINE_EN`` (0x28) in two neighbouring epochs
        that differ, once turned off and once turned on. A read in cycle
        ``n`` is placed in the epoch that ``time_bus`` shows in ``n + 1``
+   * - ``cg_fine.cp_stamp_tick``
+     - A pixel hit accepted in the tick of its stamp, and a pixel word of
+       such a hit whose ``T_c`` lies after that tick, paired as for
+       ``cp_crossed``
 
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each

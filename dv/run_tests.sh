@@ -51,6 +51,7 @@ fine_locked_writes fine_bank_readback fine_strip_group_access fine_hot_and_offse
 fine_switch_offsets fine_switch_enable_on fine_switch_enable_off fine_release_old_hits
 fine_triggerless_switch fine_triggerless_ts_reset fine_validated_switch fine_validated_ts_reset
 triggerless_late_bound triggerless_newly_live
+fine_dfe_zero_accept fine_margin_slice_order
 "
 
 size_of() {
@@ -309,6 +310,8 @@ scripted fine_validated_switch fine_validated_switch 1
 scripted fine_validated_ts_reset fine_validated_ts_reset 1
 scripted triggerless_late_bound fine_triggerless_late_bound 1
 scripted triggerless_newly_live fine_triggerless_newly_live 1
+scripted fine_dfe_zero_accept fine_dfe_zero_accept 1
+scripted fine_margin_slice_order fine_margin_slice_order 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

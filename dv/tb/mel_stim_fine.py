@@ -11,8 +11,10 @@ HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 OFFSET_BANK, HOT_BANK, READBACK_BANK = 0x20, 0x40, 0x80
 MARGIN = 8
 M_IN = 16
-COUNTER_LATE, COUNTER_MASKED, COUNTER_REFUSED_ACCESS = 3, 4, 11
+COUNTER_EVENTS, COUNTER_LATE, COUNTER_MASKED, COUNTER_NO_EPOCH = 0, 3, 4, 5
+COUNTER_REFUSED_SWITCH, COUNTER_REFUSED_ACCESS = 10, 11
 COUNTER_HOT_SET, COUNTER_HOT_DISCARD = 16, 17
+GLOBAL_COUNTERS = 18
 
 # Release of the epoch after reset (L 4,095, W 332, no fine time) after its
 # switch, with room for the commands that follow
@@ -55,6 +57,30 @@ def read_counters(stim, tick, counters):
     return tick
 
 
+# Global counts the testbench checks at the end against the service frames,
+# beside the model. Every counter not named must read 0, and a count of
+# None is left to the model.
+def expect_globals(stim, counts):
+    for index in range(GLOBAL_COUNTERS):
+        value = counts.get(index, 0)
+        if value is not None:
+            stim.settings.append('expect_global_%d %d' % (index, value))
+
+
+# Hits stored per source, and for the sources in `claimed` no expired hit
+def expect_sources(stim, accepted, claimed=()):
+    for source, value in sorted(accepted.items()):
+        stim.settings.append('expect_source_%d_0 %d' % (source, value))
+    for source in claimed:
+        stim.settings.append('expect_source_%d_2 0' % source)
+
+
+# Slices of a triggerless epoch current from X to X', each epoch's margin
+# on both ends
+def slice_count(x, x_next, slice_len=256):
+    return -(-(x_next - x + 2 * MARGIN) // slice_len)
+
+
 def ts_reset(stim, tick):
     start = stim.slot(tick)
     stim.command(start, [opcode_frame(OP_TS_RESET)])
@@ -68,17 +94,18 @@ def pixel_of(region, index):
 # Pixel hit stamped at `stamp` with fine code `fine` and accepted in cycle
 # `a`. A column takes one hit every two cycles, so pinned hits of one column
 # keep three cycles apart and check_offers() confirms every acceptance cycle
-# at the end.
+# at the end. A hit accepted in its stamp cycle comes from a front end that
+# puts time_bus on the column bus in that cycle (ToT 0, extra -2).
 def fine_hit(stim, stamp, dc, addr, fine, a):
     if dc >= stim.num_dc:
         raise ValueError('double column %d is not in this build' % dc)
     taken = stim.__dict__.setdefault('accepted', {}).setdefault(dc, set())
     if any(abs(a - other) < 3 for other in taken):
         raise ValueError('column %d accepts twice within two cycles of %d' % (dc, a))
-    if a - stamp < 2:
+    if a < stamp:
         raise ValueError('a hit stamped at %d cannot be accepted at %d' % (stamp, a))
     taken.add(a)
-    tot = min(a - stamp - 2, 12)
+    tot = max(min(a - stamp - 2, 12), 0)
     stim.pixel(stamp, dc, addr, tot, a - stamp - 2 - tot, fine)
     stim.__dict__.setdefault('pinned', set()).add((dc, stamp, a))
 
@@ -159,6 +186,8 @@ def scenario_fine_offset_extremes(stim):
             hits.append((stamp, 5, 64, fine))
         fine_hits(stim, hits)
         validate_on(stim, centre + 700)
+    expect_globals(stim, {COUNTER_EVENTS: 2})
+    expect_sources(stim, {dc: 8 for dc in range(6)}, range(6))
     check_offers(stim)
     return 3000
 
@@ -199,6 +228,8 @@ def scenario_fine_window_edges(stim):
     fine_hits(stim, hits)
     for sent in (v - window - 1, v, v + window + 1):
         validate_on(stim, sent)
+    expect_globals(stim, {COUNTER_EVENTS: 3})
+    expect_sources(stim, {0: 12, 1: 13}, (0, 1))
     check_offers(stim)
     return 3000
 
@@ -229,6 +260,54 @@ def scenario_fine_margin_ends(stim):
         fine_hit(stim, stamp, dc, pixel_of(region, index), fine, stamp + age)
     for sent in (v - window - 1, v, v + window + 1):
         validate_on(stim, sent)
+    expect_globals(stim, {COUNTER_EVENTS: 3, COUNTER_LATE: 4})
+    expect_sources(stim, {0: 2, 1: 1, 2: 1, 3: 1, 4: 1, 5: 1, 6: 1, 7: 1}, range(8))
+    check_offers(stim)
+    return 3000
+
+
+# Placement of a slice against VALIDATEs, which shows the margin in the
+# completeness rule at the ports. A validated epoch with FINE_EN switches at
+# X to a triggerless one (FINE_EN, D_fe 320, SLICE_LEN 256), whose first
+# slice runs from X - 8 to X + 247. It is complete at X + 591 and placed at
+# X + 592, 8 ticks later than it would be without the margin. VALIDATEs of
+# the old epoch are placed at X + 572, X + 588 and X + 604, so the middle
+# one must leave ahead of the slice. The hit stamped X + 255 at +127 with F
+# 0 corrects onto the slice's last tick and is taken D_fe after its stamp,
+# and the one stamped X corrects onto its first tick.
+VALIDATE_PLACE_DELAY = FRAME - 1 + 8 + 2
+
+
+# VALIDATE framed so that it is placed in the table at tick p
+def validate_placed(stim, p):
+    sent = p - VALIDATE_PLACE_DELAY
+    if (sent - stim.origin) % FRAME or sent in stim.used:
+        raise ValueError('no frame places a VALIDATE at %d' % p)
+    stim.validate(sent)
+
+
+def scenario_fine_margin_slice_order(stim):
+    placed_after = 592
+    tick = stim.sync(0)
+    x1 = next_epoch(stim, tick, [(LATENCY, 600), (WINDOW, 200), (FINE_EN, 1)],
+                    [(0, 0, 127), (1, 0, 127)])
+
+    # X on a tick from which a VALIDATE frame can be placed at X + 588
+    tick = stim.writes(x1 + RELEASE_FIRST, [(MODE, 1), (SLICE_LEN, 256)])
+    at = stim.slot(tick, 3) + 3 * FRAME - 1 + DECODE_DELAY
+    lead = next(lead for lead in range(100, 100 + FRAME)
+                if (at + lead + placed_after - 4 - VALIDATE_PLACE_DELAY - stim.origin) % FRAME == 0)
+    x = switch_lead(stim, tick, lead)
+    for offset in (-20, -4, 12):
+        validate_placed(stim, x + placed_after + offset)
+    fine_hit(stim, x + 255, 0, pixel_of(0, 1), 0, x + 255 + 320)
+    fine_hit(stim, x, 1, pixel_of(0, 1), 0, x + 20)
+
+    # Back to validated mode once the old epoch is released
+    tick = stim.write(x + release_after(600, 200), MODE, 0)
+    x_next = switch_lead(stim, tick, 100)
+    expect_globals(stim, {COUNTER_EVENTS: 3 + slice_count(x, x_next)})
+    expect_sources(stim, {0: 1, 1: 1}, (0, 1))
     check_offers(stim)
     return 3000
 
@@ -265,6 +344,68 @@ def scenario_fine_dfe_zero(stim):
     x = next_epoch(stim, x + RELEASE_FIRST, [(DFE, 0)])
     dfe_round(stim, x + 600)
     tick = read_counters(stim, x + 900, (COUNTER_LATE,))
+    expect_globals(stim, {COUNTER_EVENTS: 4, COUNTER_LATE: 30})
+    expect_sources(stim, {dc: 3 for dc in range(8)}, range(8))
+    check_offers(stim)
+    return 3000
+
+
+# D_fe 0 with hits accepted in the tick of their stamp, from a front end
+# whose capture puts time_bus on the column bus in that cycle. At L 600 and
+# W 15 the VALIDATEs tile windows of 16 ticks, and each of the first five
+# after the first ends on the corrected time of one hit: -1 with F 0
+# (T_c = T, F_c 1), -1 with F 15 (T + 1, F_c 0), -128 with F 0 and with F
+# 15 (T + 8, which lies 8 ticks after the acceptance tick) and offset 0.
+# The same cases stamped 5 ticks earlier and accepted one tick after their
+# stamp are late. Across a timestamp reset at R, old-epoch hits stamped
+# and accepted on R - 1 at -128 and at -1 with F 15 correct to R + 7 and
+# to R (F_c 0) in the old timeline, and the VALIDATE at V = 607 of the new
+# timeline has the old window [R - 8, R + 7] and the new [65,528, 7]. The
+# new-epoch hits taken on tick 0 at -1 and -128 correct to 0 and 8, the
+# latter the first tick of the next window. An old-epoch hit stamped R - 1
+# and taken on tick 0 of the new timeline is late.
+ACCEPT_CASES = [(0, 0, 0), (0, 15, 1), (1, 0, 8), (1, 15, 8), (2, 7, 0)]
+
+
+def scenario_fine_dfe_zero_accept(stim):
+    latency, window = 600, 15
+    tick = stim.sync(0)
+    offsets = [(dc, region, value) for dc in range(len(ACCEPT_CASES))
+               for region, value in ((0, -1), (1, -128), (2, 0))]
+    x = next_epoch(stim, tick, [(LATENCY, latency), (WINDOW, window), (DFE, 0), (FINE_EN, 1)],
+                   offsets)
+
+    first_v = x + latency + 200
+    for index, (region, fine, shift) in enumerate(ACCEPT_CASES):
+        stamp = first_v + 16 * (index + 1) - latency - shift
+        fine_hit(stim, stamp, index, pixel_of(region, 0), fine, stamp)
+        fine_hit(stim, stamp - 5, index, pixel_of(region, 1), fine, stamp - 4)
+    for index in range(len(ACCEPT_CASES) + 2):
+        validate_on(stim, first_v + 16 * index)
+
+    # Offers that miss their stamp cycle keep the stamp. On double column 5
+    # the second hit is offered while col_ready is low, and on double column
+    # 6 the third finds the bus busy. Both are taken later and are late.
+    # These hits are packed closer than fine_hit() allows and are not pinned.
+    busy = first_v - latency + 16 * (len(ACCEPT_CASES) + 1) - 8
+    stim.pixel(busy, 5, pixel_of(2, 4), 0, -2)
+    stim.pixel(busy + 1, 5, pixel_of(2, 5), 0, -2)
+    stim.pixel(busy, 6, pixel_of(2, 4), 0, -2)
+    stim.pixel(busy - 1, 6, pixel_of(2, 6), 0, 0)
+    stim.pixel(busy + 2, 6, pixel_of(2, 5), 0, -2)
+
+    # Across a timestamp reset, with the same settings in the new epoch
+    first = ts_reset(stim, x + RELEASE_FIRST)
+    fine_hit(stim, first - 1, 0, pixel_of(1, 2), 0, first - 1)
+    fine_hit(stim, first - 1, 1, pixel_of(0, 2), 15, first - 1)
+    fine_hit(stim, first - 1, 2, pixel_of(1, 3), 15, first)
+    fine_hit(stim, first, 3, pixel_of(1, 2), 0, first)
+    fine_hit(stim, first, 4, pixel_of(0, 3), 0, first)
+    for v in (607, 623):
+        validate_on(stim, first + v)
+
+    expect_globals(stim, {COUNTER_EVENTS: len(ACCEPT_CASES) + 4, COUNTER_LATE: len(ACCEPT_CASES) + 4})
+    expect_sources(stim, {0: 2, 1: 2, 2: 1, 3: 2, 4: 2, 5: 1, 6: 1, 7: 0}, range(7))
     check_offers(stim)
     return 3000
 
@@ -291,6 +432,8 @@ def scenario_fine_ts_reset_old_hit(stim):
     fine_hits(stim, hits, age=4)
     for v in (700, 901):
         validate_on(stim, first + v)
+    expect_globals(stim, {COUNTER_EVENTS: 2})
+    expect_sources(stim, {2: 6, 3: 6, 4: 6}, (2, 3, 4))
     check_offers(stim)
     return 3000
 
@@ -348,6 +491,8 @@ def scenario_fine_locked_writes(stim):
     tick = stim.write(tick, FINE_EN, 0)
     tick = read_fine_state(stim, tick)
     read_counters(stim, tick, (COUNTER_REFUSED_ACCESS,))
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_REFUSED_ACCESS: 8})
+    expect_sources(stim, {1: 8, 2: 8}, (1, 2))
     check_offers(stim)
     return 3000
 
@@ -400,6 +545,8 @@ def scenario_fine_bank_readback(stim):
     tick = stim.read(tick, FINE_EN)
     tick = stim.read(tick, ACT_FINE_EN)
     read_counters(stim, tick, (COUNTER_REFUSED_ACCESS,))
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_REFUSED_ACCESS: 1})
+    expect_sources(stim, {0: 4, 3: 4, 5: 2, 7: 4}, (0, 3, 5, 7))
     check_offers(stim)
     return 3000
 
@@ -469,6 +616,8 @@ def scenario_fine_strip_group_access(stim):
     tick = read_strip_masks(stim, x + RELEASE_FIRST)
     tick = read_offsets(stim, tick, [(0, 0)])
     read_counters(stim, tick, (COUNTER_MASKED, COUNTER_REFUSED_ACCESS))
+    expect_globals(stim, {COUNTER_EVENTS: 3, COUNTER_MASKED: 5, COUNTER_REFUSED_ACCESS: 12})
+    expect_sources(stim, {0: 8, 64: 17, 65: 18}, (0,))
     check_offers(stim)
     return 3000
 
@@ -520,6 +669,9 @@ def scenario_fine_hot_and_offset_bits(stim):
     validate_on(stim, v)
     read_counters(stim, v + 200, (COUNTER_REFUSED_ACCESS, COUNTER_HOT_SET, COUNTER_HOT_DISCARD,
                                    COUNTER_MASKED))
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_MASKED: 1, COUNTER_HOT_SET: 1,
+                          COUNTER_HOT_DISCARD: 1})
+    expect_sources(stim, {1: 5})
     check_offers(stim)
     return 3000
 
@@ -549,6 +701,8 @@ def scenario_fine_switch_offsets(stim):
     x2 = next_epoch(stim, x1 + RELEASE_FIRST, offsets=[(3, 4, -128), (3, 9, 127), (4, 4, 1)])
     boundary_hits(stim, x2, (3, 4), (4, 9))
     validate_on(stim, x2 + 700)
+    expect_globals(stim, {COUNTER_EVENTS: 1})
+    expect_sources(stim, {3: 16, 4: 16}, (3, 4))
     check_offers(stim)
     return 3000
 
@@ -567,6 +721,8 @@ def switch_enable(stim, first, second):
     boundary_hits(stim, x2, (5, 6), (2, 6))
     validate_on(stim, x2 + 607)
     validate_on(stim, x2 + 700)
+    expect_globals(stim, {COUNTER_EVENTS: 2})
+    expect_sources(stim, {5: 16, 6: 16}, (5, 6))
     check_offers(stim)
     return 3000
 
@@ -617,6 +773,8 @@ def scenario_fine_release_old_hits(stim):
         stim.switch(start, x & 0xFFFF)
         stim.read(frame, STATUS)
         tick = x + release_after(latency, window)
+    expect_globals(stim, {COUNTER_EVENTS: 3})
+    expect_sources(stim, {0: 12, 1: 12, 2: 12})
     check_offers(stim)
     return 3000
 
@@ -669,6 +827,7 @@ def triggerless_run(stim, by_ts_reset):
 
     fine_traffic(stim, x1 - 200, x3 + 300, 0.01)
     keep_pinned_clear(stim)
+    expect_globals(stim, {COUNTER_EVENTS: slice_count(x1, x2) + slice_count(x2, x3)})
     check_offers(stim)
     return 4000
 
@@ -703,6 +862,7 @@ def validated_run(stim, by_ts_reset):
     tile_validates(stim, first_v, 10, window)
     fine_traffic(stim, x2 - 1000, x2 + 1000, 0.02)
     keep_pinned_clear(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 10})
     check_offers(stim)
     return 3000
 

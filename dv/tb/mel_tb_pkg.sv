@@ -100,7 +100,8 @@ package mel_tb_pkg;
     longint cycles;
   } reset_rec_t;
 
-  // A hit waiting in a front end for its turn on the bus
+  // A hit waiting in a front end for its turn on the bus. A live hit takes
+  // its time from time_bus in its offer cycle.
   typedef struct {
     longint offer;
     longint seq;
@@ -109,6 +110,7 @@ package mel_tb_pkg;
     ts_t    t;
     int     tot;
     fine_t  fine;
+    bit     live;
   } fe_hit_t;
 
   // A word recovered by the receiver, with the strobe that took its last bit,
@@ -155,12 +157,13 @@ package mel_tb_pkg;
     int     mask_addr;
   } line_read_t;
 
-  // A pixel hit as accepted at its column bus
+  // A pixel hit as accepted at its column bus, with its age a - T
   typedef struct {
     logic  epoch_idx;
     ts_t   t;
     fine_t fine;
     int    tot;
+    int    age;
   } accepted_hit_t;
 
   // A mask-bus access on the line that a fine-time cover point samples

@@ -19,7 +19,7 @@ module mel_tb_top
   logic       [       TS_W:0]                    time_bus;
   logic       [   NUM_DC-1:0]                    col_valid = '0;
   logic       [   NUM_DC-1:0]                    col_ready;
-  col_hit_t   [   NUM_DC-1:0]                    col_hit = '0;
+  col_hit_t   [   NUM_DC-1:0]                    col_hit;
   logic       [   NUM_SG-1:0]                    strip_valid = '0;
   logic       [   NUM_SG-1:0]                    strip_ready;
   strip_hit_t [   NUM_SG-1:0]                    strip_hit = '0;
@@ -48,6 +48,19 @@ module mel_tb_top
 
   always #ClockHalf clk = ~clk;
 
+  // A column front end with its time capture matched to the block's input
+  // register puts time_bus straight onto the bus in the cycle of its stamp,
+  // so its hit can be accepted in the tick it was stamped.
+  col_hit_t   [   NUM_DC-1:0]                    col_hit_held = '0;
+  logic       [   NUM_DC-1:0]                    col_live = '0;
+
+  always_comb begin
+    for (int dc = 0; dc < int'(NUM_DC); dc++) begin
+      col_hit[dc] = col_hit_held[dc];
+      if (col_live[dc]) {col_hit[dc].epoch_idx, col_hit[dc].t} = time_bus;
+    end
+  end
+
   // Settings
   string                                       test_name = "unnamed";
   string                                       stim_file = "";
@@ -72,6 +85,7 @@ module mel_tb_top
   // Stimulus
   particle_t                                   pixels                  [        $];
   particle_t                                   strips                  [        $];
+  particle_t                                   live_pixels             [        $];
   reset_rec_t                                  resets                  [        $];
   bit                                          line_bits               [longint];
   longint                                      validate_ends           [        $];
@@ -80,6 +94,8 @@ module mel_tb_top
   upset_t                                      upsets                  [        $];
   int                                          upset_next = 0;
   int                                          pixel_next = 0;
+  int                                          live_next = 0;
+  int                                          live_waiting = 0;
   int                                          strip_next = 0;
   int                                          reset_next = 0;
 
@@ -195,6 +211,7 @@ module mel_tb_top
   int                    cov_offset_strip = -1;
   int                    cov_both_bits = -1;
   int                    cov_fine_switch = -1;
+  int                    cov_stamp_tick = -1;
 
   covergroup cg_event;
     cp_mode: coverpoint cov_kind {
@@ -294,6 +311,10 @@ module mel_tb_top
       bins turned_off = {0};
       bins turned_on = {1};
     }
+    cp_stamp_tick: coverpoint cov_stamp_tick {
+      bins accepted_in_stamp_tick = {0};
+      bins corrected_past_acceptance = {1};
+    }
   endgroup
 
   cg_event               event_cov = new;
@@ -316,6 +337,11 @@ module mel_tb_top
   longint                reject_most           [RejectChecks] = '{default: -1};
   longint                rejected_runs = 0;
   longint                last_take = -1;
+
+  // Monitor counts that the stimulus expects at the end, by counter index as
+  // in svc_sum (expect_global_<n> and expect_source_<source>_<counter>)
+  longint                counter_least         [   int];
+  longint                counter_most          [   int];
 
   // Hot pixels
   // Register reads in line order with the MASK_ADDR they saw, so every
@@ -367,6 +393,7 @@ module mel_tb_top
   localparam int FineStrip = 4;
   localparam int FineBothBits = 5;
   localparam int FineSwitch = 6;
+  localparam int FineStampTick = 7;
   accepted_hit_t         pixel_accepts         [   int][$];
   mask_access_t          offset_writes         [          $];
   int                    offset_write_next = 0;
@@ -465,6 +492,40 @@ module mel_tb_top
     return 0;
   endfunction
 
+  // expect_global_<n> or expect_source_<source>_<counter>, N or least:most
+  function automatic bit expected_counter(string name, string value);
+    string rest;
+    int index;
+    int split_at;
+    int counter;
+    longint least;
+    longint most;
+    if (name.len() <= 14) return 0;
+    rest = name.substr(14, name.len() - 1);
+    case (name.substr(0, 13))
+      "expect_global_": begin
+        index = GlobalCounterBase + int'(number(rest));
+        if (index >= NumCounters) return 0;
+      end
+      "expect_source_": begin
+        split_at = -1;
+        for (int i = 0; i < rest.len(); i++) if (rest[i] == "_") split_at = i;
+        if (split_at < 1 || split_at == rest.len() - 1) return 0;
+        counter = int'(number(rest.substr(split_at + 1, rest.len() - 1)));
+        index = int'(number(rest.substr(0, split_at - 1))) * 4 + counter;
+        if (counter > 3 || index >= GlobalCounterBase) return 0;
+      end
+      default: return 0;
+    endcase
+    if ($sscanf(value, "%d:%d", least, most) != 2) begin
+      least = number(value);
+      most  = least;
+    end
+    counter_least[index] = least;
+    counter_most[index]  = most;
+    return 1;
+  endfunction
+
   function automatic void read_stimulus();
     int fd;
     int line_number;
@@ -506,7 +567,7 @@ module mel_tb_top
               "svc_after_events": svc_after_events = int'(number(tokens[2]));
               "frame_first": frame_first = number(tokens[2]) != 0;
               default:
-              if (!expected_rejects(tokens[1], tokens[2]))
+              if (!expected_rejects(tokens[1], tokens[2]) && !expected_counter(tokens[1], tokens[2]))
                 fail($sformatf("%s line %0d: unknown setting %s", stim_file, line_number, tokens[1]));
             endcase
         end
@@ -527,7 +588,15 @@ module mel_tb_top
             fail($sformatf("%s line %0d: fine code %0d is not 0 to 15", stim_file, line_number, item.fine));
             break;
           end
-          if (tokens[0] == "P") pixels.push_back(item);
+
+          // ToT plus extra of -2 offers a pixel in the cycle of its stamp
+          if (item.tot + 2 + item.extra < (tokens[0] == "P" ? 0 : 1)) begin
+            fail($sformatf("%s line %0d: offered %0d cycles after its stamp", stim_file, line_number,
+                           item.tot + 2 + item.extra));
+            break;
+          end
+          if (tokens[0] == "P" && item.tot + 2 + item.extra == 0) live_pixels.push_back(item);
+          else if (tokens[0] == "P") pixels.push_back(item);
           else strips.push_back(item);
           if ((tokens[0] == "P" && item.source >= int'(NUM_DC)) ||
               (tokens[0] == "S" && item.source >= int'(NUM_SG)))
@@ -579,6 +648,7 @@ module mel_tb_top
     if (end_tick < 0) fail($sformatf("%s: no END record", stim_file));
 
     pixels.sort with (item.tick * 64'd16777216 + item.seq);
+    live_pixels.sort with (item.tick * 64'd16777216 + item.seq);
     strips.sort with (item.tick * 64'd16777216 + item.seq);
     resets.sort with (item.tick);
     upsets.sort with (item.tick);
@@ -1001,9 +1071,16 @@ module mel_tb_top
     end
 
     // Particles of this cycle capture the time bus
+    if (live_waiting > 0) stamp_waiting_live(k);
     while (pixel_next < pixels.size() && pixels[pixel_next].tick <= k) begin
       capture(pixels[pixel_next], 0);
       pixel_next++;
+    end
+
+    // Live hits queue a cycle ahead so they can be driven in their stamp cycle
+    while (live_next < live_pixels.size() && live_pixels[live_next].tick <= k + 1) begin
+      capture(live_pixels[live_next], 0);
+      live_next++;
     end
     prompt_next = '0;
     while (strip_next < strips.size() && strips[strip_next].tick <= k) begin
@@ -1060,8 +1137,23 @@ module mel_tb_top
     entry.t = time_bus[TS_W-1:0];
     entry.tot = item.tot;
     entry.fine = fine_t'(item.fine);
+    entry.live = entry.offer == item.tick;
+    if (entry.live) live_waiting++;
     insert_by_offer(strip ? int'(NUM_DC) + item.source : item.source, entry);
     hits_captured++;
+  endfunction
+
+  // A live hit that found its bus busy in its stamp cycle keeps the time
+  // that the bus showed then, as a front end that captured it would
+  function automatic void stamp_waiting_live(longint k);
+    for (int dc = 0; dc < int'(NUM_DC); dc++)
+    for (int i = 0; i < fe_pending[dc].size(); i++)
+    if (fe_pending[dc][i].live && fe_pending[dc][i].offer <= k) begin
+      fe_pending[dc][i].epoch_idx = time_bus[TS_W];
+      fe_pending[dc][i].t = time_bus[TS_W-1:0];
+      fe_pending[dc][i].live = 0;
+      live_waiting--;
+    end
   endfunction
 
   // Hits with the same offer cycle keep their capture order. The queues are
@@ -1214,6 +1306,19 @@ module mel_tb_top
                      reject_least[i], reject_most[i]));
   endfunction
 
+  // Counts the stimulus expects, against the service frames
+  function automatic void check_expected_counters();
+    foreach (counter_least[index])
+    if (svc_sum[index] < counter_least[index] || svc_sum[index] > counter_most[index]) begin
+      fail($sformatf("%s reported %0d in service frames, the stimulus expects %0d to %0d",
+                     index >= GlobalCounterBase ?
+                     $sformatf("global counter %0d", index - GlobalCounterBase) :
+                     $sformatf("counter %0d of source %0d", index % 4, index / 4),
+                     svc_sum[index], counter_least[index], counter_most[index]));
+      return;
+    end
+  endfunction
+
   // Counter readout
   // After the drain every counter is read out by service frames: SYNC frames
   // on the grid of the stimulus line, a write of SVC_INTERVAL, and one full
@@ -1265,6 +1370,8 @@ module mel_tb_top
       check_counters(1);
       if (finished) return;
       check_rejects();
+      if (finished) return;
+      check_expected_counters();
       if (finished) return;
       check_hot_pixels();
       if (finished) return;
@@ -1755,13 +1862,18 @@ module mel_tb_top
     cov_offset_strip = point == FineStrip ? value : -1;
     cov_both_bits = point == FineBothBits ? value : -1;
     cov_fine_switch = point == FineSwitch ? value : -1;
+    cov_stamp_tick = point == FineStampTick ? value : -1;
     fine_cov.sample();
   endfunction
 
   function automatic void pixel_accepted(int dc, col_hit_t hit);
     int key;
+    int age;
     key = dc * int'(PIXELS_PER_DC) + int'(hit.addr);
-    pixel_accepts[key].push_back('{epoch_idx: hit.epoch_idx, t: hit.t, fine: hit.fine, tot: int'(hit.tot)});
+    age = int'(ts_t'(time_bus[TS_W-1:0] - hit.t));
+    if (age == 0) sample_fine(FineStampTick, 0);
+    pixel_accepts[key].push_back('{epoch_idx: hit.epoch_idx, t: hit.t, fine: hit.fine, tot: int'(hit.tot),
+                                   age: age});
     if (pixel_accepts[key].size() > AcceptedPerPixel) void'(pixel_accepts[key].pop_front());
   endfunction
 
@@ -1774,26 +1886,33 @@ module mel_tb_top
     int nearest;
     logic [TS_W+FINE_W-1:0] corrected;
     bit crossed;
+    bit past_acceptance;
+    bit nearest_past;
     pixel = pixel_word_t'(word);
+    nearest_past = 0;
     sample_fine(FineCode, int'(pixel.fine));
     key = int'(pixel.src) * int'(PIXELS_PER_DC) + int'(pixel.addr);
     if (!pixel_accepts.exists(key)) return;
     corrected = {pixel.t, pixel.fine};
     nearest = MaxCorrection + 1;
     crossed = 0;
+    past_acceptance = 0;
     foreach (pixel_accepts[key][i]) begin
       accepted_hit_t hit;
       int delta;
       hit = pixel_accepts[key][i];
       if (hit.epoch_idx != pixel.epoch_idx || hit.tot != int'(pixel.tot)) continue;
       delta = int'($signed(corrected - {hit.t, hit.fine}));
+      past_acceptance = hit.age == 0 && delta > 0 && pixel.t != hit.t;
       if (delta < 0) delta = -delta;
       if (delta < nearest) begin
         nearest = delta;
         crossed = pixel.t != hit.t;
+        nearest_past = past_acceptance;
       end
     end
     if (nearest <= MaxCorrection) sample_fine(FineCrossed, int'(crossed));
+    if (nearest <= MaxCorrection && nearest_past) sample_fine(FineStampTick, 1);
   endfunction
 
   // An epoch toggle on time_bus. A switch decoded before it and naming its
@@ -2186,10 +2305,22 @@ module mel_tb_top
 
     for (int dc = 0; dc < NUM_DC; dc++) begin
       fe_hit_t entry;
-      if (col_valid[dc] && col_ready[dc]) col_valid[dc] <= 1'b0;
+      if (col_valid[dc] && col_ready[dc]) begin
+        col_valid[dc] <= 1'b0;
+        col_live[dc]  <= 1'b0;
+      end
+
+      // A live hit not taken in its stamp cycle holds the time it showed
+      if (col_valid[dc] && !col_ready[dc] && col_live[dc]) begin
+        col_hit_held[dc].epoch_idx <= time_bus[TS_W];
+        col_hit_held[dc].t <= time_bus[TS_W-1:0];
+        col_live[dc] <= 1'b0;
+      end
       if (next_offer(dc, col_valid[dc], col_ready[dc], n, entry)) begin
         col_valid[dc] <= 1'b1;
-        col_hit[dc] <= '{
+        col_live[dc] <= entry.live;
+        if (entry.live) live_waiting--;
+        col_hit_held[dc] <= '{
             addr: PIX_ADDR_W'(entry.index),
             epoch_idx: entry.epoch_idx,
             t: entry.t,
