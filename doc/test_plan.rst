@@ -968,17 +968,17 @@ the script keeps hits of one column three cycles apart and refuses to write
 a stimulus in which a hit would be taken later than planned. The expected
 words and counters come from the model.
 
-Each test also states the global counts that the specification gives for
-its scenario, and for the double columns and strip groups it pins, the hits
-stored (per-source counter 0) and, where every stored hit lies in a window,
-that none expired (counter 2). The counts in the table below are those
-literal values, with counter 0 (validations that took a slot) given as
-events. The testbench checks them against the service-frame sums at
-the end of the run, beside the comparison with the model, so a model and a
-block that are wrong the same way still fail. Every global counter that the
-table does not name must read 0. In the triggerless tests counter 0 counts
-slices and follows from the slice rule, and the random traffic of the
-boundary tests is left to the model.
+Each test whose name starts with ``fine_`` also states the global counts
+that the specification gives for its scenario, the hits stored in the
+double columns and strip groups that it pins (per-source counter 0) and,
+where every stored hit lies in a window, that none expired (counter 2).
+The table below gives these literal values, with counter 0 (validations
+that took a slot) as events. The testbench checks them against the
+service-frame sums at the end of the run, beside the comparison with the
+model, so a model and a block that are wrong the same way still fail.
+Every global counter that the table does not name must read 0. In the
+triggerless tests counter 0 counts slices and follows from the slice rule,
+and the random traffic of the boundary tests is left to the model.
 
 The front-end model normally captures ``time_bus`` at the end of a hit's
 stamp cycle and offers the hit ``ToT + 2 + extra`` cycles after its stamp,
