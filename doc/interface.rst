@@ -117,6 +117,14 @@ edge at which ``valid`` and ``ready`` are both high. The acceptance tick is
 the timestamp on ``time_bus`` during that cycle, in the timeline of the hit's
 epoch (see Epochs). ``valid`` and the hit must stay stable until accepted.
 
+A hit captured at an edge is offered one cycle after its stamp at the
+earliest, so it passes the late check only with ``D_fe`` of 1 or more. A
+hit is accepted in its own stamp tick only when the front end drives
+``time_bus`` straight onto its bus in that cycle, so that the block's input
+register is the capture. That is what ``D_fe`` 0 admits, and the path from
+``time_bus`` through the front end to the column bus must then fit in one
+cycle.
+
 A double column accepts at most one hit every two cycles. ``col_ready`` is
 low in the cycle after an accepted hit and otherwise high once out of reset.
 A full buffer does not lower ``col_ready``. The hit is accepted and counted
