@@ -30,6 +30,8 @@ REQUIRED_BINS = (
     "cg_fine.cp_offset_read.bank_1", "cg_fine.cp_strip_group.offset_read", "cg_fine.cp_strip_group.offset_write",
     "cg_fine.cp_both_bits.read", "cg_fine.cp_both_bits.write", "cg_fine.cp_fine_en_switch.turned_off",
     "cg_fine.cp_fine_en_switch.turned_on",
+    "cg_fine.cp_stamp_tick.accepted_in_stamp_tick",
+    "cg_fine.cp_stamp_tick.corrected_past_acceptance",
 )
 
 
