@@ -332,28 +332,27 @@ weakness found by a test, a proof or by reading the design.
 - The mutant stage of the last eight-core `.ci/run` failed on M94, which
   the fine code made equivalent. Its proof was added and run alone in the
   stage's form, but the whole stage was not run again.
-- `fine_dfe_zero` cannot show a corrected time after acceptance with
-  `D_fe` 0, because the testbench's front end offers a hit two cycles after
-  its stamp at the earliest, so every hit is late there. It checks the
-  correction past acceptance with `D_fe` 7 and hit ages of 2 to 7, then
-  the late discards with `D_fe` 0.
-- `fine_margin_ends` does not fail against a reference model that leaves
-  the margin out, because the model stores a hit when it is accepted and
-  only the event's timing moves. The margin is caught by the release-edge
-  reads, the triggerless tests and the switch tests (test plan, fine-time
-  section), and by the assertions of the table and the slicer.
-- The directed fine-time tests compare their counters with the reference
-  model only, and no test asserts the refusal counts of the test plan on
-  its own.
 - The last slice of a triggerless epoch with `FINE_EN` set ends at
   `X - 1 + 8` and is complete another 8 ticks later, so its old bank is
   released up to 16 ticks later than its raw hits need.
-- The hot-pixel stage takes a mask-bus request with both the hot and the
-  offset flag set as a hot access. The configuration unit never sends that
-  combination (assertion in `mel_config`), so nothing reaches it today.
-- The region offsets and the mask banks of a source are two modules of the
-  same shape (request capture, two banks, release copy, readback), which
-  one parameterized module could serve.
+- The reference model opens the release gap of a triggerless old epoch 3
+  ticks after the tick at which its last slice is complete, where the
+  specification opens it at that tick. Every slice is placed before the
+  release, so the two differ only for a request whose threshold is exactly
+  3 ticks after it, which the block cannot meet, and no test reaches it.
+- `fine_mode_off_release` pins the release of an off epoch with `FINE_EN`
+  set at `D_fe` 0 only, where the margin term decides. A tie at `D_fe` 1
+  and the cases where the arrival wait decides with `FINE_EN` set are not
+  pinned by a directed test.
+- A hit is accepted in its stamp tick only from a front end that drives
+  `time_bus` onto its bus in that cycle (Front-end interface), and only
+  such hits pass the late check at `D_fe` 0. The testbench offers them for
+  `fine_dfe_zero_accept` alone, and no port timing constraint covers that
+  path.
+- The schemata check of `mel_bus_banks` ran at its default parameters,
+  which are those of the mask banks, so the selector copy of the offset
+  instance was not checked in Yosys. In simulation every row of the shared
+  module is planted in both instances.
 - `make pnr` has not been run as one command. Every unit was laid out by
   its own `make pnr-unit` run, and the strip group's on RTL that was
   edited afterwards without a change of logic, which Yosys and ABC proved
