@@ -63,8 +63,9 @@ fi
 
 # Stages side by side, each in its own build folder. Formal tasks have
 # wall-clock time-outs and a k-induction task runs two solvers, so on a small
-# machine formal shares the cores only with the short stages, and the test
-# and mutant stages follow once it is done.
+# machine formal shares the cores only with the short stages. The test stage
+# starts as soon as formal is done, beside the rest of the short stages, and
+# the mutant stage waits for both.
 if [ ! -f "$logs/test.result" ]; then
   if [ "$cores" -ge 6 ]; then
     stream 1 lint elab unit-test &
@@ -74,11 +75,15 @@ if [ ! -f "$logs/test.result" ]; then
     stream $((cores / 4)) mutants &
     wait
   else
-    stream 1 formal &
-    stream $((cores > 2 ? cores - 2 : 1)) lint elab unit-test coverage &
-    wait
-    stream "$cores" test &
-    stream $((cores > 1 ? cores / 2 : 1)) mutants &
+    {
+      run_stage formal 1
+      run_stage test "$cores"
+    } &
+    {
+      stream $((cores > 2 ? cores - 2 : 1)) lint elab unit-test coverage
+      until [ -f "$logs/formal.result" ]; do sleep 5; done
+      run_stage mutants $((cores > 1 ? cores / 2 : 1))
+    } &
     wait
   fi
 fi
