@@ -87,6 +87,7 @@ pnr-units:
 include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage.mk
+include dv/sweep.mk
 
 # Mutants, each planted in its own copy of the tree under build/mutants, or
 # all of them in one copy behind a run-time selector (mutants-table).

@@ -102,6 +102,8 @@ typedef struct {
   int offset_dcs;
   int fine_switches;
   int fine_accesses;
+  int dfe;
+  int hot_dcs;
 } knobs_t;
 
 /*
@@ -236,7 +238,7 @@ static void hot_hits_until(double until) {
   }
 }
 
-/* Four distinct double columns, one pixel each, hitting from the start of the traffic */
+/* Distinct double columns among the first hot_dcs, one pixel each, hitting from the start of the traffic */
 static void hot_pick(const knobs_t *k, long start) {
   hot_count = k->hot_pixels;
   hot_mean = 1.0 / (k->hot_khz * 3e-6);
@@ -244,7 +246,7 @@ static void hot_pick(const knobs_t *k, long start) {
     int dc;
     int taken;
     do {
-      dc = (int)(xorshift(&hot_rng_state) % NUM_DC);
+      dc = (int)(xorshift(&hot_rng_state) % (uint64_t)k->hot_dcs);
       taken = 0;
       for (int j = 0; j < i; j++) taken |= hot_dc[j] == dc;
     } while (taken);
@@ -280,10 +282,10 @@ static void hot_setup(const knobs_t *k) {
          k->hot_limit);
 }
 
-/* Every hot-bank word of every double column once the last hit is in */
-static void hot_scan(void) {
+/* Every hot-bank word of the double columns that can hold hot pixels once the last hit is in */
+static void hot_scan(const knobs_t *k) {
   idle_until(line_tick + 2000);
-  for (int dc = 0; dc < NUM_DC; dc++)
+  for (int dc = 0; dc < k->hot_dcs; dc++)
     for (int word = 0; word < PIXELS / 16; word++) hot_read(dc, word);
 }
 
@@ -507,7 +509,8 @@ static long configure(const knobs_t *k) {
   if (k->comp_gamma) reg_write(REG_COMP_GAMMA, k->comp_gamma);
   if (k->comp_focal) reg_write(REG_COMP_FOCAL, k->comp_focal);
   int fine = fine_setup(k);
-  if (k->latency == LATENCY_DEFAULT && k->window == WINDOW_DEFAULT && k->lanes == 1 && !fine) return -1;
+  if (k->latency == LATENCY_DEFAULT && k->window == WINDOW_DEFAULT && k->lanes == 1 && !fine && k->dfe < 0) return -1;
+  if (k->dfe >= 0) reg_write(REG_DFE, k->dfe);
   reg_write(REG_LATENCY, k->latency);
   reg_write(REG_WINDOW, k->window);
   reg_write(REG_LANES, k->lanes - 1);
@@ -1104,6 +1107,8 @@ static void profile_reconfig(const knobs_t *k) {
 static void profile_self(const knobs_t *k) {
   reg_write(REG_MASK_ADDR, (64 + 2) << 8);
   reg_write(REG_MASK_DATA, 0x0001);
+  fine_setup(k);
+  if (k->dfe >= 0) reg_write(REG_DFE, k->dfe);
   reg_write(REG_MODE, 2);
   switch_and_release();
   long start = line_tick;
@@ -1206,7 +1211,7 @@ static int finish(const knobs_t *k) {
 
 int main(int argc, char **argv) {
   knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
-               -1, 0, -1, 0, 500.0, 0, 0};
+               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -1237,6 +1242,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--offset-dcs")) k.offset_dcs = atoi(value);
     else if (!strcmp(key, "--fine-switches")) k.fine_switches = atoi(value);
     else if (!strcmp(key, "--fine-accesses")) k.fine_accesses = atoi(value);
+    else if (!strcmp(key, "--dfe")) k.dfe = atoi(value);
+    else if (!strcmp(key, "--hot-dcs")) k.hot_dcs = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
@@ -1249,19 +1256,25 @@ int main(int argc, char **argv) {
   int plain = !strcmp(k.profile, "lossfree") || !strcmp(k.profile, "fullload") || !strcmp(k.profile, "knobs");
   if (k.hot_pixels &&
       (!plain || k.hot_pixels < 0 || k.hot_pixels > MAX_HOT_PIXELS || k.hot_khz <= 0 || k.hot_limit < 1 ||
-       k.hot_limit > 15 || k.hot_interval < 0 || k.hot_interval > 15)) {
-    fprintf(stderr, "mel_gen: hot pixels need the lossfree, fullload or knobs profile, 1 to %d pixels, a rate, "
-                    "HOT_LIMIT 1 to 15 and HOT_INTERVAL 0 to 15\n", MAX_HOT_PIXELS);
+       k.hot_limit > 15 || k.hot_interval < 0 || k.hot_interval > 15 || k.hot_pixels > k.hot_dcs ||
+       k.hot_dcs > NUM_DC)) {
+    fprintf(stderr, "mel_gen: hot pixels need the lossfree, fullload or knobs profile, 1 to %d pixels on as many "
+                    "double columns, a rate, HOT_LIMIT 1 to 15 and HOT_INTERVAL 0 to 15\n", MAX_HOT_PIXELS);
     return 2;
   }
-  int fine_profile = plain || !strcmp(k.profile, "reconfig") || !strcmp(k.profile, "triggerless");
+  int fine_profile = plain || !strcmp(k.profile, "reconfig") || !strcmp(k.profile, "triggerless") ||
+                     !strcmp(k.profile, "self");
   if ((k.fine_en || k.offset_dcs || k.fine_switches || k.fine_accesses) &&
       (!fine_profile || k.fine_en < 0 || k.fine_en > 1 || k.offset_dcs < 0 || k.offset_dcs > NUM_DC ||
        k.fine_switches < 0 || (k.fine_switches && strcmp(k.profile, "triggerless")) ||
        (k.fine_accesses && !plain))) {
-    fprintf(stderr, "mel_gen: fine codes need the lossfree, fullload, knobs, reconfig or triggerless profile, "
+    fprintf(stderr, "mel_gen: fine codes need the lossfree, fullload, knobs, reconfig, triggerless or self profile, "
                     "FINE_EN 0 or 1 and 0 to %d double columns with offsets, switches in triggerless mode only "
                     "and accesses in the first three profiles only\n", NUM_DC);
+    return 2;
+  }
+  if (k.dfe >= 0 && (k.dfe > 1023 || (!plain && strcmp(k.profile, "self")))) {
+    fprintf(stderr, "mel_gen: D_fe is 0 to 1023 and needs the lossfree, fullload, knobs or self profile\n");
     return 2;
   }
   if (k.reject_delay_max < 0) k.reject_delay_max = k.l2_hold > 0 ? 2 * k.l2_hold : 1024;
@@ -1294,6 +1307,8 @@ int main(int argc, char **argv) {
   if (k.offset_dcs) printf(" --offset-dcs %d", k.offset_dcs);
   if (k.fine_switches) printf(" --fine-switches %d", k.fine_switches);
   if (k.fine_accesses) printf(" --fine-accesses %d", k.fine_accesses);
+  if (k.hot_dcs != NUM_DC) printf(" --hot-dcs %d", k.hot_dcs);
+  if (k.dfe >= 0) printf(" --dfe %d", k.dfe);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
     stated_load(&k);
@@ -1386,7 +1401,7 @@ int main(int argc, char **argv) {
     }
     particles(&k, start, start + k.ticks);
     commands(&k, start, start + k.ticks);
-    if (k.hot_pixels) hot_scan();
+    if (k.hot_pixels) hot_scan(&k);
     if (k.fine_accesses) fine_accesses();
   } else {
     fprintf(stderr, "mel_gen: unknown profile %s\n", k.profile);
