@@ -1389,6 +1389,26 @@ The testbench checks two answers of the offset access by itself. A
 0 with the invalid flag set, and an offset read of a strip group present in
 the build must answer data 0 with the invalid flag clear.
 
+Seed sweep
+~~~~~~~~~~
+
+``make sweep-fine`` runs the generator's fine-time profiles over many seeds
+on the 8 + 2 build (``dv/sweep.mk``, rows in ``tests/cases/sweep_fine.txt``).
+Each row names a kind of run, its profile, its seeds and its options, and an
+option written ``lo:hi`` takes one value per seed, hashed from the seed, so a
+run can be repeated from its name alone. The kinds cover validated runs with
+offset accesses, short latencies with ``D_fe`` from 0 to 400, small ``D_fe``
+around the late bound, hot pixels with ``FINE_EN``, the stated load,
+reconfiguration with 21 to 40 switches and a timestamp reset, triggerless
+runs that flip ``FINE_EN`` at switches, and self-validation. For these the
+generator takes ``--dfe`` in the plain and self profiles, ``--hot-dcs`` to
+keep injected hot pixels on the double columns of the build, and
+``--fine-en`` and ``--offset-dcs`` in the self profile. Every earlier
+stimulus is unchanged, byte for byte. The sweep fails when any run fails,
+known failures included, so it stays outside CI. A run of seeds 100 to 139
+over every kind (320 runs) passed, and the committed list (89 runs, about 8
+minutes on two jobs) has the two known failures of ``dv/known_failures.txt``.
+
 Reference model readings
 ------------------------
 

@@ -152,6 +152,8 @@ the method and its checks.
 Outside CI, `make measure` runs the stated load on one and four lanes,
 `make load-fine` runs it on two lanes with `FINE_EN` set, random fine codes
 and random offsets (eight pooled runs),
+`make sweep-fine` runs the fine-time seed sweep at 8 + 2 (test plan, Seed
+sweep),
 `make equiv-strip-group` proves the strip group equal to that of `EQUIV_REF`,
 `make mutants-table` runs the whole mutant table with every proof, `make
 mutants-all` plants every row in a copy of its own, `make
@@ -236,9 +238,10 @@ core utilization of 45 % and a placement density of 0.60. `make pnr` runs
 because each large unit needs the machine to itself, so every row below is
 its own `make pnr-unit` run. The detailed routing of the strip group took
 71 minutes on seven threads and 15 GB of memory, that of the validation
-table with the reject 22 minutes and 14.3 GB, and that of the DC buffer
-with the hot-pixel stage 20 minutes on six threads and 12.1 GB (32 minutes
-for its whole flow).
+table with fine time 40 minutes on six threads and 14.6 GB (61 minutes for
+its whole flow, beside other builds), and that of the DC buffer with fine
+time 23 minutes on six threads and 13.1 GB (35 minutes for its whole flow,
+with the machine to itself).
 
 The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
 hold, because a hold check compares one clock edge with itself and cycle
@@ -260,6 +263,19 @@ of the other units are unchanged since their layouts, and the package
 gained fields that they do not use (the configuration struct's `L2_HOLD`,
 `HOT_LIMIT` and `HOT_INTERVAL` among them).
 
+Fine-time codes changed the DC buffer, the configuration, the
+reconfiguration control and the validation table, which were laid out again
+on the fine-time RTL. The DC buffer's layout includes the shared bank
+module that now serves both its masks and its offsets. The strip group
+changed only in the shared modules it instantiates (the input checks
+without the fine-time correction, the mask banks) and in the mask-bus
+record, whose offset flag the configuration unit never sends to a strip
+group. `make equiv-strip-group` proved it equal to the release 1.2 strip
+group (commit 0f215d2): every output in one miter, every flip-flop starting
+at zero, the offset flag held at zero and the `FINE_EN` bits left free,
+proved by ABC `dprove` in 33 s; the same check with its planted test fault
+was found unequal in frame 4 (`syn/equiv/README.rst`).
+
 The strip group's row was laid out on RTL that has been edited since
 without a change of logic. The match core now exports its write pulse to
 the readout, among edits of names elsewhere. The strip group and the DC
@@ -272,16 +288,16 @@ concerns.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,257 | +1,405.4 ps | +11.8 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,751 | +1,561.7 ps | +8.9 ps | 0 | Met (every one of 6,717 nets routed, 636 copy flops for 212 voted bits) | current, with hot-pixel masking | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject and by hot-pixel masking | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, to which the release 1.2 strip group is proved equivalent | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 35,290 | +1,024.6 ps | +8.3 ps | 0 | Met (every one of 38,025 nets routed) | release 1.2, with hot-pixel masking | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 41,238 | +626.0 ps | +5.0 ps | 0 | Met (every one of 46,012 nets routed) | current, with the reject, unchanged by hot-pixel masking | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | RECONFIG_ROW |
+| `mel_config` | CONFIG_ROW |
+| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking, unchanged by fine time | `make pnr-unit UNIT=mel_monitor` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, to which the release 1.2 strip group is proved equivalent, and the current strip group to that of release 1.2 | `make pnr-unit UNIT=mel_strip_group`, `make equiv-strip-group` |
+| `mel_dc_buffer` | 38,041 | +968.5 ps | +7.9 ps | 0 | Met (every one of 41,028 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_validation_table` | 40,865 | +608.1 ps | +6.6 ps | 0 | Met (every one of 45,640 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -353,6 +369,20 @@ weakness found by a test, a proof or by reading the design.
   which are those of the mask banks, so the selector copy of the offset
   instance was not checked in Yosys. In simulation every row of the shared
   module is planted in both instances.
+- `sweep_reconfig_11` of `make sweep-fine` fails on a fault of the
+  reference model. The model takes the earliest release of an old epoch from
+  the completeness of each slot that claims it, but slots are broadcast in
+  slot order, so such a slot also waits for every older slot. Behind a
+  self-validation slot with a long `D_fe` the block kept the shadow locked
+  and refused a LANES write that the model took as carried out. The lower
+  bound should be the running maximum of completeness over the open slots up
+  to each claiming slot, and the model was not changed in this release
+  because the fix also touches skipped slots, which no run has checked.
+- `sweep_dense_16` of `make sweep-fine` compares words exactly above
+  buffer overflow, where the model's occupancy is only a lower bound, and
+  the block drops one hit more than the model. The same stimulus passes
+  with the testbench's inexact comparison, which the CI tests use at that
+  load.
 - `make pnr` has not been run as one command. Every unit was laid out by
   its own `make pnr-unit` run, and the strip group's on RTL that was
   edited afterwards without a change of logic, which Yosys and ABC proved
