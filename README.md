@@ -290,8 +290,8 @@ concerns.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_timebase` |
 | `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | RECONFIG_ROW |
-| `mel_config` | CONFIG_ROW |
+| `mel_reconfig` | 1,383 | +1,351.4 ps | +10.8 ps | 0 | Met (every one of 1,580 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,824 | +1,479.4 ps | +8.5 ps | 0 | Met (every one of 6,796 nets routed, 642 copy flops for 214 voted bits) | current, with fine time | `make pnr-unit UNIT=mel_config` |
 | `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking, unchanged by fine time | `make pnr-unit UNIT=mel_monitor` |
@@ -376,8 +376,8 @@ weakness found by a test, a proof or by reading the design.
   self-validation slot with a long `D_fe` the block kept the shadow locked
   and refused a LANES write that the model took as carried out. The lower
   bound should be the running maximum of completeness over the open slots up
-  to each claiming slot, and the model was not changed in this release
-  because the fix also touches skipped slots, which no run has checked.
+  to each claiming slot. The model was left as it is, because that fix
+  also touches rejected slots, which are skipped, and no run has checked it.
 - `sweep_dense_16` of `make sweep-fine` compares words exactly above
   buffer overflow, where the model's occupancy is only a lower bound, and
   the block drops one hit more than the model. The same stimulus passes
