@@ -214,11 +214,11 @@ their rows say.
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the current RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 440,124 cells and 61,799 flops (the full size, composed unit by unit, 2,744,745 cells) | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,616 cells and 65,201 flops (the full size, composed unit by unit, 2,958,426 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
-| Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,602 after (3,502 more), the offset banks 1,890 cells | `make synth-unit UNIT=mel_dc_buffer` |
-| Configuration copies in the netlist | three per bit | 636 flops for 212 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +984.2 ps (`mel_validation_table` at 8 + 2), +992.3 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
+| Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
+| Configuration copies in the netlist | three per bit | 642 flops for 214 bits | `make synth` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
 | Top-level tests on the 2 + 1 netlist (177,091 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
@@ -319,8 +319,8 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 440,124 cells and 61,799 flops (`make
-  synth`), about 4.4 times the budget of 75,000 to 100,000 cells. The match
+- The 8 + 2 build synthesizes to 467,616 cells and 65,201 flops (`make
+  synth`), about 4.7 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
@@ -330,16 +330,11 @@ weakness found by a test, a proof or by reading the design.
   35,100 cells (34 % more, against the 17 % planned), because the read
   of 1,280 stored bits needs 2,065 fan-out buffers and every stored bit a
   hold multiplexer. The full size gains about 570,000 cells.
-- The fine-time RTL is not closed. It changed the DC buffer, the
-  configuration, the reconfiguration control, the validation table and the
-  strip group's instance of the shared input checks, and none of these was
-  laid out again, so the Layout rows are of the RTL before it. `make
-  synth`, `make gls`, `make gls-test`, `make measure`, `make mutants-all`
-  and `make mutants-schemata-check` were not run on it, and the strip group
-  was not proved equivalent to its layout's RTL again. `make synth-unit
-  UNIT=mel_dc_buffer` was: 38,602 cells against 35,100 before (3,502 more,
-  10 %), of which the offset banks are 1,890 cells and the rest the wider
-  entries and input stage, against about 3,000 cells in the plan's budget.
+- Fine time takes one DC buffer from 35,100 to 38,662 cells (`make
+  synth-unit UNIT=mel_dc_buffer`, 3,562 more, 10 %), of which the offset
+  banks are 1,951 cells and the rest the wider entries, readout queue and
+  input stage, against about 3,000 cells in the plan's budget. The 8 + 2
+  build gains 27,492 cells and the full size 213,681 (`make synth`).
 - The two-core `.ci/run` was not run on the fine-time RTL. Its test
   stage took 2,067 s on four jobs in the eight-core run against 1,558 s
   before, and the two-core run of the release 1.2 RTL took 65 of its 75
