@@ -219,7 +219,7 @@ their rows say.
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
 | Configuration copies in the netlist | three per bit | 642 flops for 214 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (177,091 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Top-level tests on the 2 + 1 netlist (185,092 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the release 1.2 RTL, before the last edits of documents, the mutant proof script and one stimulus helper (the stimulus it makes is byte-identical): 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
