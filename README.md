@@ -194,7 +194,7 @@ their rows say.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 57 of 57 at full size (46 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run; `reconfig_fine` has moved to `make load-fine` since), 122 of 122 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 19 directed fine-time tests and `lossfree_fine_1`), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 41 of 41 model self-test scenarios, no known failure | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 126 of 126 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 23 directed fine-time tests and `lossfree_fine_1`), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 41 of 41 model self-test scenarios, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | on the RTL before the hot-pixel stage, at `HOT_LIMIT` 0: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_1`) |
@@ -207,10 +207,10 @@ their rows say.
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 19,153 hits lost over 528 events | `make load-fine` (`reconfig_fine`; it ran in the eight-core `.ci/run` before it moved there) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.8% of branches over the 122 tests of the coverage build | `make coverage` |
-| Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 53 of 53 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 509 s on two jobs in the eight-core run of the current RTL, 560 s in that of the release 1.2 RTL, 883 s on one job in the two-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (223 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core run of the current RTL: 214 killed (the 23 rows M201 to M225 on the fine-time lines among them), 6 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), and M94 survived, so the stage failed. The fine code now fills the pixel word's last reserved bits, so M94's default of ones no longer shows. It was then proved equivalent in `mel_dc_buffer` by `dv/mutants/prove.sh` in 44 s, listed, and `dv/mutants/run.sh --schemata --ci M94` reported it proved in 189 s; the whole stage was not run again. 943 s on two jobs. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 126 tests of the coverage build | `make coverage` |
+| Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,149 s on one job in the six-core run of the current RTL (509 s on two jobs in the eight-core run before the bank merge), FORMAL2 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| Mutants, whole table in CI (224 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 215 killed (the 24 rows M201 to M226 on the fine-time lines among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,810 s on one job. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the current RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change | `make mutants-schemata-check` |
