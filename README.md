@@ -180,13 +180,13 @@ the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
-`make coverage`, `make formal` and `make mutants-ci` come from the eight-core
-`.ci/run` of the RTL as it is now, with fine-time codes, and `make
-load-fine` ran on that RTL too. `make synth`, `make gls`, `make gls-test`,
-`make mutants-all`, `make mutants-schemata-check` and the layouts ran on the
-release 1.2 RTL, before fine time, and `make measure` and the proofs of
-M02, M14 and the 64-entry M40 on the RTL before the hot-pixel stage, as
-their rows say.
+`make coverage`, `make formal` and `make mutants-ci` come from the `.ci/run`
+of the current RTL, with fine-time codes, on six cores. `make synth`, `make
+gls`, `make gls-test`, `make measure`, `make mutants-all` and the layouts of
+the units that fine time changed ran on the current RTL too. `make
+load-fine` ran on the fine-time RTL before the mask and offset banks became
+one module, and the proofs of M02, M14 and the 64-entry M40 on the RTL named
+in their row.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -378,6 +378,16 @@ weakness found by a test, a proof or by reading the design.
   the block drops one hit more than the model. The same stimulus passes
   with the testbench's inexact comparison, which the CI tests use at that
   load.
+- The hot-pixel stage captures its mask-bus requests with the same three
+  registers as `mel_bus_banks` (select, then write, address and data), and
+  `syn/equiv/equiv.sh` repeats nine lines of the miter script of
+  `dv/mutants/prove.sh`. A shared capture module and one script fragment
+  could serve both. The capture was left as it is because the DC buffer had
+  been laid out on it.
+- The schemata check of M204 found its line outside the netlist, because
+  `mel_source_check` elaborates the fine-time capture only with its
+  `FINE_TIME` parameter set and the check runs at the default. M204 was
+  killed in simulation, where the DC buffer sets the parameter.
 - `make pnr` has not been run as one command. Every unit was laid out by
   its own `make pnr-unit` run, and the strip group's on RTL that was
   edited afterwards without a change of logic, which Yosys and ABC proved
