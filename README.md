@@ -197,8 +197,8 @@ in their row.
 | Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 126 of 126 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 23 directed fine-time tests and `lossfree_fine_1`), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 41 of 41 model self-test scenarios, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
-| Latency at the same load on one lane | none stated | on the RTL before the hot-pixel stage, at `HOT_LIMIT` 0: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_1`) |
-| Latency at the same load on four lanes | none stated | on the RTL before the hot-pixel stage, at `HOT_LIMIT` 0: median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost | `make measure` (`measure_lanes_4`) |
+| Latency at the same load on one lane | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
+| Latency at the same load on four lanes | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 15,245 hits lost over 441 events | `make test-full` (`reconfig_1`) |
 | Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
@@ -209,7 +209,7 @@ in their row.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 126 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,149 s on one job in the six-core run of the current RTL (509 s on two jobs in the eight-core run before the bank merge), FORMAL2 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,149 s on one job in the six-core run of the current RTL (509 s on two jobs in the eight-core run before the bank merge), 854 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
 | Mutants, whole table in CI (224 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 215 killed (the 24 rows M201 to M226 on the fine-time lines among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,810 s on one job. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group, whose RTL the hot-pixel stage changed, were proved again on the current RTL in 197 s and 830 s | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
@@ -222,8 +222,8 @@ in their row.
 | Top-level tests on the 2 + 1 netlist (185,092 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the release 1.2 RTL, before the last edits of documents, the mutant proof script and one stimulus helper (the stimulus it makes is byte-identical): 65 minutes (3,895 s): formal 883 s on one job beside lint, elab, unit-test and coverage (846 s), then test 3,008 s beside the mutant stage 2,114 s; every stage passed, 183 passed and 0 failed. The rest of the eight-core run, the end of the monitor layout and `make mutants-all` on four jobs ran on the other six cores, pinned there, during it | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 35 minutes (2,071 s), test 2,067 s on four jobs, mutant stage 943 s on two, formal 509 s on two, coverage 438 s on two, unit-test 267 s, elab 88 s and lint 36 s; 208 passed and 0 failed, every stage but the mutant stage passed (M94, Mutants row). `reconfig_fine` and its 340 s or so have moved out of the test stage since. On the release 1.2 RTL: 26 minutes (1,563 s), every stage passed, 183 passed and 0 failed. Both runs shared the machine with other builds and test runs, so the stage times are longer than on a free machine | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the current RTL: 67 minutes (4,030 s): formal 854 s on one job beside lint, elab, unit-test and coverage (997 s together), then test 3,174 s on two jobs beside the mutant stage 2,473 s on one; every stage passed, 211 passed and 0 failed. The six-core run, synthesis, the netlist tests, `make measure`, the schemata check and the start of `make mutants-all` ran on the other six cores, pinned there, during it. The full-size testbench is compiled with its functions split at 5,000 statements, which took its build from 1,641 to 299 CPU seconds. On the release 1.2 RTL: 65 minutes (3,895 s) | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL, pinned to six of the eight cores (`taskset -c 2-7`, so `JOBS=6`) while the two-core run had the other two: 30 minutes (1,823 s), test 1,820 s on three jobs, mutant stage 1,810 s on one, formal 1,149 s on one, coverage 569 s on two, unit-test 377 s, elab 91 s and lint 62 s; every stage passed, 211 passed and 0 failed. The machine also ran synthesis and the netlist tests during it, so the stage times are longer than on a free machine. On the release 1.2 RTL, on eight cores: 26 minutes (1,563 s) | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -335,14 +335,6 @@ weakness found by a test, a proof or by reading the design.
   banks are 1,951 cells and the rest the wider entries, readout queue and
   input stage, against about 3,000 cells in the plan's budget. The 8 + 2
   build gains 27,492 cells and the full size 213,681 (`make synth`).
-- The two-core `.ci/run` was not run on the fine-time RTL. Its test
-  stage took 2,067 s on four jobs in the eight-core run against 1,558 s
-  before, and the two-core run of the release 1.2 RTL took 65 of its 75
-  minutes, so the two-core run may now come close to its budget.
-  `reconfig_fine` moved to `make load-fine` for that reason.
-- The mutant stage of the last eight-core `.ci/run` failed on M94, which
-  the fine code made equivalent. Its proof was added and run alone in the
-  stage's form, but the whole stage was not run again.
 - The last slice of a triggerless epoch with `FINE_EN` set ends at
   `X - 1 + 8` and is complete another 8 ticks later, so its old bank is
   released up to 16 ticks later than its raw hits need.
