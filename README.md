@@ -212,7 +212,7 @@ in their row.
 | SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,149 s on one job in the six-core run of the current RTL (509 s on two jobs in the eight-core run before the bank merge), 854 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
 | Mutants, whole table in CI (224 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 215 killed (the 24 rows M201 to M226 on the fine-time lines among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,810 s on one job. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s | `make mutants-table`, `dv/mutants/prove.sh` |
-| Mutants, every row in a copy of its own | as above | on the current RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
+| Mutants, every row in a copy of its own | as above | on the current RTL, with fine time: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the hot-pixel RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change. On the current RTL, the 24 fine-time rows M201 to M226, M63, M64 and M190, whose lines fine time rewrote, and the eight rows that moved to the shared bank module or the hot-pixel select were checked, each with its file at selector 0, and found equivalent (1,516 s and 57 s). M204's line is not elaborated at the default parameters of `mel_source_check` (Known issues) | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,616 cells and 65,201 flops (the full size, composed unit by unit, 2,958,426 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
@@ -313,6 +313,7 @@ proof.
 | 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the RTL of that release, and `make pnr-unit` of every unit on that RTL or on RTL proved equivalent to it | Made |
 | 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make gls`, `make gls-test` and `make measure` (unchanged figures at `L2_HOLD` 0); and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
 | 1.2 | Automatic hot-pixel masking: per-pixel rate counts and hot bits in every double column, `HOT_LIMIT` and `HOT_INTERVAL`, the hot bank of the mask access, counters 16 and 17 | The 20 hot-pixel tests in `make coverage` and `fullload_hot` in `make test-full`, with every earlier test and target unchanged at `HOT_LIMIT` 0, the hot-pixel unit test, the mutant rows M181 to M200 and M175 to M180 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after the stage, `make gls`, `make gls-test`, `make mutants-all` and `make mutants-schemata-check`; and `make pnr-unit` of the DC buffer, the configuration and the monitor on the RTL of this release, with the strip group proved equivalent to its layout's RTL (Measured results, Layout) | Made |
+| 1.3 | Fine-time codes with region offsets: the 4-bit fine code on the column bus and in bits 27:24 of the pixel word, two banks of 16 offsets in every double column on the mask access, `FINE_EN` in every epoch bank, the correction on the extended timeline, and the margins in completeness, release and the triggerless slice tiling | The 23 directed fine-time tests and `lossfree_fine_1` in `make coverage`, `triggerless_fine_256` in `make test-full`, with every earlier test and target unchanged at `FINE_EN` 0, the fine-time and hot-pixel unit tests, the match-core and handover proofs with the widened entry and the release margin and the table proofs with `FINE_EN` free in `make formal`, the mutant rows M201 to M226 in `make mutants-ci`, all in the six-core and two-core `.ci/run`; `make load-fine` (on the fine-time RTL before the mask and offset banks became one module); `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after, `make gls`, `make gls-test`, `make measure`, `make mutants-all` and `make mutants-schemata-check` of the rows that fine time drew or moved; and `make pnr-unit` of the DC buffer (with the machine to itself), the configuration, the reconfiguration control and the validation table on the current RTL, with the strip group proved equal to that of release 1.2 by `make equiv-strip-group` (Measured results, Layout) | Made |
 
 ## Known issues
 
