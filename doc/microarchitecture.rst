@@ -938,12 +938,10 @@ Assertions
    * - ``a_bus_write_only``
      - ``mel_bus_banks``
      - a mask or an offset changes only by its own write or a release copy
-   * - ``a_mask_no_offset``
-     - ``mel_bus_banks``
-     - an offset request never reaches the mask banks
    * - ``a_bus_kind``
      - ``mel_bus_banks``
-     - a hot request, or one of the other kind of bank, is never selected
+     - a hot request, or one of the other kind of bank, is never selected,
+       so an offset request never reaches the mask banks
    * - ``a_hot_no_offset``
      - ``mel_hot_pixels``
      - a request with the offset flag never reaches the hot bank, so bits 6

@@ -115,12 +115,6 @@ module mel_bus_banks
   assert property (@(posedge clk) disable iff (!rst_n)
     mask_req_i.hot || (mask_req_i.offset != OFFSET_ACCESS) |-> !bus_sel);
 
-  // Offset requests never reach the mask banks
-  if (!OFFSET_ACCESS) begin : g_mask_checks
-    a_mask_no_offset :
-    assert property (@(posedge clk) disable iff (!rst_n) mask_req_i.offset |-> !bus_sel);
-  end
-
   // Offsets read back zero-extended
   if (WORD_BITS < MASK_WORD_W) begin : g_offset_checks
     a_offset_rsp_high :
