@@ -1177,6 +1177,24 @@ cannot be offered that way.
        the pixel on ``X + 16`` is late, with it clear they are taken and
        that pixel is a no-epoch discard. Global counters 3 and 5 read 24
        each, and counters 10 and 11 read 1 each
+   * - ``fine_off_release_tie``, ``fine_off_release_arrival``
+     - Off epochs end at a switch to ``X`` with ``D_fe`` 1, where with
+       FINE_EN set the ``D_fe`` wait and the margin bound tie on ``r`` =
+       ``X + 17``, and with ``D_fe`` 20, where the wait gives ``X + 36`` and
+       the margin bound only ``X + 17``. FINE_EN set or clear therefore
+       gives the same ``r``.
+       Each test has twenty rounds, ten with FINE_EN set in the old epoch
+       and ten with it clear, and each round places one request relative to
+       ``r``: a STATUS read from ``r - 2`` to ``r + 1``, or a switch or a
+       WINDOW write on ``r - 1``, ``r`` or ``r + 1``. Only the switch and
+       the write on ``r + 1`` are taken, and STATUS must read bits 3 and 2
+       as 1 and 1, 0 and 1, 0 and 1, then 0 and 0. Four old-index pixels
+       stamped on ``X - 1`` in every round are taken exactly ``D_fe`` after
+       their stamp (stored, then expired), on ``r - 1`` (late), and
+       on ``r`` and ``r + 1`` (no-epoch discards). Global counter 3 reads
+       20, counter 5 reads 40, counters 10 and 11 read 4 each and every
+       other global counter 0, and double columns 0 and 4 each store 10
+       hits, all of which expire
    * - ``fine_short_last_slice``
      - A triggerless epoch with FINE_EN set and SLICE_LEN 256 ends at a
        switch that falls on a slice boundary, so its last slice covers
@@ -1298,6 +1316,33 @@ tick, so ``fine_margin_ends`` passes against a model without the margin and
 is aimed at a block that stores a hit late within its input depth. The
 margin shows at the ports where completeness places a slot, which
 ``fine_margin_slice_order`` checks.
+
+``fine_off_release_tie`` and ``fine_off_release_arrival`` came later. They
+were run against four models with the release of an off epoch planted
+wrong, each in a scratch copy of the tree with the 8 + 2 testbench linked
+against that model, together with the 21 older tests whose names start
+with ``fine_``, ``triggerless_late_bound``, ``triggerless_newly_live``,
+``release_lock_edge`` and ``status_release_edge``. The first row repeats a
+fault of the table above. Both new tests pass against it, because at
+``D_fe`` 1 and 20 the ``D_fe`` wait alone gives the right tick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rule planted wrong in the model
+     - Tests that fail
+   * - The release of an off epoch with FINE_EN set bound by the ``D_fe``
+       wait alone
+     - ``fine_mode_off_release``
+   * - The release of an off epoch with FINE_EN set bound by the margin
+       alone, without the ``D_fe`` wait
+     - ``fine_off_release_arrival``
+   * - The margin added to the ``D_fe`` wait of the release as well
+     - ``fine_mode_off_release``, ``fine_off_release_tie``,
+       ``fine_off_release_arrival``
+   * - The margin bound of an off epoch one tick later (``X + m_old + 10``)
+     - ``fine_mode_off_release``, ``fine_off_release_tie``
 
 Hot pixels at full load
 ~~~~~~~~~~~~~~~~~~~~~~~

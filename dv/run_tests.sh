@@ -52,7 +52,7 @@ fine_switch_offsets fine_switch_enable_on fine_switch_enable_off fine_release_ol
 fine_triggerless_switch fine_triggerless_ts_reset fine_validated_switch fine_validated_ts_reset
 triggerless_late_bound triggerless_newly_live
 fine_dfe_zero_accept fine_margin_slice_order
-fine_mode_off_release fine_short_last_slice
+fine_mode_off_release fine_short_last_slice fine_off_release_tie fine_off_release_arrival
 "
 
 size_of() {
@@ -314,6 +314,8 @@ scripted triggerless_newly_live fine_triggerless_newly_live 1
 scripted fine_dfe_zero_accept fine_dfe_zero_accept 1
 scripted fine_margin_slice_order fine_margin_slice_order 1
 scripted fine_mode_off_release fine_mode_off_release 1
+scripted fine_off_release_tie fine_off_release_tie 1
+scripted fine_off_release_arrival fine_off_release_arrival 1
 scripted fine_short_last_slice fine_short_last_slice 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it

@@ -3,7 +3,8 @@
 from mel_stim import DECODE_DELAY, DFE, FRAME, MIN_SWITCH_LEAD, MODE, SLICE_LEN, STATUS, WINDOW
 from mel_stim_fine import (FINE_EN, MARGIN, M_IN, RELEASE_FIRST, COUNTER_LATE,
                            COUNTER_REFUSED_ACCESS, fine_hit, fine_hits, fine_traffic,
-                           keep_pinned_clear, next_epoch, pixel_of, read_counters, ts_reset)
+                           expect_globals, expect_sources, keep_pinned_clear, next_epoch,
+                           pixel_of, read_counters, ts_reset)
 from mel_stim_hot_epoch import check_offers
 
 COUNTER_NO_EPOCH, COUNTER_REFUSED_SWITCH = 5, 10
@@ -19,12 +20,12 @@ def off_release(x, dfe, fine_en):
     return x + max(dfe + M_IN, MARGIN * fine_en + 9)
 
 
-# One off epoch with D_fe 0 ends at a switch to X, and one request reaches
-# its unit `after` ticks past X: a STATUS read, a WINDOW write or another
-# switch. Three old-index pixels stamped on X - 1 are accepted on X + 15,
-# X + 16 and X + 17, all late while their epoch is held. FINE_EN of the
-# next epoch is written first. Returns the first tick past the lock.
-def off_round(stim, tick, index, fine_en, fine_next, kind, after):
+# One off epoch ends at a switch to X, and one request reaches its unit
+# `after` ticks past X: a STATUS read, a WINDOW write or another switch.
+# Old-index pixels stamped on X - 1 are accepted `ages` ticks after that
+# stamp, by default on X + 15, X + 16 and X + 17. FINE_EN of the next epoch
+# is written first. Returns the first tick past the lock.
+def off_round(stim, tick, index, fine_en, fine_next, kind, after, dfe=0, ages=(16, 17, 18)):
     tick = stim.write(tick, FINE_EN, fine_next)
     start = stim.slot(tick, 3)
     probe = start + 11 * FRAME
@@ -34,11 +35,11 @@ def off_round(stim, tick, index, fine_en, fine_next, kind, after):
     stim.switch(start, x & 0xFFFF)
     if stim.slot(probe, 1 if kind == 'status' else 3) != probe:
         raise ValueError('probe frame %d is taken' % probe)
-    release = off_release(x, 0, fine_en)
+    release = off_release(x, dfe, fine_en)
 
-    for number, accepted in enumerate((x + 15, x + 16, x + 17)):
-        dc = (3 * index + number) % stim.num_dc
-        fine_hit(stim, x - 1, dc, pixel_of(number, index % 16), 5 * number, accepted)
+    for number, age in enumerate(ages):
+        dc = (len(ages) * index + number) % stim.num_dc
+        fine_hit(stim, x - 1, dc, pixel_of(number, index % 16), 5 * number, x - 1 + age)
 
     if kind == 'status':
         stim.read(probe, STATUS)
@@ -52,7 +53,7 @@ def off_round(stim, tick, index, fine_en, fine_next, kind, after):
     # bank that FINE_EN was just written to
     begins = probe + THREE_FRAMES + 70
     stim.switch(probe, begins & 0xFFFF)
-    return off_release(begins, 0, fine_next) + 2
+    return off_release(begins, dfe, fine_next) + 2
 
 
 # Release of an off epoch with D_fe 0, where the margin bound X + 17 decides
@@ -81,6 +82,56 @@ def scenario_fine_mode_off_release(stim):
                                      COUNTER_REFUSED_ACCESS))
     check_offers(stim)
     return 3000
+
+
+# Off epochs with D_fe 1 or 20, each round probed around the release r with
+# FINE_EN set and then clear in the old epoch. At D_fe 1 with FINE_EN set
+# the arrival wait and the margin bound tie on X + 17, and at D_fe 20 the
+# arrival wait X + 36 decides, so r is the same with either setting. The
+# rounds read STATUS from r - 2 to r + 1, and put a switch and a WINDOW
+# write on r - 1, r and r + 1, where only the ones on r + 1 are taken. Of
+# the four pixels of a round, the one taken D_fe after its stamp is stored
+# and expires, the one on r - 1 is late and the ones on r and r + 1 are
+# no-epoch discards.
+def off_release_probes(stim, dfe, release_after):
+    if off_release(0, dfe, 1) != release_after or off_release(0, dfe, 0) != release_after:
+        raise ValueError('the release at D_fe %d is not X + %d' % (dfe, release_after))
+    probes = [('status', release_after + step) for step in (-2, -1, 0, 1)]
+    probes += [(kind, release_after + step) for kind in ('switch', 'write') for step in (-1, 0, 1)]
+    rounds = [(fine_en, kind, after) for fine_en in (1, 0) for kind, after in probes]
+    ages = (dfe, release_after, release_after + 1, release_after + 2)
+
+    tick = stim.sync(0)
+    x = next_epoch(stim, tick, [(MODE, 3), (DFE, dfe), (FINE_EN, rounds[0][0])])
+    tick = x + RELEASE_FIRST
+    for index, (fine_en, kind, after) in enumerate(rounds):
+        fine_next = rounds[min(index + 1, len(rounds) - 1)][0]
+        tick = off_round(stim, tick, index, fine_en, fine_next, kind, after, dfe, ages)
+    read_counters(stim, tick + 100, (COUNTER_LATE, COUNTER_NO_EPOCH, COUNTER_REFUSED_SWITCH,
+                                     COUNTER_REFUSED_ACCESS))
+
+    refused = {kind: sum(1 for _, other, after in rounds if other == kind and after <= release_after)
+               for kind in ('switch', 'write')}
+    expect_globals(stim, {COUNTER_LATE: len(rounds), COUNTER_NO_EPOCH: 2 * len(rounds),
+                          COUNTER_REFUSED_SWITCH: refused['switch'],
+                          COUNTER_REFUSED_ACCESS: refused['write']})
+    stored = {}
+    for index in range(len(rounds)):
+        dc = len(ages) * index % stim.num_dc
+        stored[dc] = stored.get(dc, 0) + 1
+    expect_sources(stim, stored)
+    for dc, count in stored.items():
+        stim.settings.append('expect_source_%d_2 %d' % (dc, count))
+    check_offers(stim)
+    return 3000
+
+
+def scenario_fine_off_release_tie(stim):
+    return off_release_probes(stim, 1, 17)
+
+
+def scenario_fine_off_release_arrival(stim):
+    return off_release_probes(stim, 20, 36)
 
 
 # A triggerless epoch with FINE_EN set and SLICE_LEN 256 is current from
@@ -147,5 +198,7 @@ def scenario_fine_short_last_slice(stim):
 
 FINE_RELEASE_SCENARIOS = {
     'fine_mode_off_release': scenario_fine_mode_off_release,
+    'fine_off_release_tie': scenario_fine_off_release_tie,
+    'fine_off_release_arrival': scenario_fine_off_release_arrival,
     'fine_short_last_slice': scenario_fine_short_last_slice,
 }
