@@ -158,7 +158,10 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``fine_switch_enable_off``, ``fine_release_old_hits``,
   ``fine_triggerless_switch``, ``fine_triggerless_ts_reset``,
   ``fine_validated_switch``, ``fine_validated_ts_reset``,
-  ``fine_dfe_zero_accept`` and ``fine_margin_slice_order``.
+  ``triggerless_late_bound``, ``triggerless_newly_live``,
+  ``fine_dfe_zero_accept``, ``fine_margin_slice_order``,
+  ``fine_mode_off_release``, ``fine_short_last_slice``,
+  ``fine_off_release_tie`` and ``fine_off_release_arrival``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
