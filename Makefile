@@ -129,6 +129,7 @@ mutants-ci:
 	dv/mutants/run.sh --schemata --ci
 
 # Outside CI: the table copy with the selector fixed to a row against that
-# row's own copy, in Yosys, for every row
+# row's own copy, in Yosys, for every row, and for the modules that
+# schemata.py lists at the parameters of each of their instances
 mutants-schemata-check:
 	python3 dv/mutants/schemata.py --check $(BUILD)/mutants/check $(if $(ROWS),--only $(ROWS))

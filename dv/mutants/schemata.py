@@ -2,7 +2,9 @@
 """Plant every row of the mutant table in one copy of the tree, each behind a run-time selector."""
 import argparse
 import csv
+import json
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -414,6 +416,91 @@ CHECK_PARAMETERS = {
     "mel_validation_table": "-G NUM_SRC=10 -G NUM_SG=2",
 }
 
+# Modules checked at the parameters of each of their instances in the
+# full-size top instead of their defaults. Sets that differ only in SRC_ID are
+# checked once, at the source number of their first instance, because SRC_ID
+# only gives the number that the mask bus compares. A module with a type
+# parameter cannot be listed, because -G cannot set a type.
+INSTANCE_CHECKED = {"mel_bus_banks", "mel_source_check", "mel_prio_enc", "mel_tmr_reg", "mel_vt_slicer"}
+SOURCE_NUMBER = "SRC_ID"
+
+# The full-size top as slang elaborated it, read once per check
+ELABORATED = {}
+
+LITERAL = re.compile(r"(?:(\d+)'s?([bdh]))?([0-9a-fA-F_]+)")
+
+
+def plain_value(name, value):
+    """A parameter value from slang in a form that -G takes."""
+    found = LITERAL.fullmatch(value)
+    if not found or (found[2] is None and not found[3].isdigit()):
+        raise Refused(f"{name} = {value} cannot be passed with -G")
+    base = {"b": 2, "d": 10, "h": 16, None: 10}[found[2]]
+    number = int(found[3].replace("_", ""), base)
+
+    # -G reads a bare decimal as a 32-bit integer, so a wider value keeps its size
+    if found[1] and int(found[1]) > 32:
+        return f"{found[1]}'h{number:x}"
+    return str(number)
+
+
+def instance_sets(root, work, module):
+    """(label, -G options) for every parameter set that the instances of module use."""
+    if "design" not in ELABORATED:
+        json_path = work / "design.json"
+        sources = root.joinpath("rtl/mel.f").read_text().split()
+        result = subprocess.run(["slang", "--top", "mel_top", "-D", "SYNTHESIS", "-q",
+                                 "--ast-json", str(json_path)] + [str(root / source) for source in sources],
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            raise Refused(f"slang could not elaborate mel_top: {result.stdout}{result.stderr}".strip())
+        ELABORATED["design"] = json.loads(json_path.read_text())
+
+    # An instance of a body that slang already holds names the body by its
+    # address, and has the same parameters, so only written-out bodies count
+    sets = {}
+
+    def walk(node, parent):
+        if isinstance(node, list):
+            for item in node:
+                walk(item, parent)
+            return
+        if not isinstance(node, dict):
+            return
+        body = node.get("body")
+        if node.get("kind") == "Instance" and isinstance(body, dict):
+            if body["name"] == module:
+                overridable = [member for member in body.get("members", [])
+                               if member.get("kind") in ("Parameter", "TypeParameter")
+                               and member.get("isPort") and not member.get("isLocal")]
+                options = []
+                for member in overridable:
+                    if member["kind"] == "TypeParameter":
+                        raise Refused(f"{module} has the type parameter {member['name']}, which -G cannot set")
+                    if member["name"] != SOURCE_NUMBER:
+                        options.append(f"-G {member['name']}={plain_value(member['name'], member['value'])}")
+                key = " ".join(options)
+                if key not in sets:
+                    number = [member for member in overridable if member["name"] == SOURCE_NUMBER]
+                    if number:
+                        key_options = [f"-G {SOURCE_NUMBER}={plain_value(SOURCE_NUMBER, number[0]['value'])}"]
+                    else:
+                        key_options = []
+                    # Instances of one statement in a generate loop can differ
+                    label = f"{parent}.{node['name']}"
+                    if any(label == taken for taken, _ in sets.values()):
+                        label += f"-{len(sets) + 1}"
+                    sets[key] = (label, " ".join(key_options + options))
+            walk(body.get("members", []), body["name"])
+            return
+        for value in node.values():
+            walk(value, parent)
+
+    walk(ELABORATED["design"], "")
+    if not sets:
+        raise Refused(f"no instance of {module} in mel_top")
+    return list(sets.values())
+
 
 def modules_of(root, file, lines, index):
     """Tops for the check: the file's own module, or for a package every user of the function, smallest first."""
@@ -431,7 +518,7 @@ def modules_of(root, file, lines, index):
     return [name for _, name in sorted(users)]
 
 
-def equivalent(work, name, root, file, gold_text, gate_text, top):
+def equivalent(work, name, root, file, gold_text, gate_text, top, parameters):
     """Yosys equivalence of the design with file replaced by gold_text and by gate_text."""
     folder = work / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -444,7 +531,7 @@ def equivalent(work, name, root, file, gold_text, gate_text, top):
     netlist = folder / "gold.il"
     netlist.unlink(missing_ok=True)
     folder.joinpath("check.ys").write_text(CHECK_SCRIPT.format(
-        top=top, parameters=CHECK_PARAMETERS.get(top, ""), gold=sides["gold"], gate=sides["gate"],
+        top=top, parameters=parameters, gold=sides["gold"], gate=sides["gate"],
         netlist=netlist))
     try:
         result = subprocess.run(["yosys", "-q", "-l", str(folder / "check.log"), str(folder / "check.ys")],
@@ -469,6 +556,9 @@ def check(table, row_ids, work):
     """Prove the table copy with the selector fixed to N the same logic as the plain copy of row N."""
     root = Path.cwd()
     work = work.resolve()
+    for tool in ("yosys", "slang"):
+        if shutil.which(tool) is None:
+            sys.exit(f"schemata: {tool} not found")
     planted = work / "planted"
     if planted.exists():
         subprocess.run(["rm", "-rf", str(planted)], check=True)
@@ -480,6 +570,36 @@ def check(table, row_ids, work):
     for line in (work / "schemata.plan").read_text().splitlines():
         row_id, word, where, _ = line.split("\t", 3)
         plan[row_id] = (word, where)
+
+    def run_at(row_id, file, plain, mutated, schemata_text, top, suffix, parameters, at):
+        """Selector 0 once per file, top and parameters, then the row, with its netlist compared."""
+        plain_name = Path(file).stem + "-0" + suffix
+        plain_failed = False
+        if (file, top, parameters) not in checked_files:
+            checked_files.add((file, top, parameters))
+            begin = time.time()
+            verdict = equivalent(work, plain_name, root, file, plain,
+                                 schemata_text.replace(SELECTOR, "0"), top, parameters)
+            print(f"{file} selector 0 {verdict.upper()} in {at} ({time.time() - begin:.0f} s)",
+                  flush=True)
+            plain_failed = verdict != "equivalent"
+
+        begin = time.time()
+        verdict = equivalent(work, row_id + suffix, root, file, "".join(mutated),
+                             schemata_text.replace(SELECTOR, row_id.lstrip("M")), top, parameters)
+        seconds = time.time() - begin
+
+        # The planted line must change the elaborated netlist, or a reduced
+        # size may have left it out and the check above proved nothing
+        plain_netlist = gold_netlist(work / plain_name)
+        row_netlist = gold_netlist(work / (row_id + suffix))
+        if plain_netlist is None or row_netlist is None:
+            elaborated = "netlist missing"
+        elif plain_netlist == row_netlist:
+            elaborated = "line not in the netlist"
+        else:
+            elaborated = "line elaborated"
+        return verdict, elaborated, seconds, plain_failed
 
     rows = {row["id"]: row for row in read_table(table)}
     chosen = row_ids or list(rows)
@@ -507,39 +627,50 @@ def check(table, row_ids, work):
         indent = mutated[index][:len(mutated[index]) - len(mutated[index].lstrip())]
         mutated[index] = indent + row["new"] + "\n"
 
+        # One module at the parameters of each of its instances
+        if tops[0] in INSTANCE_CHECKED and len(tops) == 1:
+            try:
+                sets = instance_sets(root, work, tops[0])
+            except Refused as error:
+                print(f"{row_id} FAILED, {error}", flush=True)
+                failures += 1
+                continue
+            verdicts = []
+            live = []
+            for label, parameters in sets:
+                at = f"{tops[0]} at {label} ({parameters})"
+                verdict, elaborated, seconds, plain_failed = run_at(
+                    row_id, file, plain, mutated, schemata_text, tops[0], f"@{label}", parameters, at)
+                failures += plain_failed
+                print(f"{row_id} {verdict.upper()} in {at} ({seconds:.0f} s), {elaborated}", flush=True)
+                verdicts.append(verdict)
+                if elaborated == "line elaborated":
+                    live.append(label)
+
+            # A line that no instance elaborates was never seen by the check
+            failed = [verdict for verdict in verdicts if verdict != "equivalent"]
+            if failed:
+                verdict = failed[0]
+            elif not live:
+                verdict = "not checked"
+            else:
+                verdict = "equivalent"
+            checked += verdict != "not checked"
+            where_live = f"line elaborated at {', '.join(live)}" if live else "line in no netlist"
+            count = f"{len(sets)} parameter set" + ("s" if len(sets) > 1 else "")
+            print(f"{row_id} {verdict.upper()} at {count} of {tops[0]}, {where_live}", flush=True)
+            failures += verdict != "equivalent"
+            continue
+
         # A package row moves on to the next larger user while its function
         # is not elaborated, because a user may call it only in an assertion
         for top in tops:
             size = CHECK_PARAMETERS.get(top)
             at = f"{top} at {size}" if size else top
             suffix = "" if top == Path(file).stem else f"-{top}"
-
-            # Selector 0 against the unplanted file, once per file and top
-            plain_name = Path(file).stem + "-0" + suffix
-            if (file, top) not in checked_files:
-                checked_files.add((file, top))
-                begin = time.time()
-                verdict = equivalent(work, plain_name, root, file, plain,
-                                     schemata_text.replace(SELECTOR, "0"), top)
-                print(f"{file} selector 0 {verdict.upper()} in {at} ({time.time() - begin:.0f} s)",
-                      flush=True)
-                failures += verdict != "equivalent"
-
-            begin = time.time()
-            verdict = equivalent(work, row_id + suffix, root, file, "".join(mutated),
-                                 schemata_text.replace(SELECTOR, row_id.lstrip("M")), top)
-            seconds = time.time() - begin
-
-            # The planted line must change the elaborated netlist, or a reduced
-            # size may have left it out and the check above proved nothing
-            plain_netlist = gold_netlist(work / plain_name)
-            row_netlist = gold_netlist(work / (row_id + suffix))
-            if plain_netlist is None or row_netlist is None:
-                elaborated = "netlist missing"
-            elif plain_netlist == row_netlist:
-                elaborated = "line not in the netlist"
-            else:
-                elaborated = "line elaborated"
+            verdict, elaborated, seconds, plain_failed = run_at(
+                row_id, file, plain, mutated, schemata_text, top, suffix, size or "", at)
+            failures += plain_failed
             if verdict != "equivalent" or elaborated == "line elaborated" or (len(tops) == 1 and not size):
                 break
             if top != tops[-1]:
