@@ -69,6 +69,7 @@ id=${args[0]}
 for tool in yosys sby yosys-abc python3; do
   command -v $tool > /dev/null || { echo "prove: $tool not found"; exit 3; }
 done
+source "$root/syn/equiv/miter.sh" || { echo "prove: no syn/equiv/miter.sh"; exit 3; }
 
 IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "${file:-}" ] || { echo "prove: no row $id"; exit 3; }
@@ -105,14 +106,12 @@ left() {
 }
 
 # Both sides
-# Every module under the top is flattened into it, so nothing is a black box.
-# Memories become flip-flops for ABC. Each side then gets every flip-flop
-# initialised to zero, which gives both the same power-up state, and the
-# wrapper below holds reset in the first cycle, so the registers with a reset
-# start from their reset values. A register without reset starts from zero on
-# both sides. That is one power-up state of many, so a difference that only a
-# nonzero power-up value could expose is outside the proof. setundef also
-# reads any x constant as zero, on both sides alike.
+# Every flip-flop starts at zero on both sides, which gives both the same
+# power-up state, and the wrapper below holds reset in the first cycle, so the
+# registers with a reset start from their reset values. A register without
+# reset starts from zero on both sides. That is one power-up state of many,
+# so a difference that only a nonzero power-up value could expose is outside
+# the proof.
 for side in gold gate; do
   sources=$(sed "s|^|$root/|" "$root/rtl/mel.f"; echo $harness)
   if [ $side = gate ]; then
@@ -121,18 +120,7 @@ for side in gold gate; do
   fi
   cat > $side.ys << EOF
 read_slang -D SYNTHESIS --ignore-assertions ${params[*]} --top $top $(echo $sources)
-hierarchy -top $top
-prep -top $top
-flatten
-memory_map
-opt_clean
-chformal -remove
-setundef -zero -init
-select -assert-none t:\$assert t:\$assume t:\$cover t:\$mem* t:\$anyseq t:\$anyconst
-rename $top $side
-hierarchy -top $side
-select -assert-mod-count 1 *
-tee -q -o $side.ports portlist $side
+$(miter_side_script $top $side $side.ports)
 $([ -n "$invariant" ] && printf 'expose -dff\ntee -q -o %s.state portlist %s' $side $side)
 write_rtlil $side.il
 EOF
@@ -269,10 +257,6 @@ if [ "$(status_of reach)" != PASS ]; then
 fi
 
 # Sequential miter for ABC
-# Every flip-flop must be a rising-edge one on the shared clock, because
-# formalff then lets them all step together. An indexed read that techmap
-# expands (count_q[in_index_q] in the hot-pixel stage) leaves x constants
-# for the out-of-range indices, and those read as zero too.
 cat > aig.ys << EOF
 read_rtlil gold.il
 read_rtlil gate.il
@@ -283,32 +267,16 @@ flatten
 async2sync
 miter -assert -flatten prove_miter proof
 hierarchy -top proof
-techmap
-dffunmap
-opt_clean
-select -assert-none proof/t:\$_*DFF* proof/t:\$_DFF_P_ %d
-select -assert-none proof/t:\$_*LATCH* proof/t:\$_SR_* proof/t:\$_FF_
-select -assert-max 1 proof/t:\$_DFF_P_ %x:+[C] proof/t:\$_DFF_P_ %d
-formalff -clk2ff
-aigmap
-opt_clean
-select -assert-none proof/t:\$assert proof/t:\$assume proof/t:\$anyseq proof/t:\$anyconst
-select -assert-none proof/t:* proof/t:\$_AND_ proof/t:\$_NOT_ proof/t:\$_FF_ proof/t:\$scopeinfo %u %u %u %d
-setundef -zero
-write_aiger -zinit proof.aig
+$(miter_aiger_script proof proof.aig)
 EOF
 timeout -k 10 "$(left)" yosys -q -l aig.log aig.ys > /dev/null 2>&1 ||
   { echo "prove: $id AIGER export failed, see $work/aig.log"; exit 3; }
 
-# write_aiger adds an input for every flip-flop bit without an initial value,
-# so any input beyond the ports means a register that did not start at zero
-port_bits=$(awk '$1 == "input" { sub(/^\[/, "", $2); split($2, range, ":"); bits += range[1] + 1 }
-  END { print bits }' gold.ports)
-aig_inputs=$(head -n 1 proof.aig | cut -d ' ' -f 3)
-if [ "$aig_inputs" != "$port_bits" ]; then
+counts=$(miter_inputs_match gold.ports proof.aig) || {
+  read -r aig_inputs port_bits <<< "$counts"
   echo "prove: $id miter has $aig_inputs inputs for $port_bits port bits, see $work/aig.log"
   exit 3
-fi
+}
 
 # A counterexample found by ABC on the merged miter is replayed step by step
 # with the per-output assertions, to name the output that differs

@@ -24,6 +24,7 @@ root=$PWD
 for tool in git yosys yosys-abc /usr/bin/time; do
   command -v $tool > /dev/null || { echo "equiv: $tool not found"; exit 3; }
 done
+source "$root/syn/equiv/miter.sh" || { echo "equiv: no syn/equiv/miter.sh"; exit 3; }
 started=$(date +%s)
 deadline=$(( started + minutes * 60 ))
 
@@ -107,27 +108,15 @@ if [ $fault -eq 1 ]; then
 fi
 
 # Each side
-# Every module under the wrapper is flattened into it and memories become
-# flip-flops. Every flip-flop then starts at zero on both sides, and reset is
-# a free input like any other. setundef also reads any x constant as zero.
+# Every flip-flop starts at zero on both sides, and reset is a free input
+# like any other.
 for side in reference current; do
   tree=$work/$side
   [ -f "$tree/rtl/mel.f" ] || fail "no rtl/mel.f in the $side tree"
   sources=$(sed "s|^|$tree/|" "$tree/rtl/mel.f" | tr '\n' ' ')
   cat > "$work/$side.ys" << EOF
 read_slang -D SYNTHESIS --ignore-assertions ${params[*]} --top mel_strip_group_flat $sources $root/syn/equiv/mel_strip_group_flat.sv
-hierarchy -top mel_strip_group_flat
-prep -top mel_strip_group_flat
-flatten
-memory_map
-opt_clean
-chformal -remove
-setundef -zero -init
-select -assert-none t:\$assert t:\$assume t:\$cover t:\$mem* t:\$anyseq t:\$anyconst
-rename mel_strip_group_flat $side
-hierarchy -top $side
-select -assert-mod-count 1 *
-tee -q -o $work/$side.ports portlist $side
+$(miter_side_script mel_strip_group_flat $side $work/$side.ports)
 write_rtlil $work/$side.il
 EOF
   step "$side" yosys -l "$work/$side.log" "$work/$side.ys" || step_failed "$side" $?
@@ -138,8 +127,7 @@ cmp -s "$work/reference.ports" "$work/current.ports" ||
 
 # Miter
 # miter -equiv compares every output of the two sides and raises one trigger
-# on any difference. Every flip-flop must then be a rising-edge one on the
-# shared clock, so that formalff can step them all together.
+# on any difference.
 cat > "$work/miter.ys" << EOF
 read_rtlil $work/reference.il
 read_rtlil $work/current.il
@@ -147,28 +135,14 @@ miter -equiv -flatten reference current miter
 hierarchy -top miter
 select -assert-count 1 miter/o:*
 async2sync
-techmap
-dffunmap
-opt_clean
-select -assert-none miter/t:\$_*DFF* miter/t:\$_DFF_P_ %d
-select -assert-none miter/t:\$_*LATCH* miter/t:\$_SR_* miter/t:\$_FF_
-select -assert-max 1 miter/t:\$_DFF_P_ %x:+[C] miter/t:\$_DFF_P_ %d
-formalff -clk2ff
-aigmap
-opt_clean
-select -assert-none miter/t:* miter/t:\$_AND_ miter/t:\$_NOT_ miter/t:\$_FF_ miter/t:\$scopeinfo %u %u %u %d
-setundef -zero
-write_aiger -zinit $work/miter.aig
+$(miter_aiger_script miter $work/miter.aig)
 EOF
 step miter yosys -l "$work/miter.log" "$work/miter.ys" || step_failed miter $?
 
-# write_aiger adds an input for every flip-flop bit without an initial value,
-# so any input beyond the ports means a register that did not start at zero
-port_bits=$(awk '$1 == "input" { sub(/^\[/, "", $2); split($2, range, ":"); bits += range[1] + 1 }
-  END { print bits }' "$work/reference.ports")
-aig_inputs=$(head -n 1 "$work/miter.aig" | cut -d ' ' -f 3)
-[ "$aig_inputs" = "$port_bits" ] ||
+counts=$(miter_inputs_match "$work/reference.ports" "$work/miter.aig") || {
+  read -r aig_inputs port_bits <<< "$counts"
   fail "the miter has $aig_inputs inputs for $port_bits port bits, see $work/miter.log"
+}
 
 # Proof
 # dprove merges equivalent registers by induction from the zero state and
