@@ -55,7 +55,14 @@ module mel_vt_slicer
   tsx_t              margin_q;
   logic              enable;
 
+  tsx_t              limit_at_switch;
+  logic              end_known;
+
   assign enable = live_i && (mode_i == MODE_TRIGGERLESS) && !done_q;
+
+  // Last tick of a retiring epoch's corrected range
+  assign limit_at_switch = now_i - tsx_t'(1) + margin_q;
+  assign end_known = (step_q == STEP_CLAMP) || (step_q == STEP_DUE) || (step_q == STEP_READY);
 
   // Bank constants
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,10 +143,17 @@ module mel_vt_slicer
         ready_q       <= 1'b0;
         step_q        <= STEP_END;
       end else if (switch_i) begin
-        limit_q       <= now_i - tsx_t'(1) + margin_q;
+        limit_q       <= limit_at_switch;
         limit_valid_q <= 1'b1;
-        ready_q       <= 1'b0;
-        step_q        <= STEP_END;
+
+        // A slice whose end is known and lies before the new limit keeps its
+        // place, so one that is complete in the ticks after the switch is
+        // still offered on the tick after it is complete. Any other slice
+        // is walked again to be clamped, and cannot be complete that soon.
+        if (!(end_known && tsx_before(end_q, limit_at_switch))) begin
+          ready_q <= 1'b0;
+          step_q  <= STEP_END;
+        end
       end
     end
   end
