@@ -53,6 +53,8 @@ fine_triggerless_switch fine_triggerless_ts_reset fine_validated_switch fine_val
 triggerless_late_bound triggerless_newly_live
 fine_dfe_zero_accept fine_margin_slice_order
 fine_mode_off_release fine_short_last_slice fine_off_release_tie fine_off_release_arrival
+slice_complete_on_switch slice_complete_after_switch_fine slice_complete_on_ts_reset
+slice_complete_on_ts_reset_fine
 "
 
 size_of() {
@@ -316,6 +318,10 @@ scripted fine_margin_slice_order fine_margin_slice_order 1
 scripted fine_mode_off_release fine_mode_off_release 1
 scripted fine_off_release_tie fine_off_release_tie 1
 scripted fine_off_release_arrival fine_off_release_arrival 1
+scripted slice_complete_on_switch slice_complete_on_switch 1
+scripted slice_complete_after_switch_fine slice_complete_after_switch_fine 1
+scripted slice_complete_on_ts_reset slice_complete_on_ts_reset 1
+scripted slice_complete_on_ts_reset_fine slice_complete_on_ts_reset_fine 1
 scripted fine_short_last_slice fine_short_last_slice 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
