@@ -161,7 +161,9 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``triggerless_late_bound``, ``triggerless_newly_live``,
   ``fine_dfe_zero_accept``, ``fine_margin_slice_order``,
   ``fine_mode_off_release``, ``fine_short_last_slice``,
-  ``fine_off_release_tie`` and ``fine_off_release_arrival``.
+  ``fine_off_release_tie``, ``fine_off_release_arrival``,
+  ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
+  ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -1180,6 +1182,18 @@ cannot be offered that way.
        the pixel on ``X + 16`` is late, with it clear they are taken and
        that pixel is a no-epoch discard. Global counters 3 and 5 read 24
        each, and counters 10 and 11 read 1 each
+   * - ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
+       ``slice_complete_on_ts_reset``, ``slice_complete_on_ts_reset_fine``
+     - A triggerless epoch (``SLICE_LEN`` 256, ``D_fe`` 320) ends at ``X``
+       while one of its slices becomes complete on ``X`` (on ``X + 1`` with
+       FINE_EN set in both epochs), so the slice is placed on the next
+       tick. A VALIDATE of the validated new epoch is placed on ``X + 3``,
+       or at a timestamp reset, whose own frame takes that VALIDATE slot, a
+       strip hit stamped on ``X - 3`` (``X - 2`` with FINE_EN set) gives a
+       self-validation of the new epoch with ``SELF_DELAY`` 0. The slice's
+       event must leave ahead of the new epoch's event. A slicer that walks
+       its pending slice again at the switch places it on ``X + 5`` and
+       fails all four
    * - ``fine_off_release_tie``, ``fine_off_release_arrival``
      - Off epochs end at a switch to ``X`` with ``D_fe`` 1, where with
        FINE_EN set the ``D_fe`` wait and the margin bound tie on ``r`` =
