@@ -304,8 +304,9 @@ Code review
 A later read of the RTL against the specification found five faults that
 the plan reviews had not reached. The fixes changed the horizon bound of
 validated mode and the command-line codes, so they are listed here in the
-same form. C6 was found later by a directed test, and C7 by a read of the
-validation table while the release gap was being specified.
+same form. C6 was found later by a directed test, C7 by a read of the
+validation table while the release gap was being specified, and C8 by a
+read of the fine-time RTL, although the slicer logic it concerns is older.
 
 .. list-table::
    :header-rows: 1
@@ -421,6 +422,23 @@ validation table while the release gap was being specified.
        epoch's end), the checker self-test that moves a hit onto the window
        of a dropped claim, and the validation-table proofs with the new
        table checks.
+   * - C8
+     - A triggerless epoch (``SLICE_LEN`` 256, ``D_fe`` 320) ends at a
+       switch to ``X`` = 6,614, where its slice [6,023, 6,278] is
+       complete, so the slice is placed on 6,615. A VALIDATE of the new
+       validated epoch is placed on 6,617. The retiring slicer walked its
+       pending slice again at the switch and offered it only on 6,619, so
+       the VALIDATE's event left ahead of the slice's.
+     - Event order
+     - A retiring slicer walks its slice again only when the slice's end is
+       not yet known or reaches the new limit ``X - 1 + m``, which is when
+       it needs the clamp. Such a slice cannot be complete for at least
+       ``D_fe + M_IN`` ticks, so the walk never delays it.
+     - ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
+       ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``
+       (each fails on the RTL before the fix), the slicer's tiling
+       assertions in every triggerless test, and the mutant rows M227 and
+       M228 on the new condition.
 
 Second-level reject
 -------------------
