@@ -432,8 +432,8 @@ read of the fine-time RTL, although the slicer logic it concerns is older.
      - Event order
      - A retiring slicer walks its slice again only when the slice's end is
        not yet known or reaches the new limit ``X - 1 + m``, which is when
-       it needs the clamp. Such a slice cannot be complete for at least
-       ``D_fe + M_IN`` ticks, so the walk never delays it.
+       it needs the clamp. Such a slice cannot be complete before
+       ``X + 15``, so the walk, done by ``X + 4``, never delays it.
      - ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
        ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``
        (each fails on the RTL before the fix), the slicer's tiling

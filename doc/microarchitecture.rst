@@ -475,7 +475,7 @@ its index becomes current the slicer starts at ``X - m`` of its own margin,
 and when it is retired its last slice ends at ``X - 1 + m``. A retiring
 slicer walks its pending slice again only when the slice's end is not yet
 known or reaches the new limit, because such a slice needs the clamp and
-cannot be complete for at least ``D_fe + M_IN`` ticks. A slice that ends
+cannot be complete before ``X + 15``. A slice that ends
 before the limit keeps its settled state, so one that is complete on ``X``
 to ``X + 3``, or that lost its tick to another request, is still offered on
 the next tick. Walking it again would hold it back until ``X + 5`` and let a
