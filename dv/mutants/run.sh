@@ -102,7 +102,8 @@ fine_triggerless_ts_reset:fine_triggerless_ts_reset
 fine_validated_switch:fine_validated_switch
 fine_validated_ts_reset:fine_validated_ts_reset
 triggerless_late_bound:fine_triggerless_late_bound
-triggerless_newly_live:fine_triggerless_newly_live"
+triggerless_newly_live:fine_triggerless_newly_live
+fine_short_last_slice:fine_short_last_slice"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
