@@ -99,6 +99,16 @@ module mel_tb_top
   int                                          strip_next = 0;
   int                                          reset_next = 0;
 
+  // Commands of the F records as a locked line decodes them. An epoch
+  // switch takes the address past the register map.
+  localparam int LineSwitch = 256;
+  typedef struct {
+    longint tick;
+    bit     read;
+    int     addr;
+    int     data;
+  } line_cmd_t;
+
   // Front ends
   // Hits waiting per bus, the double columns first and then the strip groups
   fe_hit_t                                     fe_pending       [NUM_DC+NUM_SG] [$];
@@ -533,6 +543,7 @@ module mel_tb_top
     string tokens[$];
     int value;
     particle_t item;
+    line_cmd_t commands[$];
 
     fd = $fopen(stim_file, "r");
     if (fd == 0) begin
@@ -652,67 +663,46 @@ module mel_tb_top
     strips.sort with (item.tick * 64'd16777216 + item.seq);
     resets.sort with (item.tick);
     upsets.sort with (item.tick);
-    if (reg_track) decode_register_commands();
-    decode_line_commands();
+    decode_frames(commands);
+    if (reg_track) decode_register_commands(commands);
+    decode_line_commands(commands);
     check_hot_records();
   endfunction
 
-  // Reads, MASK_ADDR and the hot-pixel registers from the F records, decoded
-  // as on a locked line. A reset clears MASK_ADDR.
-  function automatic void decode_line_commands();
-    int open_addr;
-    int data_count;
-    int data;
+  // Reads, MASK_ADDR and the hot-pixel registers from the F records. A reset
+  // clears MASK_ADDR.
+  function automatic void decode_line_commands(const ref line_cmd_t commands[$]);
     int mask_addr;
     int reset_index;
-    open_addr = -1;
-    data_count = 0;
-    data = 0;
     mask_addr = 0;
     reset_index = 0;
-    foreach (frames[tick]) begin
-      logic [FRAME_W-1:0] frame;
-      logic [2:0] opcode;
-      int payload;
+    foreach (commands[i]) begin
+      longint tick;
       longint n;
-      frame   = frames[tick];
-      opcode  = frame[14:12];
-      payload = int'(frame[11:4]);
-      n       = tick + longint'(FRAME_W) - 1 + DecodeDelay;
+      int addr;
+      int data;
+      tick = commands[i].tick;
+      n    = tick + longint'(FRAME_W) - 1 + DecodeDelay;
+      addr = commands[i].addr;
+      data = commands[i].data;
       while (reset_index < resets.size() && resets[reset_index].tick <= tick) begin
         mask_addr = 0;
         reset_index++;
       end
-      if (!frame_crc_ok(frame) || frame[FRAME_W-1] || opcode != OP_DATA) begin
-        open_addr  = -1;
-        data_count = 0;
+      if (commands[i].read) begin
+        line_reads.push_back('{tick: tick, n: n, addr: addr, mask_addr: mask_addr});
+        continue;
       end
-      if (!frame_crc_ok(frame) || frame[FRAME_W-1]) continue;
-      case (opcode)
-        OP_REG_WRITE: open_addr = payload;
-        OP_EPOCH_SWITCH: open_addr = 256;
-        OP_REG_READ: line_reads.push_back('{tick: tick, n: n, addr: payload, mask_addr: mask_addr});
-        OP_DATA:
-        if (open_addr >= 0) begin
-          data = (data << 8 | payload) & 'hffff;
-          data_count++;
-          if (data_count == 2) begin
-            if (open_addr == RegMaskAddr) mask_addr = data;
-            if (open_addr == RegHotLimit || open_addr == RegHotInterval)
-              hot_writes.push_back('{n: n, addr: open_addr, data: data});
-            if (open_addr == 256) switch_cmds.push_back('{n: n, at: ts_t'(data)});
-            if (open_addr == RegMaskData && (mask_addr & MaskAddrOffset) != 0)
-              offset_writes.push_back('{n: n, mask_addr: mask_addr, write: 1'b1});
-            if (open_addr == RegMaskData && (mask_addr & MaskAddrBits) == MaskAddrHot &&
-                (mask_addr >> 8 & 'h7f) >= int'(NUM_DC_MAX) &&
-                (mask_addr >> 8 & 'h7f) < int'(NUM_DC_MAX + NUM_SG))
-              hot_strip_writes.push_back(n);
-            open_addr  = -1;
-            data_count = 0;
-          end
-        end
-        default: ;
-      endcase
+      if (addr == RegMaskAddr) mask_addr = data;
+      if (addr == RegHotLimit || addr == RegHotInterval)
+        hot_writes.push_back('{n: n, addr: addr, data: data});
+      if (addr == LineSwitch) switch_cmds.push_back('{n: n, at: ts_t'(data)});
+      if (addr == RegMaskData && (mask_addr & MaskAddrOffset) != 0)
+        offset_writes.push_back('{n: n, mask_addr: mask_addr, write: 1'b1});
+      if (addr == RegMaskData && (mask_addr & MaskAddrBits) == MaskAddrHot &&
+          (mask_addr >> 8 & 'h7f) >= int'(NUM_DC_MAX) &&
+          (mask_addr >> 8 & 'h7f) < int'(NUM_DC_MAX + NUM_SG))
+        hot_strip_writes.push_back(n);
     end
   endfunction
 
@@ -734,17 +724,41 @@ module mel_tb_top
   endfunction
 
   // Register commands of a cleanly framed line, in order
-  // Only the frames of F records are decoded, every one of them as if the
-  // line were locked, so tests that track registers keep lock throughout.
-  function automatic void decode_register_commands();
+  function automatic void decode_register_commands(const ref line_cmd_t commands[$]);
+    int mon_sel;
+    mon_sel = 0;
+    foreach (commands[i]) begin
+      longint done;
+      int addr;
+      int data;
+      done = commands[i].tick + longint'(FRAME_W) - 1;
+      addr = commands[i].addr;
+      data = commands[i].data;
+      if (commands[i].read) begin
+        reg_reads.push_back('{tick: done, addr: addr, mon_sel: mon_sel});
+        continue;
+      end
+      if (addr == 'h0a) mon_sel = data & 'h3ff;
+      if (addr == 'h04) svc_writes.push_back('{tick: done, interval: data});
+      if (addr == 'h05) begin
+        defer_ticks.push_back(done);
+        defer_values.push_back(data);
+      end
+      if (addr < LineSwitch) write_ticks[addr].push_back(done);
+    end
+  endfunction
+
+  // Register writes, epoch switches and reads of the F records, each at the
+  // tick of the frame that completes it. Only these frames are decoded, every
+  // one of them as if the line were locked, so tests that track registers
+  // keep lock throughout.
+  function automatic void decode_frames(ref line_cmd_t commands[$]);
     int open_addr;
     int data_count;
     int data;
-    int mon_sel;
     open_addr = -1;
     data_count = 0;
     data = 0;
-    mon_sel = 0;
     foreach (frames[tick]) begin
       logic [FRAME_W-1:0] frame;
       logic [2:0] opcode;
@@ -759,23 +773,14 @@ module mel_tb_top
       if (!frame_crc_ok(frame) || frame[FRAME_W-1]) continue;
       case (opcode)
         OP_REG_WRITE: open_addr = payload;
-        OP_EPOCH_SWITCH: open_addr = 256;
-        OP_REG_READ:
-        reg_reads.push_back('{tick: tick + longint'(FRAME_W) - 1, addr: payload, mon_sel: mon_sel
-                            });
+        OP_EPOCH_SWITCH: open_addr = LineSwitch;
+        OP_REG_READ: commands.push_back('{tick: tick, read: 1'b1, addr: payload, data: 0});
         OP_DATA:
         if (open_addr >= 0) begin
           data = (data << 8 | payload) & 'hffff;
           data_count++;
           if (data_count == 2) begin
-            if (open_addr == 'h0a) mon_sel = data & 'h3ff;
-            if (open_addr == 'h04)
-              svc_writes.push_back('{tick: tick + longint'(FRAME_W) - 1, interval: data});
-            if (open_addr == 'h05) begin
-              defer_ticks.push_back(tick + longint'(FRAME_W) - 1);
-              defer_values.push_back(data);
-            end
-            if (open_addr < 256) write_ticks[open_addr].push_back(tick + longint'(FRAME_W) - 1);
+            commands.push_back('{tick: tick, read: 1'b0, addr: open_addr, data: data});
             open_addr  = -1;
             data_count = 0;
           end
