@@ -11,7 +11,7 @@ UNIT_MB_DEPS := $(UNIT_MB_SV) rtl/mel_match_buffer.sv $(wildcard rtl/prim/*.sv)
 # Random initial state needs --x-initial unique; each run then picks it with
 # +verilator+rand+reset+2 and its own seed.
 UNIT_VFLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-               --top-module mel_match_buffer_tb -y rtl -y rtl/prim \
+               --top-module mel_match_buffer_tb -y rtl -y rtl/prim -Idv/unit \
                -CFLAGS -O1 rtl/lint/verilator.vlt
 
 # Configurations: depth and payload of each source that uses the core
@@ -34,7 +34,8 @@ UNIT_TESTS := \
 # Hot-pixel input stage of the double-column buffer
 UNIT_HOT_DIR := dv/unit/hot_pixels
 UNIT_HOT_SV := rtl/mel_pkg.sv $(UNIT_HOT_DIR)/mel_dc_buffer_hot_tb.sv
-UNIT_HOT_DEPS := $(UNIT_HOT_SV) $(wildcard rtl/*.sv) $(wildcard rtl/prim/*.sv)
+UNIT_HOT_DEPS := $(UNIT_HOT_SV) dv/unit/mel_dc_buffer_bench.svh $(wildcard rtl/*.sv) \
+                 $(wildcard rtl/prim/*.sv)
 UNIT_HOT_BIN := $(UNIT_BUILD)/hot/Vmel_dc_buffer_hot_tb
 UNIT_HOT_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
                    --top-module mel_dc_buffer_hot_tb
@@ -45,7 +46,8 @@ UNIT_HOT_TESTS := directed:1:0 random:41:30000 random:42:30000 random:43:30000 r
 # Fine time and region offsets of the double-column buffer
 UNIT_FINE_DIR := dv/unit/fine_time
 UNIT_FINE_SV := rtl/mel_pkg.sv $(UNIT_FINE_DIR)/mel_dc_buffer_fine_tb.sv
-UNIT_FINE_DEPS := $(UNIT_FINE_SV) $(wildcard rtl/*.sv) $(wildcard rtl/prim/*.sv)
+UNIT_FINE_DEPS := $(UNIT_FINE_SV) dv/unit/mel_dc_buffer_bench.svh $(wildcard rtl/*.sv) \
+                  $(wildcard rtl/prim/*.sv)
 UNIT_FINE_BIN := $(UNIT_BUILD)/fine/Vmel_dc_buffer_fine_tb
 UNIT_FINE_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
                     --top-module mel_dc_buffer_fine_tb

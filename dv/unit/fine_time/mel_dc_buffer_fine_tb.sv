@@ -21,54 +21,10 @@ module mel_dc_buffer_fine_tb
     int    tot;
   } hit_plan_t;
 
-  // DUT ports
-  logic       clk = 1'b0;
-  logic       rst_n = 1'b1;
-  logic       col_valid;
-  logic       col_ready;
-  col_hit_t   col_hit;
-  time_info_t time_info;
-  src_cfg_t   src_cfg;
-  bcast_t     bcast;
-  horizon_t   horizon;
-  release_t   rel;
-  hot_tick_t  hot_tick;
-  logic       ne;
-  logic       credit;
-  rq_word_t   rq_word;
-  logic       rq_valid;
-  logic       rq_pop;
-  mask_req_t  mask_req;
-  mask_rsp_t  mask_rsp;
-  src_evt_t   evt;
+  // Reset starts high so that its fall at 1 ns is an edge
+  logic rst_n = 1'b1;
 
-  mel_dc_buffer #(
-      .SRC_ID(SrcId),
-      .hit_t (col_hit_t),
-      .rq_t  (rq_word_t)
-  ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .col_valid_i(col_valid),
-      .col_ready_o(col_ready),
-      .col_hit_i  (col_hit),
-      .time_info_i(time_info),
-      .src_cfg_i  (src_cfg),
-      .bcast_i    (bcast),
-      .horizon_i  (horizon),
-      .release_i  (rel),
-      .hot_tick_i (hot_tick),
-      .ne_o       (ne),
-      .credit_o   (credit),
-      .rq_word_o  (rq_word),
-      .rq_valid_o (rq_valid),
-      .rq_pop_i   (rq_pop),
-      .mask_req_i (mask_req),
-      .mask_rsp_o (mask_rsp),
-      .evt_o      (evt)
-  );
-
-  always #(ClockHalf) clk = ~clk;
+  `include "mel_dc_buffer_bench.svh"
 
   // The readout queue is drained as fast as it fills
   assign rq_pop = rq_valid;
@@ -87,11 +43,6 @@ module mel_dc_buffer_fine_tb
   logic      [1:0][         TS_W-1:0] round_base;
 
   // Run state
-  string                              test_name;
-  int                                 seed;
-  int                                 run_cycles;
-  int                                 cycle;
-  int                                 errors;
   int                                 words_checked;
   int                                 reads_checked;
   int                                 resets;
@@ -107,11 +58,6 @@ module mel_dc_buffer_fine_tb
   int                                 cov_wrap;
   int                                 cov_extreme_neg;
   int                                 cov_extreme_pos;
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
-  endfunction
 
   function automatic int tick_of(int c);
     return FirstTick + c;
@@ -493,15 +439,8 @@ module mel_dc_buffer_fine_tb
     end
   endtask
 
-  function automatic void require(string name, int value);
-    if (value == 0) fail($sformatf("corner %s never reached", name));
-    else $display("COVER %s %0d", name, value);
-  endfunction
-
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    read_settings();
     void'($urandom(seed));
     $display("mel_dc_buffer_fine_tb test %s seed %0d", test_name, seed);
 
@@ -559,9 +498,7 @@ module mel_dc_buffer_fine_tb
       $display("COVER wrap %0d", cov_wrap);
     end
 
-    if (errors == 0) $display("RESULT PASS %s seed %0d", test_name, seed);
-    else $display("RESULT FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
-    $finish;
+    finish_run();
   end
 
 endmodule

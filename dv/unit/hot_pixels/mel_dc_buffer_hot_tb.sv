@@ -32,53 +32,12 @@ module mel_dc_buffer_hot_tb
     logic [HOT_LIMIT_W-1:0] limit;
   } boundary_t;
 
-  // DUT ports
-  logic       clk = 1'b0;
-  logic       rst_n = 1'b0;
-  logic       col_valid;
-  logic       col_ready;
-  col_hit_t   col_hit;
-  time_info_t time_info;
-  src_cfg_t   src_cfg;
-  bcast_t     bcast;
-  horizon_t   horizon;
-  release_t   rel;
-  hot_tick_t  hot_tick;
-  logic       ne;
-  logic       credit;
-  rq_word_t   rq_word;
-  logic       rq_valid;
-  mask_req_t  mask_req;
-  mask_rsp_t  mask_rsp;
-  src_evt_t   evt;
+  logic rst_n = 1'b0;
 
-  mel_dc_buffer #(
-      .SRC_ID(SrcId),
-      .hit_t (col_hit_t),
-      .rq_t  (rq_word_t)
-  ) u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .col_valid_i(col_valid),
-      .col_ready_o(col_ready),
-      .col_hit_i  (col_hit),
-      .time_info_i(time_info),
-      .src_cfg_i  (src_cfg),
-      .bcast_i    (bcast),
-      .horizon_i  (horizon),
-      .release_i  (rel),
-      .hot_tick_i (hot_tick),
-      .ne_o       (ne),
-      .credit_o   (credit),
-      .rq_word_o  (rq_word),
-      .rq_valid_o (rq_valid),
-      .rq_pop_i   (1'b0),
-      .mask_req_i (mask_req),
-      .mask_rsp_o (mask_rsp),
-      .evt_o      (evt)
-  );
+  `include "mel_dc_buffer_bench.svh"
 
-  always #(ClockHalf) clk = ~clk;
+  // Readout queue never popped
+  assign rq_pop = 1'b0;
 
   // Plans by port cycle
   hit_plan_t                                      plan_hit           [int];
@@ -103,11 +62,6 @@ module mel_dc_buffer_hot_tb
   mask_rsp_t                                      expect_rsp         [int];
 
   // Run state
-  string                                          test_name;
-  int                                             seed;
-  int                                             run_cycles;
-  int                                             cycle;
-  int                                             errors;
   int                                             last_hit;
   int                                             next_boundary;
   int                                             period;
@@ -136,11 +90,6 @@ module mel_dc_buffer_hot_tb
   int                                             seen_hot;
   int                                             checkpoint;
   logic                                           overflow_due;
-
-  function automatic void fail(string msg);
-    errors++;
-    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
-  endfunction
 
   // Interval and limit of an acceptance cycle
   function automatic int interval_of(int a);
@@ -547,15 +496,8 @@ module mel_dc_buffer_hot_tb
     expect_rsp.delete(c);
   endfunction
 
-  function automatic void require(string name, int value);
-    if (value == 0) fail($sformatf("corner %s never reached", name));
-    else $display("COVER %s %0d", name, value);
-  endfunction
-
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    read_settings();
     void'($urandom(seed));
     errors = 0;
     last_hit = -10;
@@ -667,9 +609,7 @@ module mel_dc_buffer_hot_tb
     end
     if (seen_hot_set != cov_hot_set) fail("hot set events differ from the reference count");
     if (seen_hot != cov_hot_discard) fail("hot discards differ from the reference count");
-    if (errors == 0) $display("RESULT PASS %s seed %0d", test_name, seed);
-    else $display("RESULT FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
-    $finish;
+    finish_run();
   end
 
 endmodule
