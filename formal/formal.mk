@@ -62,17 +62,19 @@ formal-sva: $(FORMAL_BUILD)/sim_vt/Vmel_vt_sim $(FORMAL_BUILD)/sim_ho/Vmel_ho_si
 	$(FORMAL_BUILD)/sim_mb/Vmel_mb_sim +verilator+seed+1 +verilator+rand+reset+2
 	$(FORMAL_BUILD)/sim_vt/Vmel_vt_sim
 
-$(FORMAL_BUILD)/sim_vt/Vmel_vt_sim: $(FORMAL_VT_RTL) $(wildcard formal/validation_table/*.sv)
+$(FORMAL_BUILD)/sim_vt/Vmel_vt_sim: $(FORMAL_VT_RTL) $(wildcard formal/validation_table/*.sv) \
+                                     formal/mel_sim_clock.sv
 	@mkdir -p $(@D)
 	verilator $(FORMAL_SIM_VFLAGS) --top-module mel_vt_sim -Mdir $(@D) \
 	  $(FORMAL_VT_RTL) formal/validation_table/mel_vt_props.sv formal/validation_table/mel_vt_bind.sv \
-	  formal/validation_table/mel_vt_sim.sv
+	  formal/mel_sim_clock.sv formal/validation_table/mel_vt_sim.sv
 
-$(FORMAL_BUILD)/sim_ho/Vmel_ho_sim: $(FORMAL_HO_RTL) $(wildcard formal/handover/*.sv)
+$(FORMAL_BUILD)/sim_ho/Vmel_ho_sim: $(FORMAL_HO_RTL) $(wildcard formal/handover/*.sv) \
+                                     formal/mel_sim_clock.sv
 	@mkdir -p $(@D)
 	verilator $(FORMAL_SIM_VFLAGS) --top-module mel_ho_sim -Mdir $(@D) \
 	  $(FORMAL_HO_RTL) formal/handover/mel_ho_props.sv formal/handover/mel_ho_dut.sv \
-	  formal/handover/mel_ho_sim.sv
+	  formal/mel_sim_clock.sv formal/handover/mel_ho_sim.sv
 
 # The harness draws its free constants from the random initial state
 $(FORMAL_BUILD)/sim_mb/Vmel_mb_sim: $(FORMAL_MB_RTL) $(wildcard formal/match_buffer/*.sv)

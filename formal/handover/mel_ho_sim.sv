@@ -8,15 +8,18 @@ module mel_ho_sim
 
   localparam int unsigned FRAME_CYCLES = 16;
   localparam int unsigned HORIZON_LAG = 8;
-  localparam int unsigned RESET_AT = CYCLES / 2;
 
-  logic clk;
-  logic rst_n;
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  mel_sim_clock #(
+      .CYCLES(CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   // Units
   cmd_epoch_t             cmd_epoch;
@@ -51,7 +54,6 @@ module mel_ho_sim
   );
 
   // Stimulus state
-  int unsigned                        cycle;
   int unsigned                        cmd_gap;
   logic        [HORIZON_LAG-1:0][1:0] live_hist;
   tsx_t                               tick;
@@ -59,7 +61,6 @@ module mel_ho_sim
   assign tick = time_info.now - tsx_t'(TIME_LEAD);
 
   initial begin
-    rst_n = 1'b0;
     void'($urandom(SEED));
     cmd_epoch        = '0;
     reg_req          = '0;
@@ -67,13 +68,10 @@ module mel_ho_sim
     locked           = 1'b0;
     mon_value        = '0;
     rd_ready         = 1'b0;
-    cycle            = 0;
     toggles          = 0;
     releases         = 0;
     refused_switches = 0;
     refused_writes   = 0;
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
   end
 
   // Reach of the run
@@ -92,12 +90,6 @@ module mel_ho_sim
   end
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle == RESET_AT) begin
-      rst_n <= 1'b0;
-    end else if (cycle == RESET_AT + 3) begin
-      rst_n <= 1'b1;
-    end
     if (cycle == CYCLES) begin
       $display(
           "mel_ho_sim: %0d cycles, %0d toggles, %0d releases, %0d refused switches, %0d refused writes",

@@ -10,15 +10,18 @@ module mel_vt_sim
 
   localparam int unsigned STAMP_AGE = 21;
   localparam int unsigned FRAME_CYCLES = 16;
-  localparam int unsigned RESET_AT = CYCLES / 2;
 
-  logic clk;
-  logic rst_n;
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = !clk;
-  end
+  mel_sim_clock #(
+      .CYCLES(CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
 
   // Units
   // Outputs that only other units or the monitor read
@@ -107,7 +110,6 @@ module mel_vt_sim
   endfunction
 
   // Stimulus state
-  int unsigned               cycle;
   int unsigned               cmd_gap;
   int unsigned               val_gap;
   logic        [  TAG_W-1:0] tag_expected;
@@ -127,7 +129,6 @@ module mel_vt_sim
   end
 
   initial begin
-    rst_n = 1'b0;
     void'($urandom(SEED));
     cfg = CFG_DEFAULT;
     cfg.bank[0] = random_bank();
@@ -143,7 +144,6 @@ module mel_vt_sim
     credit_roll = '0;
     start_roll = 1'b0;
     done_roll = 1'b0;
-    cycle = 0;
     broadcasts = 0;
     slots_built = 0;
     busy_refusals = 0;
@@ -152,8 +152,6 @@ module mel_vt_sim
     late = 0;
     unmatched = 0;
     skips = 0;
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
   end
 
   // Reach of the run
@@ -180,12 +178,6 @@ module mel_vt_sim
   end
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle == RESET_AT) begin
-      rst_n <= 1'b0;
-    end else if (cycle == RESET_AT + 3) begin
-      rst_n <= 1'b1;
-    end
     if (cycle == CYCLES) begin
       $display(
           "mel_vt_sim: %0d cycles, %0d broadcasts, %0d slots built, %0d busy refusals, %0d releases",
