@@ -1,10 +1,9 @@
 """Hot-pixel scenarios of mel_stim.py"""
 
-from mel_stim import (DECODE_DELAY, FRAME, GLOBAL, ID, LATENCY, MASK_ADDR, MASK_DATA, MON_DATA_HI,
-                      MON_DATA_LO, MON_SEL, OP_REJECT, STATUS, SVC_INTERVAL, WINDOW, opcode_frame,
-                      switch_lead)
+from mel_stim import (DECODE_DELAY, FRAME, GLOBAL, HOT_INTERVAL, HOT_LIMIT, ID, LATENCY, MASK_ADDR,
+                      MASK_DATA, MON_DATA_HI, MON_DATA_LO, MON_SEL, OP_REJECT, STATUS, SVC_INTERVAL,
+                      WINDOW, opcode_frame, switch_lead)
 
-HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
 HOT_BANK, READBACK_BANK = 0x40, 0x80
 INTERVAL_BASE, INTERVAL_MAX = 10, 10
 RESTART_DELAY = 3
@@ -94,8 +93,8 @@ def read_words(stim, tick, words):
     return tick
 
 
-def read_hot_counters(stim, tick):
-    for counter in (HOT_SET, HOT_DISCARD):
+def read_hot_counters(stim, tick, extra=()):
+    for counter in (HOT_SET, HOT_DISCARD) + tuple(extra):
         tick = stim.read_counter(tick, GLOBAL | counter)
     return tick
 

@@ -1,26 +1,10 @@
 # Hot-pixel scenarios around epochs, clears, timestamp resets and resets
 
-from mel_stim import (COMP_FOCAL, DECODE_DELAY, FRAME, GAP_X, GLOBAL, LATENCY, MASK_ADDR, MASK_DATA,
-                      OP_TS_RESET, STATUS, WINDOW, early_lock, gap_hold, opcode_frame,
+from mel_stim import (COMP_FOCAL, FRAME, GAP_X, GLOBAL, HOT_INTERVAL, HOT_LIMIT, LATENCY, MASK_ADDR,
+                      MASK_DATA, OP_TS_RESET, STATUS, WINDOW, early_lock, gap_hold, opcode_frame,
                       switch_lead, validate_on)
-
-HOT_LIMIT, HOT_INTERVAL = 0x07, 0x0D
-HOT_BANK = 0x40
-COUNTER_HOT_SET, COUNTER_HOT_DISCARD = 16, 17
-
-
-# Cycle in which a command whose last frame ends at `end` reaches the
-# configuration unit
-def carried(end):
-    return end - 1 + DECODE_DELAY
-
-
-# Interval first, then limit, so the limit write sets the restart.
-# Returns the next free tick and the restart cycle.
-def hot_setup(stim, tick, limit, interval):
-    tick = stim.write(tick, HOT_INTERVAL, interval)
-    end = stim.write(tick, HOT_LIMIT, limit)
-    return end, carried(end) + 3
+from mel_stim_hot import (HOT_SET, clear_hot, hot_enable, read_hot, read_hot_counters,
+                          request_cycle)
 
 
 # Pixel hit accepted in cycle a, stamped at `stamp` or just in time
@@ -42,26 +26,16 @@ def hits(stim, dc, addr, first, count, step=8):
     return first + step * count
 
 
-# Hot word read: MASK_ADDR, then MASK_DATA. Returns the next free tick and
-# the cycle of the read.
+# Hot word read and clear, each returning the next free tick and the cycle
+# of its MASK_DATA access
 def hot_read(stim, tick, dc, word):
-    tick = stim.write(tick, MASK_ADDR, dc << 8 | HOT_BANK | word)
-    end = stim.read(tick, MASK_DATA)
-    return end, carried(end)
+    end = read_hot(stim, tick, dc, word)
+    return end, request_cycle(end)
 
 
-# Hot clear of the bits written as one. Returns the next free tick and the
-# cycle of the MASK_DATA write.
 def hot_clear(stim, tick, dc, word, bits):
-    tick = stim.write(tick, MASK_ADDR, dc << 8 | HOT_BANK | word)
-    end = stim.write(tick, MASK_DATA, bits)
-    return end, carried(end)
-
-
-def read_hot_counters(stim, tick, extra=()):
-    for counter in (COUNTER_HOT_SET, COUNTER_HOT_DISCARD) + tuple(extra):
-        tick = stim.read_counter(tick, GLOBAL | counter)
-    return tick
+    end = clear_hot(stim, tick, dc, word, bits)
+    return end, request_cycle(end)
 
 
 # Every hit placed with hit() must be accepted in its offer cycle. A column
@@ -110,7 +84,7 @@ def gap_sweep(stim, stall, sweep_end, backlog, step=16):
     tick = stim.sync(0)
     tick = stim.write(tick, COMP_FOCAL, 1023)
     tick = stim.writes(tick, [(LATENCY, 1000), (WINDOW, 300)])
-    tick, _ = hot_setup(stim, tick, 1, 10)
+    tick, _ = hot_enable(stim, tick, 10, 1)
     stim.switch(tick, GAP_X)
     gap_hold(stim, backlog)
 
@@ -130,7 +104,7 @@ def gap_sweep(stim, stall, sweep_end, backlog, step=16):
     tick = sweep_end + 400
     for dc, addr in hot_pixels:
         tick, _ = hot_read(stim, tick, dc, addr >> 4)
-    stim.read_counter(tick, GLOBAL | COUNTER_HOT_SET)
+    stim.read_counter(tick, GLOBAL | HOT_SET)
     check_offers(stim)
     return 8000
 
@@ -165,7 +139,7 @@ def scenario_hot_gap_sweep_stall(stim):
 # the read's cycle n - 1 (seen), on dc 7 in n (not seen).
 def scenario_hot_read_clear(stim):
     tick = stim.sync(0)
-    tick, _ = hot_setup(stim, tick, 3, 10)
+    tick, _ = hot_enable(stim, tick, 10, 3)
 
     # Hot bits of double column 1 and their clear
     hits(stim, 1, 32, 1000, 4, step=10)
@@ -191,7 +165,7 @@ def scenario_hot_read_clear(stim):
     tick += 400
     for dc, count_80, offset_80, count_81, offset_81 in cases:
         start = stim.slot(tick + 400, 6)
-        n = carried(start + 6 * FRAME)
+        n = request_cycle(start + 6 * FRAME)
         hits(stim, dc, 80, n - 360, count_80, step=40)
         hits(stim, dc, 81, n - 340, count_81, step=40)
         hit(stim, n + offset_80, dc, 80)
@@ -223,7 +197,7 @@ def scenario_hot_read_clear(stim):
     # Reads that meet a hot set
     for dc, offset in ((6, -1), (7, 0)):
         start = stim.slot(tick + 300, 4)
-        n = carried(start + 4 * FRAME)
+        n = request_cycle(start + 4 * FRAME)
         hits(stim, dc, 112, n - 200, 3, step=40)
         hit(stim, n + offset, dc, 112)
         tick, read_at = hot_read(stim, start, dc, 7)
@@ -245,7 +219,7 @@ def scenario_hot_read_clear(stim):
 # inside the lock are refused, so counter 11 must read 2 and no more.
 def scenario_hot_clear_locked(stim):
     tick = stim.sync(0)
-    tick, _ = hot_setup(stim, tick, 1, 10)
+    tick, _ = hot_enable(stim, tick, 10, 1)
     for pixel in range(4):
         hits(stim, 0, pixel, 600 + 4 * pixel, 2, step=40)
     tick, _ = hot_read(stim, 800, 0, 0)
@@ -307,7 +281,7 @@ def scenario_hot_clear_locked(stim):
 def scenario_hot_and_mask(stim):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
-    tick, _ = hot_setup(stim, tick, 1, 10)
+    tick, _ = hot_enable(stim, tick, 10, 1)
     hits(stim, 2, 48, 700, 2, step=20)
     tick, _ = hot_read(stim, 800, 2, 3)
     tick = stim.writes(tick, [(MASK_ADDR, 2 << 8 | 3), (MASK_DATA, 0x000B)])
@@ -359,7 +333,7 @@ def scenario_hot_and_mask(stim):
 def scenario_hot_old_epoch_window(stim):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(LATENCY, 600), (WINDOW, 200)])
-    tick, _ = hot_setup(stim, tick, 2, 10)
+    tick, _ = hot_enable(stim, tick, 10, 2)
     x = 1500
     stim.switch(tick, x)
 
@@ -405,11 +379,11 @@ def scenario_hot_old_epoch_window(stim):
 def scenario_hot_ts_reset(stim):
     period = 1024
     tick = stim.sync(0)
-    tick, start = hot_setup(stim, tick, 1, 0)
+    tick, start = hot_enable(stim, tick, 0, 1)
 
     reset_frame = stim.slot(start + period + 400)
     stim.command(reset_frame, [opcode_frame(OP_TS_RESET)])
-    first = carried(reset_frame + FRAME) + 3
+    first = request_cycle(reset_frame + FRAME) + 3
     if (first - start) % period in (0, 1, period - 1):
         raise ValueError('timestamp reset next to a boundary')
 
@@ -468,7 +442,7 @@ def scenario_hot_ts_reset(stim):
 # written again, pixel 5 becomes hot only with its third hit.
 def scenario_hot_reset_mid_interval(stim):
     tick = stim.sync(0)
-    tick, _ = hot_setup(stim, tick, 2, 0)
+    tick, _ = hot_enable(stim, tick, 0, 2)
     hits(stim, 1, 5, 1000, 3, step=20)
     hits(stim, 1, 6, 1010, 2, step=20)
     hits(stim, 2, 7, 1000, 3, step=20)
@@ -491,7 +465,7 @@ def scenario_hot_reset_mid_interval(stim):
     tick = stim.read(tick, MASK_ADDR)
 
     # Counting from zero again
-    tick, _ = hot_setup(stim, tick, 2, 0)
+    tick, _ = hot_enable(stim, tick, 0, 2)
     hits(stim, 1, 5, tick + 100, 2, step=20)
     hits(stim, 1, 6, tick + 110, 1, step=20)
     tick, _ = hot_read(stim, tick + 300, 1, 0)
