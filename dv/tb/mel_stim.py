@@ -505,6 +505,15 @@ def scenario_noepoch(stim):
     return 20000
 
 
+# Sixteen VALIDATEs from `tick` on, each just after a hit of its own, which
+# take every slot of the table. Returns the end of the last frame.
+def hold_every_slot(stim, tick):
+    for index in range(16):
+        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
+        tick = stim.validate(tick, source=index & 1)
+    return tick
+
+
 # Refusals of two kinds on one slot across a change to triggerless mode.
 # Sixteen VALIDATEs at latency 0 and D_fe 1,023 hold every slot for about
 # 1,040 ticks. A slice is refused first, then VALIDATEs (one tag lost on the
@@ -523,10 +532,7 @@ def scenario_runs(stim):
     stim.switch(tick, triggerless_at)
 
     # Full table from about triggerless_at + 215 to triggerless_at + 989
-    tick = triggerless_at - 50
-    for index in range(16):
-        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
-        tick = stim.validate(tick, source=index & 1)
+    hold_every_slot(stim, triggerless_at - 50)
 
     # First slice is placed at triggerless_at + 372 and refused
     tick = stim.validate(triggerless_at + 380)
@@ -625,10 +631,7 @@ def scenario_runs_slices(stim):
     stim.switch(tick, triggerless_at)
 
     # Full table from about triggerless_at + 215 to triggerless_at + 989
-    tick = triggerless_at - 50
-    for index in range(16):
-        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
-        tick = stim.validate(tick, source=index & 1)
+    hold_every_slot(stim, triggerless_at - 50)
 
     # Slices are placed at triggerless_at + 372, + 628 and + 884
     refused_lost_refused(stim, triggerless_at + 400)
