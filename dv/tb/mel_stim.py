@@ -918,21 +918,10 @@ def scenario_pairs(stim):
 # when that frame has arrived first.
 def scenario_defer(stim):
     stim.settings.append('reg_track 1')
-    tick = stim.sync(0)
-    tick = stim.write(tick, WINDOW, 1023)
-    stim.switch(tick, 700)
     stim.write(1000, SVC_MAX_DEFER, 1000)
-
-    base = 21000
-    for dc in range(min(8, stim.num_dc)):
-        for index in range(30):
-            stim.pixel(base + 20 * index + dc, dc, 8 * index + dc, 6)
-    first = base + 4095 + 650
+    first = defer_run(stim, 21000)
     due = first + 6000
     stim.write(due - 20000 - 3 * FRAME, SVC_INTERVAL, 20000)
-    tick = first
-    for index in range(16):
-        tick = stim.validate(tick, source=index & 1)
 
     # The run lasts about 46,000 cycles
     stim.read_counter(due + 12000, 3 << 2)
@@ -975,8 +964,9 @@ def scenario_svc_overlap(stim):
     return 20000
 
 
-# Sixteen VALIDATEs that claim the same 240 hits, one frame apart, as in
-# scenario_defer. Returns the tick of the first VALIDATE.
+# Sixteen VALIDATEs that claim the same 240 hits, one frame apart, so a
+# run of sixteen events leaves on one lane. Returns the tick of the first
+# VALIDATE.
 def defer_run(stim, base):
     tick = stim.sync(0)
     tick = stim.write(tick, WINDOW, 1023)
