@@ -505,6 +505,15 @@ def scenario_noepoch(stim):
     return 20000
 
 
+# Sixteen VALIDATEs from `tick` on, each just after a hit of its own, which
+# take every slot of the table. Returns the end of the last frame.
+def hold_every_slot(stim, tick):
+    for index in range(16):
+        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
+        tick = stim.validate(tick, source=index & 1)
+    return tick
+
+
 # Refusals of two kinds on one slot across a change to triggerless mode.
 # Sixteen VALIDATEs at latency 0 and D_fe 1,023 hold every slot for about
 # 1,040 ticks. A slice is refused first, then VALIDATEs (one tag lost on the
@@ -523,10 +532,7 @@ def scenario_runs(stim):
     stim.switch(tick, triggerless_at)
 
     # Full table from about triggerless_at + 215 to triggerless_at + 989
-    tick = triggerless_at - 50
-    for index in range(16):
-        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
-        tick = stim.validate(tick, source=index & 1)
+    hold_every_slot(stim, triggerless_at - 50)
 
     # First slice is placed at triggerless_at + 372 and refused
     tick = stim.validate(triggerless_at + 380)
@@ -625,10 +631,7 @@ def scenario_runs_slices(stim):
     stim.switch(tick, triggerless_at)
 
     # Full table from about triggerless_at + 215 to triggerless_at + 989
-    tick = triggerless_at - 50
-    for index in range(16):
-        stim.pixel(stim.slot(tick) - 8, index % stim.num_dc, index, 4)
-        tick = stim.validate(tick, source=index & 1)
+    hold_every_slot(stim, triggerless_at - 50)
 
     # Slices are placed at triggerless_at + 372, + 628 and + 884
     refused_lost_refused(stim, triggerless_at + 400)
@@ -915,21 +918,10 @@ def scenario_pairs(stim):
 # when that frame has arrived first.
 def scenario_defer(stim):
     stim.settings.append('reg_track 1')
-    tick = stim.sync(0)
-    tick = stim.write(tick, WINDOW, 1023)
-    stim.switch(tick, 700)
     stim.write(1000, SVC_MAX_DEFER, 1000)
-
-    base = 21000
-    for dc in range(min(8, stim.num_dc)):
-        for index in range(30):
-            stim.pixel(base + 20 * index + dc, dc, 8 * index + dc, 6)
-    first = base + 4095 + 650
+    first = defer_run(stim, 21000)
     due = first + 6000
     stim.write(due - 20000 - 3 * FRAME, SVC_INTERVAL, 20000)
-    tick = first
-    for index in range(16):
-        tick = stim.validate(tick, source=index & 1)
 
     # The run lasts about 46,000 cycles
     stim.read_counter(due + 12000, 3 << 2)
@@ -972,8 +964,9 @@ def scenario_svc_overlap(stim):
     return 20000
 
 
-# Sixteen VALIDATEs that claim the same 240 hits, one frame apart, as in
-# scenario_defer. Returns the tick of the first VALIDATE.
+# Sixteen VALIDATEs that claim the same 240 hits, one frame apart, so a
+# run of sixteen events leaves on one lane. Returns the tick of the first
+# VALIDATE.
 def defer_run(stim, base):
     tick = stim.sync(0)
     tick = stim.write(tick, WINDOW, 1023)
