@@ -429,6 +429,7 @@ static int check_event(void) {
   char why[256];
   if (it->kind == KIND_VALIDATE && mel_model_reject_shown(u.item, SHOWN_EVENT, why, sizeof(why)))
     return fail("event %d: %s", number, why);
+  it->shown = SHOWN_EVENT;
   if (it->gap_placed > 0) mel_model_gap_narrow(it->gap_placed - 1, INT64_MAX);
   consume_unit();
   c.last_event_item = u.item;

@@ -752,9 +752,9 @@ static void reg_write_apply(int addr, int data) {
  * VALIDATE placed after the switch can claim old-epoch hits at short latency.
  */
 /*
- * The arrival bound stays in raw time. The horizon bound is taken from the
- * last corrected time X - 1 + m, and the last triggerless slice, which ends
- * there, completes m ticks later again.
+ * The arrival bound stays in raw time, and the horizon bound is taken from
+ * the last corrected time X - 1 + m. A triggerless epoch has no bound of its
+ * own past that, because its last slice holds the release as a slot.
  */
 static int64_t release_bound(int id, int64_t first_new) {
   mel_epoch *e = epoch_at(id);
@@ -766,9 +766,35 @@ static int64_t release_bound(int id, int64_t first_new) {
     horizon = first_new + margin + HORIZON_MARGIN + HORIZON_COMP + span + 1 + RELEASE_LAG;
   else if (e->cfg.mode == MODE_SELF)
     horizon = first_new + margin + 8 + span + 1 + RELEASE_LAG;
-  else if (e->cfg.mode == MODE_TRIGGERLESS)
-    horizon = first_new + 2 * margin + e->cfg.dfe + MEL_M_IN + 2;
   return arrive > horizon ? arrive : horizon;
+}
+
+/* Last tick of the last slice of an ended triggerless epoch, and the tick at which that slice is complete */
+static int64_t last_slice_end(int id) {
+  mel_epoch *e = epoch_at(id);
+  return e->end_tick - 1 + margin_of(id);
+}
+
+static int64_t last_slice_ready(int id) {
+  return last_slice_end(id) + epoch_at(id)->cfg.dfe + MEL_M_IN + margin_of(id);
+}
+
+/* An ended triggerless epoch whose last slice has not been placed yet */
+static int slices_pending(int id) {
+  mel_epoch *e = epoch_at(id);
+  if (e->cfg.mode != MODE_TRIGGERLESS || e->end_tick == NEVER) return 0;
+  if (e->next_slice <= last_slice_end(id)) return 1;
+  for (int i = 0; i < m.num_requests; i++)
+    if (m.requests[i].kind == KIND_SLICE && m.requests[i].epoch == id) return 1;
+  return 0;
+}
+
+/* A window of the epoch that starts at or before its last corrected time holds the old horizon */
+static int holds_epoch(const mel_item *it, int id) {
+  const mel_epoch *e = epoch_at(id);
+  for (int c = 0; c < it->num_claims; c++)
+    if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick + margin_of(id)) return 1;
+  return 0;
 }
 
 /*
@@ -793,13 +819,11 @@ static int slot_left(int index) {
 }
 
 static int claims_pending(int id) {
-  mel_epoch *e = epoch_at(id);
+  if (slices_pending(id)) return 1;
   int first = mel_check_last_event_item();
   for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
     mel_item *it = &mel_exp.items[i];
-    if (it->type != ITEM_EVENT || slot_left(i)) continue;
-    for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == id && it->claim[c].start < e->end_tick + margin_of(id)) return 1;
+    if (it->type == ITEM_EVENT && !slot_left(i) && holds_epoch(it, id)) return 1;
   }
   return 0;
 }
@@ -810,23 +834,66 @@ static int release_due(int id, int64_t tick) {
   return e && e->live && e->release_earliest <= tick && !claims_pending(id);
 }
 
+static int64_t claim_ready(const mel_claim *claim);
+static int64_t claim_release_earliest(const mel_claim *claim);
+static int maybe_refused(const mel_item *it);
+
+/*
+ * Earliest tick at which a slot can be complete. A claim of another
+ * released epoch counts up to its drop. The old epoch's claims count in
+ * full, because the release comes only after the holding slot, and so
+ * every older slot, has been broadcast.
+ */
+static int64_t order_ready(const mel_item *it, int old) {
+  if (it->final) return it->ready_tick;
+  int64_t ready = it->hold_end > it->placed_tick ? it->hold_end : 0;
+  for (int c = 0; c < it->num_claims; c++) {
+    int64_t claim = claim_ready(&it->claim[c]);
+    int64_t released = it->claim[c].epoch == old ? NEVER : claim_release_earliest(&it->claim[c]);
+    if (released != NEVER && released + 4 < claim) claim = released + 4;
+    if (claim > ready) ready = claim;
+  }
+  return ready;
+}
+
 /*
  * Gap of the old epoch. While a slot that claims an old window before X is
- * still on its way out, the record is open and its lower bound follows the
- * own bounds and the completeness of every such slot. A request whose
- * threshold lies at or below lo finds the old epoch held, one above hi
- * finds it released, and one in between has both outcomes.
+ * still on its way out, the record is open. Slots are broadcast in slot
+ * order, so its lower bound follows the own bounds and, for every such
+ * slot, the latest completeness of it and of each older slot that surely
+ * holds a place in the table. A slot rejected before it was complete is
+ * skipped and counts from the tick after its REJECT, as its ready_tick
+ * already says. An old triggerless epoch whose last slice is not placed
+ * yet also waits for that slice and every slot ahead of it.
+ * A request whose threshold lies at or below lo finds the old epoch held,
+ * one above hi finds it released, and one in between has both outcomes.
  */
 static int64_t gap_low(int old) {
-  mel_epoch *e = epoch_at(old);
-  int64_t lo = e->release_earliest;
+  int64_t lo = epoch_at(old)->release_earliest;
   int first = mel_check_last_event_item();
-  for (int i = first > 0 ? first : 0; i < mel_exp.num_items; i++) {
-    mel_item *it = &mel_exp.items[i];
+  if (first < 0) first = 0;
+
+  /* A slot shares the table with at most 15 older ones */
+  int from = first;
+  for (int older = 0; from > 0 && older < MEL_NUM_SLOTS - 1;)
+    if (mel_exp.items[--from].own_slot) older++;
+
+  int64_t order = lo;
+  for (int i = from; i < mel_exp.num_items; i++) {
+    const mel_item *it = &mel_exp.items[i];
     if (it->type != ITEM_EVENT) continue;
-    for (int c = 0; c < it->num_claims; c++)
-      if (it->claim[c].epoch == old && it->claim[c].start < e->end_tick + margin_of(old) && it->ready_tick > lo)
-        lo = it->ready_tick;
+    int64_t ready = order_ready(it, old);
+    if (i >= first && holds_epoch(it, old)) {
+      int64_t bound = ready > order ? ready : order;
+      if (bound > lo) lo = bound;
+    }
+    int placed = !maybe_refused(it) || it->shown == SHOWN_EVENT || it->shown == SHOWN_REJECTED;
+    if (placed && ready > order) order = ready;
+  }
+  if (slices_pending(old)) {
+    int64_t last = last_slice_ready(old);
+    if (order > lo) lo = order;
+    if (last > lo) lo = last;
   }
   return lo;
 }

@@ -32,7 +32,7 @@ enum { ITEM_EVENT, ITEM_RUN, ITEM_REG };
 /* Outcomes of a REJECT, as a set of the ones the ports still allow */
 enum { REJECT_TAKEN = 1, REJECT_LATE = 2, REJECT_UNMATCHED = 4 };
 
-/* How the checker received a VALIDATE slot */
+/* How the checker received a slot */
 enum { SHOWN_NONE, SHOWN_EVENT, SHOWN_REJECTED, SHOWN_REFUSED };
 
 typedef struct {
