@@ -34,7 +34,7 @@ selftest: $(BUILD)/mel_selftest $(BUILD)/mel_gen
 GAP_SCENARIOS = release_gap release_gap_ts_reset release_gap_backlog
 
 .PHONY: release-gap
-release-gap: $(BUILD)/mel_selftest reject hot fine
+release-gap: $(BUILD)/mel_selftest reject hot fine gap-order
 	@fail=0; for s in $(GAP_SCENARIOS); do \
 	  python3 ../tb/mel_stim.py $$s 1 > $(BUILD)/$$s.stim && \
 	  $(BUILD)/mel_selftest $(BUILD)/$$s.stim --lag 5000 && \
@@ -50,6 +50,33 @@ release-gap: $(BUILD)/mel_selftest reject hot fine
 	python3 ../tb/mel_stim.py self_claim_released 1 > $(BUILD)/self_claim_released.stim && \
 	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim && \
 	$(BUILD)/mel_selftest $(BUILD)/self_claim_released.stim --corrupt later_index || fail=1; \
+	exit $$fail
+
+# Slot order in the release gap. An older slot held by L2_HOLD keeps the
+# slot that holds the release from its broadcast, so the switch of
+# gap_order is surely refused. Both scenarios must pass with the stand-in
+# taking or refusing undecided switches, with and without the lag, and
+# gap_order must fail with the epoch index inverted at its X = 7,300. In
+# gap_order_reject the older slot is skipped after a REJECT, so behind the
+# lag the inverted index must pass, and without it, once the event has
+# arrived, it must fail.
+GAP_ORDER_TIMINGS = "" "--lag 5000" "--accept" "--lag 5000 --accept"
+
+.PHONY: gap-order
+gap-order: $(BUILD)/mel_selftest
+	@fail=0; for s in gap_order gap_order_reject; do \
+	  for timing in $(GAP_ORDER_TIMINGS); do \
+	    $(BUILD)/mel_selftest scenario:$$s $$timing || fail=1; \
+	  done; \
+	done; \
+	$(BUILD)/mel_selftest scenario:gap_order_reject --lag 5000 --flip 7300 || fail=1; \
+	for run in "gap_order --flip 7300" "gap_order --lag 5000 --flip 7300" "gap_order_reject --flip 7300"; do \
+	  if $(BUILD)/mel_selftest scenario:$$run > /dev/null 2>&1; then \
+	    echo "FAIL selftest $$run passes with the epoch index inverted"; fail=1; \
+	  else \
+	    echo "PASS selftest $$run fails with the epoch index inverted"; \
+	  fi; \
+	done; \
 	exit $$fail
 
 # Second-level reject. Every scenario must pass with the stand-in starting

@@ -769,6 +769,47 @@ static long scenario_reject_release(outcomes_t *prompt, outcomes_t *delayed) {
 }
 
 /*
+ * Slot order in the release gap. Tag 0, a gamma VALIDATE placed at 6,425
+ * while L2_HOLD is 2,000, claims no hit of epoch 0 from before the switch
+ * at 1,200, and its hold ends at 8,425. Tag 1, a focal-plane VALIDATE with
+ * compensation 1,023 placed at 6,649 after L2_HOLD went back to 0, claims
+ * the old hits at 1,190 to 1,199. It is complete from 1,842, long before
+ * the old epoch's own bound of 6,691, but it is broadcast only after tag 0.
+ * The release of epoch 0 therefore comes after 8,425, so the switch that
+ * reaches the unit at 7,012 is refused, and a STATUS read at 7,605 shows
+ * the lock and the old epoch live whenever its reply arrives.
+ *
+ * With reject set, a REJECT of tag 0 is applied at 6,791, so tag 0 is
+ * skipped from 6,792 and the gap opens there. The switch then lies inside
+ * the gap and may be taken or refused.
+ */
+static long scenario_gap_order(outcomes_t *prompt, outcomes_t *delayed, int reject) {
+  long tick = sync_line();
+  tick = write_reg(tick + 16, REG_COMP_FOCAL, 1023);
+  tick = write_reg(tick, REG_L2_HOLD, 2000);
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 1200 >> 8);
+  opcode(tick, OP_DATA, 1200 & 0xFF);
+  for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
+  send(6400, frame_of((1 << 11) | 0));
+  write_reg(6448, REG_L2_HOLD, 0);
+  send(6624, frame_of((1 << 11) | (1 << 10) | 1));
+  if (reject) opcode(6784, OP_REJECT, 0);
+  tick = opcode(6960, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, 7300 >> 8);
+  opcode(tick, OP_DATA, 7300 & 0xFF);
+  opcode(7600, OP_READ, REG_STATUS);
+  *prompt = (outcomes_t){reject, 0, 0, 0, reject};
+  *delayed = *prompt;
+  if (reject) return 11000;
+
+  /* The reply and the refused-access count, through the fine-time expectations */
+  expect_reply(REG_STATUS, 0, 0x010F);
+  fine_expect.active = 1;
+  return 11000;
+}
+
+/*
  * Hot pixels that a scenario must end with, checked against the model's
  * own counts: global counters 16 and 17, the sum of counters 3, 4, 5 and
  * 17, the number of pixels left hot and the first of them (256 * source +
@@ -1218,6 +1259,10 @@ static int build_scenario(const char *name, long *end, outcomes_t *prompt, outco
     *end = scenario_reject_tags(prompt, delayed);
   else if (!strcmp(name, "reject_release"))
     *end = scenario_reject_release(prompt, delayed);
+  else if (!strcmp(name, "gap_order"))
+    *end = scenario_gap_order(prompt, delayed, 0);
+  else if (!strcmp(name, "gap_order_reject"))
+    *end = scenario_gap_order(prompt, delayed, 1);
   else if (!strcmp(name, "hot"))
     *end = scenario_hot(prompt, delayed);
   else if (!strcmp(name, "hot_gap"))
