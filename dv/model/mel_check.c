@@ -904,7 +904,7 @@ static const char *counter_name(int index, char *buf, size_t size) {
   return buf;
 }
 
-/* Slack of a counter that comes from REJECTs, named in a failure */
+/* Slack of a counter that comes from REJECTs or from bound gap writes, named in a failure */
 static void slack_note(int index, char *note, size_t size) {
   note[0] = 0;
   if (index < GLOBAL_BASE && index % 4 == 2 && mel_exp.skip_slack[index / 4])
@@ -915,6 +915,11 @@ static void slack_note(int index, char *note, size_t size) {
                      mel_model_reject_count(REJECT_LATE, 0) - mel_model_reject_count(REJECT_UNMATCHED, 0);
     if (open) snprintf(note, size, " (%lld REJECT outcomes that the stream left open)", open);
   }
+  if (index == GLOBAL_BASE + 11 && mel_exp.gap_bound_unseen)
+    snprintf(note, size,
+             " (%d shadow writes of a release gap were taken as carried out when a switch used the shadow, before the "
+             "ports showed their outcome)",
+             mel_exp.gap_bound_unseen);
 }
 
 static int counter_range(int index, long long reported, long long low, long long high) {
