@@ -716,10 +716,11 @@ above is then fixed too. When a slot that claims an old-epoch window
 starting before ``X + m_old`` holds the horizon instead, the release comes
 after that slot is complete and before its trailer has left the lanes, at a
 cycle that depends on broadcast credits and queues inside the block. We call
-that interval the release gap. It opens at the later of the tick at which
-the last such slot is complete and the first tick at which the old epoch's
-own bounds allow the release, and it closes with the lane strobe that takes
-the block holding that slot's trailer. Each row of the table gives the held
+that interval the release gap. It opens at the later of two ticks: the
+first tick at which the last such slot and every slot older than it are
+complete, because slots are broadcast in slot order, and the first tick at
+which the old epoch's own bounds allow the release. It closes with the lane
+strobe that takes the block holding that slot's trailer. Each row of the table gives the held
 outcome exactly when ``r`` reaches the request's own threshold: ``r >= n``
 for a switch, a reset, a write and STATUS bit 2, ``r >= n + 1`` for a read
 of 0x10 to 0x17, of 0x20, of a mask word or of an offset, ``r >= n + 2`` for
