@@ -339,11 +339,6 @@ weakness found by a test, a proof or by reading the design.
 - The last slice of a triggerless epoch with `FINE_EN` set ends at
   `X - 1 + 8` and is complete another 8 ticks later, so its old bank is
   released up to 16 ticks later than its raw hits need.
-- The reference model opens the release gap of a triggerless old epoch 3
-  ticks after the tick at which its last slice is complete, where the
-  specification opens it at that tick. Every slice is placed before the
-  release, so the two differ only for a request whose threshold is exactly
-  3 ticks after it, which the block cannot meet, and no test reaches it.
 - The release of an off epoch with `FINE_EN` set is pinned at `D_fe` 0,
   1 and 20 (`fine_mode_off_release`, `fine_off_release_tie`,
   `fine_off_release_arrival`), and that of a validated epoch by
@@ -364,15 +359,15 @@ weakness found by a test, a proof or by reading the design.
   other instances (among them the strip group's 64-entry match core and
   readout) are not checked in Yosys. In simulation every row is planted in
   every instance.
-- `sweep_reconfig_11` of `make sweep-fine` fails on a fault of the
-  reference model. The model takes the earliest release of an old epoch from
-  the completeness of each slot that claims it, but slots are broadcast in
-  slot order, so such a slot also waits for every older slot. Behind a
-  self-validation slot with a long `D_fe` the block kept the shadow locked
-  and refused a LANES write that the model took as carried out. The lower
-  bound should be the running maximum of completeness over the open slots up
-  to each claiming slot. The model was left as it is, because that fix
-  also touches rejected slots, which are skipped, and no run has checked it.
+- `sweep_reconfig_11` of `make sweep-fine` fails because the ports leave
+  two shadow writes open when the next epoch takes the shadow. The writes
+  of `D_fe` and `SELF_DELAY` reach the unit 12 and 60 ticks after the
+  release gap of the old triggerless epoch opens, and the gap opens where
+  the slot that holds the release can first be broadcast, behind an older
+  self-validation slot. The specification allows both outcomes there,
+  because it gives no delay from a broadcast to the release. The model
+  takes both writes as carried out, the block refused the first, and global
+  counter 11 reports one refusal more than the model allows.
 - `sweep_dense_16` of `make sweep-fine` compares words exactly above
   buffer overflow, where the model's occupancy is only a lower bound, and
   the block drops one hit more than the model. The same stimulus passes
