@@ -1468,8 +1468,14 @@ keep injected hot pixels on the double columns of the build, and
 ``--fine-en`` and ``--offset-dcs`` in the self profile. Every earlier
 stimulus is unchanged, byte for byte. The sweep fails when any run fails,
 known failures included, so it stays outside CI. A run of seeds 100 to 139
-over every kind (320 runs) passed, and the committed list (89 runs, about 8
-minutes on two jobs) has the two known failures of ``dv/known_failures.txt``.
+over every kind (320 runs) passed. A later run of seeds 13 to 99, 140 to 150
+and 241 to 245 over every kind but the dense one (824 runs) had six
+failures, and their seeds joined their rows. The committed list (95 runs)
+has the eight known failures of
+``dv/known_failures.txt``: three exact comparisons above overflow, two
+release-gap writes that the ports leave open, two strips that the model's
+cluster table treats unlike the block, and one reconfiguration run that
+ends in a triggerless epoch while its last slice is still inside the block.
 
 Reference model readings
 ------------------------
@@ -1502,9 +1508,14 @@ whatever order they opened in.
 **Cluster table.** The chip keeps a closed cluster's entry until it drains,
 one per cycle from the cycle after its closing tick, and frees the entry in
 the cycle after that. The model frees it earlier, for a strip accepted on
-the closing tick. The chip therefore never drops a strip that the model
-stores, and where the chip stores a strip that the model dropped, the
-checker accepts the hit in loss-covered mode as one that may be present.
+the closing tick. Where the chip stores a strip that the model dropped, the
+checker accepts the hit in loss-covered mode as one that may be present. The
+seed sweep found this reading incomplete. In ``sweep_reconfig_89`` the
+model drops a strip accepted one tick before an older cluster closes, which
+the chip stores, and the chip then drops a later strip that the model
+stores, so the overflow counts agree and the expired counts differ by one.
+In ``sweep_reconfig_142`` the chip stores a strip outside every cluster the
+model expects. Both are listed as known failures.
 
 **Old-epoch windows past the epoch's end.** A VALIDATE or a self-validation
 claims every live epoch of its mode, also an old epoch whose window starts
