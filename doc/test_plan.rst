@@ -1471,8 +1471,8 @@ known failures included, so it stays outside CI. A run of seeds 100 to 139
 over every kind (320 runs) passed. A later run of seeds 13 to 99, 140 to 150
 and 241 to 245 over every kind but the dense one (824 runs) had six
 failures, and their seeds joined their rows. The committed list (95 runs)
-has the eight known failures of
-``dv/known_failures.txt``: three exact comparisons above overflow, two
+has the eight known failures of ``dv/known_failures.txt``: three exact
+comparisons above overflow, two
 release-gap writes that the ports leave open, two strips that the model's
 cluster table treats unlike the block, and one reconfiguration run that
 ends in a triggerless epoch while its last slice is still inside the block.
