@@ -368,11 +368,28 @@ weakness found by a test, a proof or by reading the design.
   because it gives no delay from a broadcast to the release. The model
   takes both writes as carried out, the block refused the first, and global
   counter 11 reports one refusal more than the model allows.
-- `sweep_dense_16` of `make sweep-fine` compares words exactly above
-  buffer overflow, where the model's occupancy is only a lower bound, and
-  the block drops one hit more than the model. The same stimulus passes
-  with the testbench's inexact comparison, which the CI tests use at that
-  load.
+- `sweep_dense_16`, `sweep_short_latency_91` and `sweep_short_latency_242`
+  of `make sweep-fine` compare words exactly above buffer overflow, where
+  the model's occupancy is only a lower bound, and the block drops one hit
+  more than the model. The same stimuli pass with the testbench's inexact
+  comparison, which the CI tests use at that load.
+- `sweep_reconfig_140` of `make sweep-fine` fails on a LATENCY write that
+  reaches the unit while the last slice of the old triggerless epoch waits
+  behind an older self-validation slot. The block refuses it and the model
+  binds it as carried out. The model's lower bound of the release gap
+  follows slot order only behind slots that the ports have shown placed,
+  and this case was not examined further.
+- `sweep_reconfig_89` and `sweep_reconfig_142` of `make sweep-fine` fail on
+  the reference model's cluster table. The model drops a strip accepted one
+  tick before an older cluster closes, which the block stores, and the
+  block then drops a later strip that the model stores, so the overflow
+  counts agree and the checker gives no slack for the expired count
+  (`sweep_reconfig_89`). In `sweep_reconfig_142` the block stores a strip
+  outside every cluster that the model expects. The model was not changed.
+- `sweep_reconfig_34` of `make sweep-fine` ends in a triggerless epoch, and
+  the testbench stops 7 ticks after its last slice is complete, while the
+  slice is still inside the block. The reconfiguration profile is the one
+  generator profile that can end in triggerless mode.
 - The hot-pixel stage captures its mask-bus requests with the same three
   registers as `mel_bus_banks` (select, then write, address and data). A
   shared capture module could serve both, but the capture was left as it
