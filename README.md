@@ -411,7 +411,8 @@ weakness found by a test, a proof or by reading the design.
 - A test that ends in triggerless mode can end while a slice header is
   still arriving, and the testbench then reports the slice as never
   received. The generators and the run tests switch back to validated
-  mode before the end to avoid it.
+  mode before the end to avoid it, except the reconfiguration profile
+  (`sweep_reconfig_34` below).
 - CI does not rerun every mutant proof. The proofs of M02 and M14 on the
   full-size validation table, and those of M40 in the 64-entry match core,
   the double-column buffer and the strip group, take minutes to half an
