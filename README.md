@@ -238,8 +238,9 @@ core utilization of 45 % and a placement density of 0.60. `make pnr` runs
 because each large unit needs the machine to itself, so every row below is
 its own `make pnr-unit` run. The detailed routing of the strip group took
 71 minutes on seven threads and 15 GB of memory, that of the validation
-table with fine time 40 minutes on six threads and 14.6 GB (61 minutes for
-its whole flow, beside other builds), and that of the DC buffer with fine
+table with the slicer's settle at a switch 33 minutes on six threads and
+14.7 GB (56 minutes for its whole flow, beside tests on the other cores),
+and that of the DC buffer with fine
 time 23 minutes on six threads and 13.1 GB (35 minutes for its whole flow,
 with the machine to itself).
 
@@ -274,7 +275,13 @@ group. `make equiv-strip-group` proved it equal to the release 1.2 strip
 group (commit 0f215d2): every output in one miter, every flip-flop starting
 at zero, the offset flag held at zero and the `FINE_EN` bits left free,
 proved by ABC `dprove` in 33 s; the same check with its planted test fault
-was found unequal in frame 4 (`syn/equiv/README.rst`).
+was found unequal in frame 4 (`syn/equiv/README.rst`). The slicer's settle
+at a switch then changed the validation table alone, which was laid out
+again on it. Its 2,176 more cells than the fine-time layout (40,865) are
+far more than the two comparisons that the change adds, and the rest is
+the flow's own variation in buffering and resizing. The same check of the
+strip group, now with the shared miter script, was equal again in 32 s and
+unequal in frame 4 with its fault.
 
 The strip group's row was laid out on RTL that has been edited since
 without a change of logic. The match core now exports its write pulse to
@@ -297,7 +304,7 @@ concerns.
 | `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking, unchanged by fine time | `make pnr-unit UNIT=mel_monitor` |
 | `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, to which the release 1.2 strip group is proved equivalent, and the current strip group to that of release 1.2 | `make pnr-unit UNIT=mel_strip_group`, `make equiv-strip-group` |
 | `mel_dc_buffer` | 38,041 | +968.5 ps | +7.9 ps | 0 | Met (every one of 41,028 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 40,865 | +608.1 ps | +6.6 ps | 0 | Met (every one of 45,640 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_validation_table` | 43,041 | +742.6 ps | +5.1 ps | 0 | Met (every one of 47,817 nets routed) | current, with fine time and the slicer's settle at a switch | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
