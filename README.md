@@ -277,9 +277,10 @@ at zero, the offset flag held at zero and the `FINE_EN` bits left free,
 proved by ABC `dprove` in 33 s; the same check with its planted test fault
 was found unequal in frame 4 (`syn/equiv/README.rst`). The slicer's settle
 at a switch then changed the validation table alone, which was laid out
-again on it. Its 2,176 more cells than the fine-time layout (40,865) are
-far more than the two comparisons that the change adds, and the rest is
-the flow's own variation in buffering and resizing. The same check of the
+again on it. It has 2,176 more cells than the fine-time layout (40,865),
+far more than the two comparisons that the change adds. The unit was not
+synthesized alone before and after the change, so the share of the change
+and that of the flow's buffering and resizing are not known. The same check of the
 strip group, now with the shared miter script, was equal again in 32 s and
 unequal in frame 4 with its fault.
 
