@@ -321,7 +321,7 @@ proof.
 | 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the RTL of that release, and `make pnr-unit` of every unit on that RTL or on RTL proved equivalent to it | Made |
 | 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make gls`, `make gls-test` and `make measure` (unchanged figures at `L2_HOLD` 0); and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
 | 1.2 | Automatic hot-pixel masking: per-pixel rate counts and hot bits in every double column, `HOT_LIMIT` and `HOT_INTERVAL`, the hot bank of the mask access, counters 16 and 17 | The 20 hot-pixel tests in `make coverage` and `fullload_hot` in `make test-full`, with every earlier test and target unchanged at `HOT_LIMIT` 0, the hot-pixel unit test, the mutant rows M181 to M200 and M175 to M180 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after the stage, `make gls`, `make gls-test`, `make mutants-all` and `make mutants-schemata-check`; and `make pnr-unit` of the DC buffer, the configuration and the monitor on the RTL of this release, with the strip group proved equivalent to its layout's RTL (Measured results, Layout) | Made |
-| 1.3 | Fine-time codes with region offsets: the 4-bit fine code on the column bus and in bits 27:24 of the pixel word, two banks of 16 offsets in every double column on the mask access, `FINE_EN` in every epoch bank, the correction on the extended timeline, and the margins in completeness, release and the triggerless slice tiling | The 23 directed fine-time tests and `lossfree_fine_1` in `make coverage`, `triggerless_fine_256` in `make test-full`, with every earlier test and target unchanged at `FINE_EN` 0, the fine-time and hot-pixel unit tests, the match-core and handover proofs with the widened entry and the release margin and the table proofs with `FINE_EN` free in `make formal`, the mutant rows M201 to M226 in `make mutants-ci`, all in the six-core and two-core `.ci/run`; `make load-fine` (on the fine-time RTL before the mask and offset banks became one module); `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after, `make gls`, `make gls-test`, `make measure`, `make mutants-all` and `make mutants-schemata-check` of the rows that fine time drew or moved; and `make pnr-unit` of the DC buffer (with the machine to itself), the configuration, the reconfiguration control and the validation table on the current RTL, with the strip group proved equal to that of release 1.2 by `make equiv-strip-group` (Measured results, Layout) | Made |
+| 1.3 | Fine-time codes with region offsets: the 4-bit fine code on the column bus and in bits 27:24 of the pixel word, two banks of 16 offsets in every double column on the mask access, `FINE_EN` in every epoch bank, the correction on the extended timeline, and the margins in completeness, release and the triggerless slice tiling | The 25 directed fine-time tests and `lossfree_fine_1` in `make coverage`, with the four `slice_complete_` tests of the fix to the slicer's settle at a switch (design review C8), `triggerless_fine_256` in `make test-full`, with every earlier test and target unchanged at `FINE_EN` 0, the fine-time and hot-pixel unit tests, the match-core and handover proofs with the widened entry and the release margin and the table proofs with `FINE_EN` free in `make formal`, the mutant rows M201 to M226 in `make mutants-ci`, all in the six-core and two-core `.ci/run`; `make load-fine`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after, `make gls`, `make gls-test`, `make measure`, `make mutants-all` and `make mutants-schemata-check` of the rows that fine time drew or moved; and `make pnr-unit` of the DC buffer (with the machine to itself), the configuration, the reconfiguration control and the validation table on the current RTL, with the strip group proved equal to that of release 1.2 by `make equiv-strip-group` (Measured results, Layout) | Made |
 
 ## Known issues
 
