@@ -181,12 +181,15 @@ Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
 `make coverage`, `make formal` and `make mutants-ci` come from the `.ci/run`
-of the current RTL, with fine-time codes, on six cores. `make synth`, `make
-gls`, `make gls-test`, `make measure`, `make mutants-all` and the layouts of
-the units that fine time changed ran on the current RTL too. `make
-load-fine` ran on the fine-time RTL before the mask and offset banks became
-one module, and the proofs of M02, M14 and the 64-entry M40 on the RTL named
-in their row.
+of the current RTL, with fine-time codes and the slicer's settle at a
+switch, on six cores. `make synth`, `make gls`, `make gls-test`, `make
+measure`, `make load-fine` and the layout of the validation table ran on the
+current RTL too. The other layouts of the units that fine time changed and
+`make mutants-all` ran on the fine-time RTL before the slicer change, which
+touched the validation table alone, and the proofs of M02, M14 and the
+64-entry M40 on the RTL named in their row. The eight full-load runs of
+`make load-fine` linked the reference model as it was before its
+release-gap change, and `reconfig_fine` ran again with the current model.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -194,7 +197,7 @@ in their row.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 126 of 126 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 23 directed fine-time tests and `lossfree_fine_1`), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 41 of 41 model self-test scenarios, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 132 of 132 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 25 directed fine-time tests, `lossfree_fine_1` and the four tests of slices complete around a switch), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 53 of 53 model self-test runs, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
@@ -207,19 +210,19 @@ in their row.
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 19,153 hits lost over 528 events | `make load-fine` (`reconfig_fine`; it ran in the eight-core `.ci/run` before it moved there) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 126 tests of the coverage build | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 132 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,149 s on one job in the six-core run of the current RTL (509 s on two jobs in the eight-core run before the bank merge), 854 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (224 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 215 killed (the 24 rows M201 to M226 on the fine-time lines among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,810 s on one job. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,396 s on one job in the six-core run of the current RTL, beside synthesis and the netlist tests (1,149 s in the six-core run before the slicer change, 509 s on two jobs in the eight-core run before the bank merge), 882 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
+| Mutants, whole table in CI (226 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 217 killed (the 24 rows M201 to M226 on the fine-time lines and M227 and M228 on the slicer's settle at a switch among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,941 s on one job. Before the slicer change: 224 rows, 215 killed, 9 proved, 1,810 s. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s | `make mutants-table`, `dv/mutants/prove.sh` |
-| Mutants, every row in a copy of its own | as above | on the current RTL, with fine time: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
+| Mutants, every row in a copy of its own | as above | on the current RTL, M224, M227 and M228, the rows on the slicer's settle at a switch, each killed by its named test with `dv/mutants/run.sh` and their ids. On the fine-time RTL before that change: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the hot-pixel RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change. On the current RTL, the 24 fine-time rows M201 to M226, M63, M64 and M190, whose lines fine time rewrote, and the eight rows that moved to the shared bank module or the hot-pixel select were checked, each with its file at selector 0, and found equivalent (1,516 s and 57 s). The 28 rows of `mel_bus_banks`, `mel_source_check`, `mel_prio_enc`, `mel_tmr_reg` and `mel_vt_slicer` were then checked again at the parameters of each of their instances in the full-size top, 13 parameter sets in all, and found equivalent, each row changing the netlist at one set at least (M204 at the DC buffer's instance), in 67 s. M224, M227 and M228 on the slicer's settle at a switch were checked the same way on the current RTL and found equivalent (11 s) | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,616 cells and 65,201 flops (the full size, composed unit by unit, 2,958,426 cells) | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
 | Configuration copies in the netlist | three per bit | 642 flops for 214 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (185,092 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the current RTL: 67 minutes (4,030 s): formal 854 s on one job beside lint, elab, unit-test and coverage (997 s together), then test 3,174 s on two jobs beside the mutant stage 2,473 s on one; every stage passed, 211 passed and 0 failed. The six-core run, synthesis, the netlist tests, `make measure`, the schemata check and the start of `make mutants-all` ran on the other six cores, pinned there, during it. The full-size testbench is compiled with its functions split at 5,000 statements, which took its build from 1,641 to 299 CPU seconds. On the release 1.2 RTL: 65 minutes (3,895 s) | `.ci/run` (`make ci`) |
@@ -328,7 +331,7 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 467,616 cells and 65,201 flops (`make
+- The 8 + 2 build synthesizes to 467,515 cells and 65,203 flops (`make
   synth`), about 4.7 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
@@ -449,7 +452,7 @@ weakness found by a test, a proof or by reading the design.
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 854 s on one job in the two-core `.ci/run`, most
+- `make formal` took 882 s on one job in the two-core `.ci/run`, most
   of it in the ten horizon tasks, the table's numbering induction and the
   reject tasks. The table's cover task runs only in `make formal-cover`.
   It reached every cover by step 30 on the reject's RTL in a run outside
