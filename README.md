@@ -214,7 +214,7 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,396 s on one job in the six-core run of the current RTL, beside synthesis and the netlist tests (1,149 s in the six-core run before the slicer change, 509 s on two jobs in the eight-core run before the bank merge), 882 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
 | Mutants, whole table in CI (226 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 217 killed (the 24 rows M201 to M226 on the fine-time lines and M227 and M228 on the slicer's settle at a switch among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,941 s on one job. Before the slicer change: 224 rows, 215 killed, 9 proved, 1,810 s. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
-| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s | `make mutants-table`, `dv/mutants/prove.sh` |
+| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s. The slicer's settle at a switch changed the validation table only, and M02 and M14 were proved again on that RTL in 456 s and 471 s, side by side | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M224, M227 and M228, the rows on the slicer's settle at a switch, each killed by its named test with `dv/mutants/run.sh` and their ids. On the fine-time RTL before that change: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the hot-pixel RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change. On the current RTL, the 24 fine-time rows M201 to M226, M63, M64 and M190, whose lines fine time rewrote, and the eight rows that moved to the shared bank module or the hot-pixel select were checked, each with its file at selector 0, and found equivalent (1,516 s and 57 s). The 28 rows of `mel_bus_banks`, `mel_source_check`, `mel_prio_enc`, `mel_tmr_reg` and `mel_vt_slicer` were then checked again at the parameters of each of their instances in the full-size top, 13 parameter sets in all, and found equivalent, each row changing the netlist at one set at least (M204 at the DC buffer's instance), in 67 s. M224, M227 and M228 on the slicer's settle at a switch were checked the same way on the current RTL and found equivalent (11 s) | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
