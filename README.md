@@ -226,7 +226,7 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the current RTL: 68 minutes (4,085 s): formal 882 s on one job beside lint, elab, unit-test and coverage (979 s together), then test 3,201 s on two jobs beside the mutant stage 2,752 s on one; every stage passed, 217 passed and 0 failed. The six-core run, synthesis, the netlist tests, `make measure` and the proofs of M02 and M14 ran on the other six cores, pinned there, during it. Its first start stopped at once on the package lock that the six-core run held while it installed ccache, and it was started again two minutes later with ccache in place. Before the slicer change: 67 minutes (4,030 s). The full-size testbench is compiled with its functions split at 5,000 statements, which took its build from 1,641 to 299 CPU seconds. On the release 1.2 RTL: 65 minutes (3,895 s) | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL, pinned to six of the eight cores (`taskset -c 2-7`, so `JOBS=6`) while the two-core run had the other two: 32 minutes (1,946 s), test 1,925 s on three jobs, mutant stage 1,941 s on one, formal 1,396 s on one, coverage 537 s on two, unit-test 346 s, elab 71 s and lint 26 s; every stage passed, 217 passed and 0 failed. The machine also ran synthesis and `make measure` during it, so the stage times are longer than on a free machine. Before the slicer change: 30 minutes (1,823 s). On the release 1.2 RTL, on eight cores: 26 minutes (1,563 s) | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL, pinned to six of the eight cores (`taskset -c 2-7`, so `JOBS=6`) while the two-core run had the other two: 32 minutes (1,946 s), test 1,925 s on three jobs, mutant stage 1,941 s on one, formal 1,396 s on one, coverage 537 s on two, unit-test 346 s, elab 71 s and lint 26 s; every stage passed, 217 passed and 0 failed. The machine also ran synthesis, the netlist tests and `make measure` during it, so the stage times are longer than on a free machine. Before the slicer change: 30 minutes (1,823 s). On the release 1.2 RTL, on eight cores: 26 minutes (1,563 s) | `.ci/run` (`make ci`) |
 
 ### Layout
 
