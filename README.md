@@ -209,7 +209,7 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 0 of 36,434 in-window hits lost over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 19,153 hits lost over 528 events | `make load-fine` (`reconfig_fine`; it ran in the eight-core `.ci/run` before it moved there) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
-| Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows, 824 runs on the RTL before the slicer change and the model before its release-gap change: 818 passed, and the six that failed joined their rows as known failures (Known issues). On the current RTL and model the 14 runs of the `sweep_reconfig` and `sweep_short_latency` rows at seeds 11, 34, 89, 91, 140, 142 and 242 ran again: the seven listed failures failed as listed and the other seven passed. The whole committed list (95 runs) was not run on the current RTL | `make sweep-fine` |
+| Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows, 824 runs on the RTL before the slicer change and the model before its release-gap change: 818 passed, and the six that failed joined their rows as known failures (Known issues). On the current RTL and model the committed list ran whole on six jobs in 201 s: 95 runs, 87 passed, and the 8 that failed are the 8 listed in Known issues | `make sweep-fine` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 132 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
