@@ -1,11 +1,11 @@
 # Old-epoch slices that are complete in the ticks around a switch
 
 from mel_stim import DECODE_DELAY, FRAME, LATENCY, MODE, SELF_DELAY, SLICE_LEN, TS_RESET_DELAY, WINDOW, switch_lead
-from mel_stim_fine import FINE_EN, MARGIN, ts_reset, validate_placed, VALIDATE_PLACE_DELAY
+from mel_stim_fine import (FINE_EN, MARGIN, M_IN, RELEASE_FIRST, VALIDATE_PLACE_DELAY, ts_reset,
+                           validate_placed)
 
 SLICE = 256
 OLD_DFE = 320
-RELEASE_FIRST = 5491 + 100
 
 
 def lead_for(stim, tick, wanted, modulus):
@@ -27,7 +27,7 @@ def lead_for(stim, tick, wanted, modulus):
 def slice_at_switch(stim, after_complete, request_offset, fine, at_ts_reset):
     margin = MARGIN if fine else 0
     fine_writes = [(FINE_EN, 1)] if fine else []
-    complete_after_start = SLICE - 1 + OLD_DFE + 16 + margin
+    complete_after_start = SLICE - 1 + OLD_DFE + M_IN + margin
 
     if at_ts_reset:
         x2_in_frame = (FRAME - 1 + TS_RESET_DELAY) % FRAME
