@@ -633,6 +633,12 @@ static long send(long tick, int frame) {
 
 static long opcode(long tick, int op, int payload) { return send(tick, frame_of((op << 8) | (payload & 0xFF))); }
 
+static long epoch_switch(long tick, int x) {
+  tick = opcode(tick, OP_SWITCH, 0);
+  tick = opcode(tick, OP_DATA, x >> 8);
+  return opcode(tick, OP_DATA, x & 0xFF);
+}
+
 static long write_reg(long tick, int addr, int data) {
   tick = opcode(tick, OP_WRITE, addr);
   tick = opcode(tick, OP_DATA, data >> 8);
@@ -753,15 +759,11 @@ static long scenario_reject_release(outcomes_t *prompt, outcomes_t *delayed) {
   long tick = sync_line();
   tick = write_reg(tick + 16, REG_COMP_FOCAL, 1023);
   tick = write_reg(tick, REG_L2_HOLD, 1000);
-  tick = opcode(tick, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 1200 >> 8);
-  opcode(tick, OP_DATA, 1200 & 0xFF);
+  epoch_switch(tick, 1200);
   for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
   send(6624, frame_of((1 << 11) | (1 << 10)));
   opcode(6800, OP_REJECT, 0);
-  tick = opcode(6960, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 7300 >> 8);
-  opcode(tick, OP_DATA, 7300 & 0xFF);
+  epoch_switch(6960, 7300);
   opcode(7600, OP_READ, REG_STATUS);
   *prompt = (outcomes_t){1, 0, 0, 0, 1};
   *delayed = *prompt;
@@ -787,17 +789,13 @@ static long scenario_gap_order(outcomes_t *prompt, outcomes_t *delayed, int reje
   long tick = sync_line();
   tick = write_reg(tick + 16, REG_COMP_FOCAL, 1023);
   tick = write_reg(tick, REG_L2_HOLD, 2000);
-  tick = opcode(tick, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 1200 >> 8);
-  opcode(tick, OP_DATA, 1200 & 0xFF);
+  epoch_switch(tick, 1200);
   for (int i = 0; i < 40; i++) add_record(1190 + i % 10, 'P', i, 3 * i, 5 + i % 30, 0);
   send(6400, frame_of((1 << 11) | 0));
   write_reg(6448, REG_L2_HOLD, 0);
   send(6624, frame_of((1 << 11) | (1 << 10) | 1));
   if (reject) opcode(6784, OP_REJECT, 0);
-  tick = opcode(6960, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 7300 >> 8);
-  opcode(tick, OP_DATA, 7300 & 0xFF);
+  epoch_switch(6960, 7300);
   opcode(7600, OP_READ, REG_STATUS);
   *prompt = (outcomes_t){reject, 0, 0, 0, reject};
   *delayed = *prompt;
@@ -922,9 +920,7 @@ static long scenario_hot_gap(outcomes_t *prompt, outcomes_t *delayed, int read) 
   tick = write_reg(tick + 16, REG_HOT_LIMIT, 1);
   tick = write_reg(tick, REG_COMP_FOCAL, 1023);
   tick = write_reg(tick, REG_L2_HOLD, 1000);
-  tick = opcode(tick, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 1200 >> 8);
-  opcode(tick, OP_DATA, 1200 & 0xFF);
+  epoch_switch(tick, 1200);
   pixel_at(606, 5, 9);
   pixel_at(626, 5, 9);
   pixel_at(706, 5, 9);
@@ -1112,12 +1108,8 @@ static long scenario_fine_slices(outcomes_t *prompt, outcomes_t *delayed) {
   tick = write_reg(tick, REG_FINE_EN, 1);
   tick = offset_write(tick, 0, 0, 0x80);
   tick = offset_write(tick, 0, 4, 0x7F);
-  tick = opcode(tick, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 2000 >> 8);
-  opcode(tick, OP_DATA, 2000 & 0xFF);
-  tick = opcode(8000, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, 10000 >> 8);
-  opcode(tick, OP_DATA, 10000 & 0xFF);
+  epoch_switch(tick, 2000);
+  epoch_switch(8000, 10000);
 
   fine_pixel(9999, 0, 0, 2, 0);
   fine_pixel(10000, 0, 64, 2, 0);
@@ -1136,12 +1128,6 @@ static void expect_slice(int epoch_num, int v, long placed) {
   fine_expect.slices[fine_expect.num_slices].epoch_num = epoch_num;
   fine_expect.slices[fine_expect.num_slices].v = v;
   fine_expect.slices[fine_expect.num_slices++].placed = placed;
-}
-
-static long epoch_switch(long tick, int x) {
-  tick = opcode(tick, OP_SWITCH, 0);
-  tick = opcode(tick, OP_DATA, x >> 8);
-  return opcode(tick, OP_DATA, x & 0xFF);
 }
 
 /*
