@@ -12,8 +12,13 @@ package mel_pkg;
   // Time
   // Ports and output words carry 16-bit timestamps. Inside the block every
   // stored time is an 18-bit count of a free-running tick counter that a
-  // timestamp reset never touches, so a queued time can age up to 2^17 ticks
-  // before a comparison goes wrong and nothing needs rebasing.
+  // timestamp reset never touches, so nothing needs rebasing. A time that
+  // can wait behind stalled lanes is marked far once it is FAR_AGE ticks old
+  // and from then on counts as older than every time that is not far, so its
+  // meaning survives the wrap of the modular compare. Entries and drop
+  // records turn far ENTRY_FAR_AGE ticks after their time, later than slot
+  // times and the horizon, so a far entry is older than any window start or
+  // horizon that still reaches a source as not far.
   localparam int unsigned TS_W = 16;
   localparam int unsigned TSX_W = 18;
   localparam int unsigned EPOCH_NUM_W = 8;
@@ -26,6 +31,8 @@ package mel_pkg;
   localparam int unsigned SELF_DELAY_W = 13;
   localparam int unsigned HOLDOFF_W = 10;
   localparam int unsigned L2_HOLD_W = 12;
+  localparam int unsigned FAR_AGE = 2 ** 16;
+  localparam int unsigned ENTRY_FAR_AGE = FAR_AGE + 2 ** 10;
 
   // Hot pixels
   // The rate interval is 2^(HOT_INTERVAL_BASE + HOT_INTERVAL) cycles, with
@@ -420,8 +427,10 @@ package mel_pkg;
   // ---------------------------------------------------------------------
 
   // Window of one epoch index: hit matches when (t - start) mod 2^18 <= width
+  // and the hit is not far unless the start is far too (far_past)
   typedef struct packed {
     logic                         claim;
+    logic                         far_past;
     tsx_t                         start;
     logic [WIN_W-1:0]             width;
     ts_t                          base;
@@ -440,9 +449,12 @@ package mel_pkg;
     logic [1:0][WIN_W-1:0]        width;
   } slot_win_t;
 
-  // Hits of an epoch index older than the horizon can no longer be claimed
+  // Hits of an epoch index older than the horizon can no longer be claimed.
+  // A far horizon lies FAR_AGE ticks or more in the past, and then no entry
+  // of that index expires by its time.
   typedef struct packed {
     logic [1:0]                   valid;
+    logic [1:0]                   far_past;
     logic [1:0][TSX_W-1:0]        time_x;
   } horizon_t;
 
