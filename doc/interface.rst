@@ -110,7 +110,8 @@ rising edge. The captured ``T`` is therefore always a value the bus really
 held, never a mixture of two values in transition. The fixed delay of that
 synchronizer is the same for every hit and for the strip prompt bits, and it
 is absorbed in the latency setting. Asynchronous capture of ``time_bus`` is
-not supported.
+not supported. A pixel delivers at most one hit per tick, so two hits of one
+pixel with the same ``T`` and epoch index are outside the interface.
 
 A hit is offered on its bus with ``valid`` high and is accepted at the rising
 edge at which ``valid`` and ``ready`` are both high. The acceptance tick is
@@ -130,12 +131,15 @@ low in the cycle after an accepted hit and otherwise high once out of reset.
 A full buffer does not lower ``col_ready``. The hit is accepted and counted
 as lost to overflow (see Loss accounting).
 
-A strip group accepts at most one strip per cycle. ``strip_ready`` is low in
-reset and while the group's queue of dropped strips could not take every
-strip already in its input pipeline, which only happens during a long burst
-of strips that find the cluster table full. A full cluster table does not
-stall the bus, because a stalled strip would turn late and its loss would
-no longer be accounted. The strip bus must honor ``strip_ready``.
+A strip group accepts at most one strip per cycle. A strip that finds the
+cluster table full goes to a queue of four dropped strips, which passes its
+oldest strip to the buffer's drop records in every cycle except the cycle
+after a closed cluster leaves the table. ``strip_ready`` is low in reset and in
+every cycle in which the strips in that queue and the strips accepted in
+the three cycles before add up to four or more, which needs strips that
+found the cluster table full. A full cluster table does not stall the bus,
+because a stalled strip would turn late and its loss would no longer be
+accounted. The strip bus must honor ``strip_ready``.
 
 A mask word or region offset written by a register write is applied to
 hits accepted from the cycle after it reaches the source, which is well
@@ -307,11 +311,13 @@ strip accepted on the last legal tick still joins it.
 
 The cluster table of a group has eight entries. A strip reaches the table
 three cycles after its acceptance, and a strip that needs a new cluster
-while all eight entries are in use is lost to overflow. A cluster keeps its
-entry after it closes, until it leaves the table for the buffer. Closed
-clusters leave one per cycle without a gap, in the order given under
-Ordering, and each one in the cycle after its closing tick at the
-earliest. Its entry is free from the cycle after it leaves. For example,
+while all eight entries are in use is lost to overflow. A strip that joins
+two open clusters merges them into one cluster, which keeps one entry, and
+the other entry is free from the cycle after the strip reaches the table.
+A cluster keeps its entry after it closes, until it leaves the table for
+the buffer. Closed clusters leave one per cycle without a gap, in the order
+given under Ordering, and each one in the cycle after its closing tick at
+the earliest. Its entry is free from the cycle after it leaves. For example,
 a cluster that closes alone on tick 1,000 leaves in cycle 1,001, so its
 entry can already take a strip accepted on tick 999. When eight clusters
 close on tick 1,000, the last of them leaves in cycle 1,008.

@@ -116,8 +116,13 @@ When the framer must form a block and the next word is not there, it puts
 filler words (``WT_FILLER``, all 48 bits zero) in the empty word positions
 that the block needs. It does so only when the lane that gets the block has
 room and either the block already holds part of a real word or a control
-round is waiting for the group to close. Fillers can therefore appear
-between any two words, also inside an event, and the receiver drops them.
+round is waiting for the group to close. It then puts in one filler word in
+every cycle in which it takes no word and no complete block is waiting to be
+formed. Blocks are formed in order, at most one per cycle, each in the first
+cycle in which its lane has room that follows both the cycle in which its
+last word or filler goes in and the cycle in which the block before it is
+formed. Fillers can therefore appear between any two words, also inside an
+event, and the receiver drops them.
 
 Control blocks are sent only on a group boundary, after block 2 of a group
 and before block 0 of the next, so every group is complete. Taken in
@@ -154,7 +159,8 @@ The framer sends a round:
 
 - right after reset, on lane 0 with lane count 1 (sequence number 0);
 - periodically, at the next group boundary once 1,016 rounds of data blocks
-  have been formed since the last alignment round;
+  (a round is one data block on each active lane) have been formed since the
+  last alignment round;
 - for a lane-count change, as described below.
 
 Between two alignment blocks, every active lane carries at most

@@ -527,10 +527,14 @@ when LO was read (see also Requests that meet).
 An event reaches its counter two cycles after the unit that saw it reports
 it at the monitor. The late, masked, no-epoch and hot sums (global counters
 3, 4, 5, 16 and 17) pass an adder tree and reach their counters four cycles
-after the report. A double column reports a hot discard, and the hot set of
-the hit that makes a pixel hot, in the cycle in which it would report a
-masked discard of a hit accepted in the same cycle, so all three reach
-their counters in the same cycle. The outcome of a
+after the report. A double column reports a hit accepted in cycle ``a`` in
+cycle ``a + 3`` when it is stored, late, masked, hot or a no-epoch discard,
+and in ``a + 4`` when it is lost to overflow. The hot set of the hit that
+makes a pixel hot is reported with that hit. A strip group reports a late,
+masked or no-epoch strip in ``a + 3`` as well. It reports a cluster as
+stored in the cycle after the cluster leaves the cluster table, or as
+overflow one cycle later, and a strip that found the cluster table full as
+overflow in the cycle after its queue passes it on. The outcome of a
 REJECT applied in tick ``a`` is reported in ``a + 1`` and stands in its
 counter from ``a + 3``.
 
@@ -558,9 +562,9 @@ The rotation runs through the source groups and then the global frame. Group
 internal order is the double columns present, then the strip groups present.
 The last group is partial when the number of sources is not a multiple of
 eight. After the last source group comes the global frame (group 15), then
-group 0 again. In the build with 8 double columns and 2 strip groups the
-rotation is group 0 (double columns 0 to 7), group 1 (strip groups 64 and
-65), group 15.
+group 0 again. The first frame after reset reports group 0. In the build
+with 8 double columns and 2 strip groups the rotation is group 0 (double
+columns 0 to 7), group 1 (strip groups 64 and 65), group 15.
 
 A frame is one head word followed by data words:
 
