@@ -3,7 +3,9 @@
 // The reference judges every hit from the rate rule in port cycles: its
 // acceptance cycle places it in an interval, a software clear on the mask bus
 // in cycle m acts on hits accepted from m + 1 on, and a hot set by a hit
-// accepted in a survives a clear in m when a + 2 >= m + 1.
+// accepted in a survives a clear in m when a + 2 >= m + 1. A hit accepted in
+// a is live when its index is live in the tick on the time bus in a (driven
+// in a - 1, index 0 only after reset) and in a + 2.
 module mel_dc_buffer_hot_tb
   import mel_pkg::*;
 ;
@@ -14,6 +16,7 @@ module mel_dc_buffer_hot_tb
   localparam int Ring = 16;
   localparam int FocusCount = 6;
   localparam int Focus[FocusCount] = '{3, 4, 19, 200, 201, 255};
+  localparam int StartCutHits[6] = '{6, 8, 10, 13, 15, 17};
 
   typedef struct {
     int   pixel;
@@ -41,6 +44,7 @@ module mel_dc_buffer_hot_tb
 
   // Plans by port cycle
   hit_plan_t                                      plan_hit           [int];
+  logic      [            1:0]                    plan_live          [int];
   logic                                           plan_clear         [int];
   logic      [HOT_LIMIT_W-1:0]                    plan_limit         [int];
   mask_req_t                                      plan_bus           [int];
@@ -55,6 +59,7 @@ module mel_dc_buffer_hot_tb
   logic      [            1:0][PIXELS_PER_DC-1:0] mask_seen          [         Ring];
   logic      [            1:0][PIXELS_PER_DC-1:0] mask_now;
   logic      [            1:0]                    live_at            [         Ring];
+  logic      [            1:0]                    bus_live_at        [         Ring];
   release_t                                       rel_at             [         Ring];
   hit_plan_t                                      accepted           [int];
   src_evt_t                                       expect_evt         [int];
@@ -81,6 +86,7 @@ module mel_dc_buffer_hot_tb
   int                                             cov_soft_race;
   int                                             cov_set_clear_same;
   int                                             cov_squash;
+  int                                             cov_start_cut;
   int                                             cov_limit0_hot;
   int                                             cov_hot_read_one;
   int                                             cov_hot_offset;
@@ -148,10 +154,14 @@ module mel_dc_buffer_hot_tb
     int p = h.pixel;
     int interval = interval_of(a);
     logic [HOT_LIMIT_W-1:0] limit = boundaries[interval].limit;
+    logic [1:0] live0 = bus_live_at[a%Ring];
     logic [1:0] live2 = live_at[(a+2)%Ring];
     release_t rel2 = rel_at[(a+2)%Ring];
     bit pass = 1'b0;
-    if (!live2[h.epoch]) begin
+    if (!live0[h.epoch]) begin
+      e.no_epoch = 1'b1;
+      if (live2[h.epoch]) cov_start_cut++;
+    end else if (!live2[h.epoch]) begin
       e.no_epoch = 1'b1;
     end else if (mask_seen[a%Ring][h.epoch][p]) begin
       e.masked = 1'b1;
@@ -301,11 +311,21 @@ module mel_dc_buffer_hot_tb
   endfunction
 
   // Directed stimulus
-  // Below and above the limit, then the boundary and restart sweeps at limits
-  // 1 and 15, then a clear in the cycle of a set and a reset in mid-interval.
+  // Index 1 turning live around its hits, below and above the limit, then
+  // the boundary and restart sweeps at limits 1 and 15, then a clear in the
+  // cycle of a set and a reset in mid-interval.
   function automatic void plan_directed();
     int c = 20;
     int p = 19;
+
+    // The bus shows index 1 from cycles 9 and 17, and hits accepted up to
+    // three cycles before that are no-epoch discards
+    plan_live[1]  = 2'b01;
+    plan_live[8]  = 2'b11;
+    plan_live[13] = 2'b01;
+    plan_live[16] = 2'b11;
+    foreach (StartCutHits[i]) plan_hit_at(StartCutHits[i], 3 + i % 2, 1'b1, 0);
+
     plan_restart(c, 4'd3);
     c += 4;
     for (int i = 0; i < 5; i++) begin
@@ -413,6 +433,7 @@ module mel_dc_buffer_hot_tb
   function automatic void note_inputs(int c);
     release_t r = plan_rel.exists(c) ? plan_rel[c] : '0;
     live_at[c%Ring] = live;
+    bus_live_at[(c+1)%Ring] = (in_reset > 0) ? 2'b01 : live;
     rel_at[c%Ring]  = r;
     if (plan_clear.exists(c - 1)) begin
       boundaries.push_back('{cycle: c, clear: 1'b1, limit: plan_limit[c-1]});
@@ -515,6 +536,8 @@ module mel_dc_buffer_hot_tb
     overflow_due = 1'b0;
     model_reset();
     boundaries.push_back('{cycle: 0, clear: 1'b0, limit: '0});
+    bus_live_at[0] = 2'b01;
+    bus_live_at[1] = live;
     if (test_name == "directed") plan_directed();
     else if (test_name != "random") begin
       $display("RESULT FAIL unknown test %s", test_name);
@@ -581,6 +604,7 @@ module mel_dc_buffer_hot_tb
         plan_bus.delete(cycle);
         plan_clear.delete(cycle);
       end
+      if (plan_live.exists(cycle)) live = plan_live[cycle];
       note_inputs(cycle);
       drive(cycle);
     end
@@ -594,12 +618,14 @@ module mel_dc_buffer_hot_tb
       require("soft clear race", cov_soft_race);
       $display("COVER set and clear in one cycle %0d", cov_set_clear_same);
       require("squashed count", cov_squash);
+      require("no epoch at acceptance, live at check", cov_start_cut);
       require("hot at limit 0", cov_limit0_hot);
       require("hot read", cov_hot_read_one);
       require("hot and offset request", cov_hot_offset);
       require("masked", cov_masked);
       require("late", cov_late);
     end else begin
+      if (cov_start_cut != 3) fail($sformatf("%0d start cuts, expected 3", cov_start_cut));
       require("boundary race", cov_boundary_race);
       require("soft clear race", cov_soft_race);
       require("set and clear in one cycle", cov_set_clear_same);
