@@ -175,8 +175,8 @@ corrected time ``T_c`` (see Fine time and region offsets).
 
 Checks at acceptance, in this order:
 
-1. The hit's epoch index names no live epoch: the hit is discarded and
-   counted as a no-epoch discard.
+1. The hit's epoch index names no epoch that is live at its acceptance tick
+   (see Epochs): the hit is discarded and counted as a no-epoch discard.
 2. The hit's pixel or strip is masked in the configured mask bank of its
    epoch: the hit is discarded and counted as masked.
 3. The hit's pixel is hot (see Automatic hot-pixel masking): the hit is
@@ -211,6 +211,15 @@ is incremented. From then on two epochs are live. Every hit carries the
 epoch index that the front end captured with its ``T``, and it is judged by
 the bank of that index only: its mask, region offsets, FINE_EN, ``D_fe``,
 latency and window.
+
+The new epoch takes the hits of its index that are accepted from tick ``X``
+on, that is from the first cycle in which ``time_bus`` shows the new index.
+A hit of that index accepted before ``X`` was stamped in the released epoch
+that held the index last, so it is a no-epoch discard and is never judged
+by the new epoch. For example, after a switch to ``X`` = 7,332, a late hit
+of the new index accepted at tick 7,331 is discarded, and one accepted at
+7,332 is judged by the new bank. The same holds for pixels and strips, and
+for a timestamp reset, where the first tick of the new epoch has timestamp 0.
 
 The old epoch is released once two things hold. Every old-epoch hit has
 arrived, which is ``D_fe + M_IN`` ticks after ``X - 1`` (with the old
