@@ -1527,6 +1527,16 @@ that raised the latency (``switch_window_past_end``). Every claim is tied to
 its epoch, so a later epoch on the same index is never claimed through it,
 and a claim of a released index is dropped from ``r + 4``.
 
+**Stale hits of a reused index.** The window invariant also places every
+hit on the tick count and requires it to be stamped while its epoch was
+current, which tells a hit of a released epoch from one of a later epoch on
+the same index. A front end can still offer a hit stamped in the released
+epoch after the later epoch has taken the index, and from that epoch's
+first tick on the checks at acceptance judge it by the later epoch. The
+checker therefore lets such a stamp lie up to the epoch's ``D_fe`` before
+its first tick. ``stale_index_switch`` and ``stale_index_strip`` send such
+a hit in an event.
+
 **Self-validation across a switch.** The claims are made at pin tick plus 5
 and the header epoch is taken at pin tick plus 3, so an event can hold hits
 of the epoch after its header's epoch. The checker accepts such a hit under

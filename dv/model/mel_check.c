@@ -241,12 +241,15 @@ static int64_t stamped_tick(int kind, const mel_epoch *he, const mel_epoch *e, i
  * stamped while its epoch was current. An index names two epochs over time,
  * so this tells a hit of a released epoch from one of a later epoch that
  * took its index. The tick of V is v_abs. The corrected time can lie up to
- * the epoch's margin outside its lifetime on either side.
+ * the epoch's margin outside its lifetime on either side. A stale hit of
+ * the index's previous epoch that is accepted from the first tick on is
+ * judged by this epoch, so its stamp can also lie up to D_fe before it.
  */
 static int in_lifetime(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
   int64_t stamped = stamped_tick(kind, he, e, v, t, v_abs);
   int margin = mel_model_margin(e);
-  return stamped >= e->first_tick - margin && (e->end_tick == INT64_MAX || stamped < e->end_tick + margin);
+  return stamped >= e->first_tick - e->cfg.dfe - margin &&
+         (e->end_tick == INT64_MAX || stamped < e->end_tick + margin);
 }
 
 static int in_epoch_claim(int kind, const mel_epoch *he, const mel_epoch *e, int v, int t, int64_t v_abs) {
