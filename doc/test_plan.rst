@@ -163,7 +163,10 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``fine_mode_off_release``, ``fine_short_last_slice``,
   ``fine_off_release_tie``, ``fine_off_release_arrival``,
   ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
-  ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``.
+  ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``;
+- tests of how long entries and epoch indices stay in use
+  ``free_order_triggerless``, ``free_order_validated`` and
+  ``free_order_strip``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -934,6 +937,28 @@ only the other.
        from the cycle after its setting hit. The loss limit of ``fullload_2``
        applies to the remaining hits, and the result line reports the set
        cycles and the hot discards
+   * - ``free_order_triggerless``
+     - Six hits of epoch 0 (``L`` 4,095, ``W`` 332) in double column 0,
+       stamped 127 to 147, then a switch at 756 to a triggerless epoch
+       (``SLICE_LEN`` 256, ``D_fe`` 100) with a hit in that column every 40
+       ticks, until an off epoch takes over after epoch 0 is released at
+       6,247. The old hits stay claimable up to about 5,630 and at most ten
+       new ones wait for their slice, so the column never holds more than 16
+       hits that a validation can still claim. Every slice must carry its
+       hits with no loss word. A buffer that frees its entries only in
+       acceptance order keeps the new hits behind the old ones and loses
+       most of slices 4 to 15 to overflow
+   * - ``free_order_validated``
+     - The same old hits, then a switch at 756 to a validated epoch with
+       ``L`` 0 and ``W`` 0, a hit every 60 ticks and a VALIDATE on each
+       stamp. The bound of future validations keeps about 18 new hits
+       claimable at a time, and every event must carry its hit with no loss
+       word
+   * - ``free_order_strip``
+     - Four clusters of epoch 0 in strip group 0, then the triggerless epoch
+       of ``free_order_triggerless`` with a single-strip cluster every 16
+       ticks. About 24 new clusters wait for their slice at a time, far
+       below the 64 entries, and no slice may carry a loss word
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted

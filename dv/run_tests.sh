@@ -55,6 +55,7 @@ fine_dfe_zero_accept fine_margin_slice_order
 fine_mode_off_release fine_short_last_slice fine_off_release_tie fine_off_release_arrival
 slice_complete_on_switch slice_complete_after_switch_fine slice_complete_on_ts_reset
 slice_complete_on_ts_reset_fine
+free_order_triggerless free_order_validated free_order_strip
 "
 
 size_of() {
@@ -323,6 +324,9 @@ scripted slice_complete_after_switch_fine slice_complete_after_switch_fine 1
 scripted slice_complete_on_ts_reset slice_complete_on_ts_reset 1
 scripted slice_complete_on_ts_reset_fine slice_complete_on_ts_reset_fine 1
 scripted fine_short_last_slice fine_short_last_slice 1
+scripted free_order_triggerless free_order_triggerless 1
+scripted free_order_validated free_order_validated 1
+scripted free_order_strip free_order_strip 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then
