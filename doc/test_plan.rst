@@ -165,8 +165,9 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
   ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``;
 - tests of how long entries and epoch indices stay in use
-  ``free_order_triggerless``, ``free_order_validated`` and
-  ``free_order_strip``.
+  ``free_order_triggerless``, ``free_order_validated``,
+  ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
+  ``stale_index_strip`` and ``stale_index_late``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -959,6 +960,28 @@ only the other.
        of ``free_order_triggerless`` with a single-strip cluster every 16
        ticks. About 24 new clusters wait for their slice at a time, far
        below the 64 entries, and no slice may carry a loss word
+   * - ``stale_index_switch``, ``stale_index_strip``
+     - Epoch A (off, ``D_fe`` 5, index 1) ends at a switch to 6,756 and is
+       released at 6,777, and epoch C (validated, ``L`` 0, ``W`` 1,023,
+       ``D_fe`` 1,023) takes index 1 at ``X_C`` = 7,332. Five hits of
+       index 1 stamped at 6,755, the last tick of A, are accepted from
+       ``X_C - 4`` to ``X_C``, as pixels in five double columns or as
+       strips 3, 7, 11, 15 and 19 of strip group 0. A VALIDATE with ``V`` =
+       7,412 claims 6,389 to 7,412 of C. The four hits accepted before
+       ``X_C`` must be no-epoch discards (global counter 5 reads 4), and
+       the one accepted on ``X_C`` is judged by C and is the only hit of
+       the event. A source that takes the live bit from the time of its
+       check stage rather than the acceptance tick sends the hits of
+       ``X_C - 3`` to ``X_C - 1`` as well
+   * - ``stale_index_ts_reset``
+     - The same with a timestamp reset that starts C at 7,239, and ``V`` =
+       80 in C's timeline. The hit accepted on ``X_C`` is 58,781 ticks old
+       in C's timeline and counts as late, so the event is empty and global
+       counters 3 and 5 read 1 and 4
+   * - ``stale_index_late``
+     - The switch case with ``D_fe`` 320 in C, below the hits' age of 573
+       to 577 ticks. The four hits before ``X_C`` must still be no-epoch
+       discards and not late, and only the one on ``X_C`` is late
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted

@@ -56,6 +56,7 @@ fine_mode_off_release fine_short_last_slice fine_off_release_tie fine_off_releas
 slice_complete_on_switch slice_complete_after_switch_fine slice_complete_on_ts_reset
 slice_complete_on_ts_reset_fine
 free_order_triggerless free_order_validated free_order_strip
+stale_index_switch stale_index_ts_reset stale_index_strip stale_index_late
 "
 
 size_of() {
@@ -327,6 +328,10 @@ scripted fine_short_last_slice fine_short_last_slice 1
 scripted free_order_triggerless free_order_triggerless 1
 scripted free_order_validated free_order_validated 1
 scripted free_order_strip free_order_strip 1
+scripted stale_index_switch stale_index_switch 1
+scripted stale_index_ts_reset stale_index_ts_reset 1
+scripted stale_index_strip stale_index_strip 1
+scripted stale_index_late stale_index_late 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

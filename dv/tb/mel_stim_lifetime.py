@@ -1,6 +1,7 @@
-# Lifetimes of buffer entries across an epoch switch
+# Lifetimes of buffer entries and epoch indices across an epoch switch
 
 from mel_stim import DFE, LATENCY, MODE, SLICE_LEN, WINDOW, switch_lead, validate_on
+from mel_stim_fine import COUNTER_EVENTS, COUNTER_LATE, COUNTER_NO_EPOCH, expect_globals, ts_reset
 from mel_stim_hot_epoch import check_offers
 
 MODE_VALIDATED, MODE_TRIGGERLESS, MODE_OFF = 0, 1, 3
@@ -86,8 +87,78 @@ def scenario_free_order_strip(stim):
     return 3000
 
 
+# Stale hits of a released index. Epoch 0 switches at 692 to epoch A (off,
+# D_fe 5, index 1), which switches at 6,756 to epoch B (off, index 0) and is
+# released at 6,777. Epoch C then takes index 1 at X_C = 7,332, or at 7,239
+# by a timestamp reset. Hits of index 1 stamped at 6,755, the last tick of
+# A, are offered late and accepted from X_C - 4 to X_C, one source each.
+# Up to X_C - 1 each is a no-epoch discard and in no event. From X_C on it
+# is judged by epoch C.
+STALE_STAMP = 6755
+STALE_SOURCES = {-4: 1, -3: 0, -2: 2, -1: 3, 0: 4}
+
+
+def stale_setup(stim, epoch_c, by_ts_reset):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, MODE_OFF), (DFE, 5)])
+    stim.switch(tick, 692)
+    stim.switch(6192, 6756)
+    tick = stim.writes(6784, [(MODE, MODE_VALIDATED)] + epoch_c)
+    if by_ts_reset:
+        return ts_reset(stim, tick + 192)
+    stim.switch(tick, 7332)
+    return 7332
+
+
+def stale_pixels(stim, x):
+    for after, dc in sorted(STALE_SOURCES.items()):
+        hit(stim, x + after, dc, 77, 9, STALE_STAMP)
+    check_offers(stim)
+
+
+def scenario_stale_index_switch(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# In C's timeline the hit accepted at X_C is 58,781 ticks old, so late
+def scenario_stale_index_ts_reset(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], True)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# Strips 3, 7, 11, 15 and 19 of group 0, so no two of them merge
+def scenario_stale_index_strip(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
+    for after in range(-4, 1):
+        strip_hit(stim, x + after, 0, 19 + 4 * after, 9, STALE_STAMP)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# C keeps D_fe 320, below the stale hits' age of 573 to 577 ticks, so
+# judged by C they would be late
+def scenario_stale_index_late(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 320)], False)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
 LIFETIME_SCENARIOS = {
     'free_order_triggerless': scenario_free_order_triggerless,
     'free_order_validated': scenario_free_order_validated,
     'free_order_strip': scenario_free_order_strip,
+    'stale_index_switch': scenario_stale_index_switch,
+    'stale_index_ts_reset': scenario_stale_index_ts_reset,
+    'stale_index_strip': scenario_stale_index_strip,
+    'stale_index_late': scenario_stale_index_late,
 }
