@@ -167,7 +167,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
 - tests of how long entries and epoch indices stay in use
   ``free_order_triggerless``, ``free_order_validated``,
   ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
-  ``stale_index_strip`` and ``stale_index_late``.
+  ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
+  behind stalled lanes ``stall_half_range``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -982,6 +983,19 @@ only the other.
      - The switch case with ``D_fe`` 320 in C, below the hits' age of 573
        to 577 ticks. The four hits before ``X_C`` must still be no-epoch
        discards and not late, and only the one on ``X_C`` is late
+   * - ``stall_half_range``
+     - Four gamma VALIDATEs (``V`` 10,403 to 10,499) of a validated epoch
+       with ``L`` 4,095, ``W`` 1,023 and ``D_fe`` 20 claim the same 24 hits
+       of double column 0 on one lane, and every strobe stops from 10,363
+       to 140,040 (settings ``strobe_stop`` and ``strobe_resume``). The
+       first event fills the lane and the builder, so the third and fourth
+       slots wait for match-queue room until long after their window
+       starts (5,349 and 5,381) are 2^17 ticks old. A pixel of double
+       column 1 accepted at 139,455, inside the stall, is claimed by a
+       VALIDATE with ``V`` = 144,045. All five events must carry their hits
+       and arrive before the drain ends at 147,064, no hit may expire, and
+       global counter 0 must read 5. The stall is shorter than the hang
+       watchdog's 200,000 cycles, so the watchdog keeps its default
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted

@@ -1,7 +1,8 @@
-# Lifetimes of buffer entries and epoch indices across an epoch switch
+# Lifetimes of buffer entries, epoch indices and slots that wait behind stalled lanes
 
 from mel_stim import DFE, LATENCY, MODE, SLICE_LEN, WINDOW, switch_lead, validate_on
-from mel_stim_fine import COUNTER_EVENTS, COUNTER_LATE, COUNTER_NO_EPOCH, expect_globals, ts_reset
+from mel_stim_fine import (COUNTER_EVENTS, COUNTER_LATE, COUNTER_NO_EPOCH, expect_globals, expect_sources,
+                           ts_reset)
 from mel_stim_hot_epoch import check_offers
 
 MODE_VALIDATED, MODE_TRIGGERLESS, MODE_OFF = 0, 1, 3
@@ -153,6 +154,34 @@ def scenario_stale_index_late(stim):
     return 3000
 
 
+# Four gamma VALIDATEs (V 10,403 to 10,499) of an epoch with L 4,095, W
+# 1,023 and D_fe 20 claim the same 24 hits of double column 0, while every
+# strobe stops from 10,363 to 140,040. The third and fourth slots wait for
+# match-queue room far past 2^17 ticks, and their window starts (5,349 and
+# 5,381) with them. A pixel of double column 1 accepted at 139,455, in the
+# stall, is claimed by a VALIDATE at 144,045. All five events must carry
+# their hits, and no hit may expire.
+STALL_FROM, STALL_UNTIL = 10363, 140040
+
+
+def scenario_stall_half_range(stim):
+    stim.settings += ['strobe_stop %d' % STALL_FROM, 'strobe_resume %d' % STALL_UNTIL]
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(WINDOW, 1023), (DFE, 20)])
+    switch_lead(stim, tick, 100)
+    for index in range(24):
+        stamp = 6188 + 2 * index
+        hit(stim, stamp + 1, 0, 3 * index, 15, stamp)
+    for index in range(4):
+        stim.validate(10400 + 32 * index, phase=3)
+    hit(stim, 139455, 1, 40, 3, 139450)
+    validate_on(stim, 139450 + 4095 + 500)
+    check_offers(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 5})
+    expect_sources(stim, {0: 24, 1: 1}, claimed=(0, 1))
+    return 3000
+
+
 LIFETIME_SCENARIOS = {
     'free_order_triggerless': scenario_free_order_triggerless,
     'free_order_validated': scenario_free_order_validated,
@@ -161,4 +190,5 @@ LIFETIME_SCENARIOS = {
     'stale_index_ts_reset': scenario_stale_index_ts_reset,
     'stale_index_strip': scenario_stale_index_strip,
     'stale_index_late': scenario_stale_index_late,
+    'stall_half_range': scenario_stall_half_range,
 }
