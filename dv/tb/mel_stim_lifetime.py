@@ -106,7 +106,7 @@ def stale_setup(stim, epoch_c, by_ts_reset):
     stim.switch(6192, 6756)
     tick = stim.writes(6784, [(MODE, MODE_VALIDATED)] + epoch_c)
     if by_ts_reset:
-        return ts_reset(stim, tick + 192)
+        return ts_reset(stim, 7216)
     stim.switch(tick, 7332)
     return 7332
 
