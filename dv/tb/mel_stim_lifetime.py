@@ -1,0 +1,194 @@
+# Lifetimes of buffer entries, epoch indices and slots that wait behind stalled lanes
+
+from mel_stim import DFE, LATENCY, MODE, SLICE_LEN, WINDOW, switch_lead, validate_on
+from mel_stim_fine import (COUNTER_EVENTS, COUNTER_LATE, COUNTER_NO_EPOCH, expect_globals, expect_sources,
+                           ts_reset)
+from mel_stim_hot_epoch import check_offers
+
+MODE_VALIDATED, MODE_TRIGGERLESS, MODE_OFF = 0, 1, 3
+
+
+# Hits stamped at `stamp` and offered in cycle a. Pixels are pinned, so
+# check_offers() confirms that their column takes each in that cycle.
+def hit(stim, a, dc, addr, tot, stamp):
+    stim.pixel(stamp, dc, addr, tot, a - stamp - tot - 2)
+    stim.__dict__.setdefault('pinned', set()).add((dc, stamp, a))
+
+
+def strip_hit(stim, a, group, strip, tot, stamp):
+    stim.strip(stamp, group, strip, tot, a - stamp - tot - 2)
+
+
+# Six hits of epoch 0 (L 4,095, W 332, D_fe 320) in double column 0,
+# stamped 127 to 147 and accepted two ticks later, which only a VALIDATE up
+# to about 5,630 could still claim. Returns the first free command tick.
+def held_old_hits(stim):
+    tick = stim.sync(0)
+    for index in range(6):
+        stamp = 127 + 4 * index
+        hit(stim, stamp + 2, 0, 10 + index, 20, stamp)
+    return tick
+
+
+# Off epoch from the first tick after the release of epoch 0 (at 6,247 for
+# a switch to 756), so the run ends with no slice in flight
+def end_off(stim, x):
+    tick = stim.write(x + 5500, MODE, MODE_OFF)
+    return switch_lead(stim, tick, 100)
+
+
+# A switch to X = 756 into a triggerless epoch (SLICE_LEN 256, D_fe 100)
+# with a pixel every 40 ticks in the same column, accepted five ticks after
+# its stamp. At most ten new-epoch hits wait for their slice, so with the
+# six old ones the buffer never holds more than 16 claimable hits, and
+# every slice must carry its hits without a loss word.
+def scenario_free_order_triggerless(stim):
+    tick = held_old_hits(stim)
+    tick = stim.writes(tick, [(MODE, MODE_TRIGGERLESS), (SLICE_LEN, 256), (DFE, 100)])
+    x = 756
+    stim.switch(tick, x)
+    end = end_off(stim, x)
+    for index, stamp in enumerate(range(x, end - 40, 40)):
+        hit(stim, stamp + 5, 0, index % 256, 12, stamp)
+    check_offers(stim)
+    return 3000
+
+
+# The same column switched at 756 to a validated epoch with L 0 and W 0.
+# A pixel every 60 ticks, and a VALIDATE with V on each stamp, so every
+# event must carry its one new-epoch hit. A new hit stays claimable for the
+# 1,055 ticks of the future-validation bound, about 18 of them at a time.
+def scenario_free_order_validated(stim):
+    tick = held_old_hits(stim)
+    tick = stim.writes(tick, [(LATENCY, 0), (WINDOW, 0)])
+    x = 756
+    stim.switch(tick, x)
+    for index, stamp in enumerate(range(x + 60, x + 6000, 60)):
+        hit(stim, stamp + 5, 0, index % 256, 12, stamp)
+        validate_on(stim, stamp)
+    check_offers(stim)
+    return 3000
+
+
+# Four clusters of epoch 0 in strip group 0, then a switch to the
+# triggerless epoch of free_order_triggerless and a single-strip cluster
+# every 16 ticks. About 24 new-epoch clusters wait for their slice at a
+# time, far below the 64 entries.
+def scenario_free_order_strip(stim):
+    tick = stim.sync(0)
+    for index in range(4):
+        stamp = 127 + 4 * index
+        strip_hit(stim, stamp + 2, 0, 4 * index, 10, stamp)
+    tick = stim.writes(tick, [(MODE, MODE_TRIGGERLESS), (SLICE_LEN, 256), (DFE, 100)])
+    x = 756
+    stim.switch(tick, x)
+    end = end_off(stim, x)
+    for index, stamp in enumerate(range(x, end - 16, 16)):
+        strip_hit(stim, stamp + 5, 0, index % 32, 10, stamp)
+    return 3000
+
+
+# Stale hits of a released index. Epoch 0 switches at 692 to epoch A (off,
+# D_fe 5, index 1), which switches at 6,756 to epoch B (off, index 0) and is
+# released at 6,777. Epoch C then takes index 1 at X_C = 7,332, or at 7,239
+# by a timestamp reset. Hits of index 1 stamped at 6,755, the last tick of
+# A, are offered late and accepted from X_C - 4 to X_C, one source each.
+# Up to X_C - 1 each is a no-epoch discard and in no event. From X_C on it
+# is judged by epoch C.
+STALE_STAMP = 6755
+STALE_SOURCES = {-4: 1, -3: 0, -2: 2, -1: 3, 0: 4}
+
+
+def stale_setup(stim, epoch_c, by_ts_reset):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, MODE_OFF), (DFE, 5)])
+    stim.switch(tick, 692)
+    stim.switch(6192, 6756)
+    tick = stim.writes(6784, [(MODE, MODE_VALIDATED)] + epoch_c)
+    if by_ts_reset:
+        return ts_reset(stim, 7216)
+    stim.switch(tick, 7332)
+    return 7332
+
+
+def stale_pixels(stim, x):
+    for after, dc in sorted(STALE_SOURCES.items()):
+        hit(stim, x + after, dc, 77, 9, STALE_STAMP)
+    check_offers(stim)
+
+
+def scenario_stale_index_switch(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# In C's timeline the hit accepted at X_C is 58,781 ticks old, so late
+def scenario_stale_index_ts_reset(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], True)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# Strips 3, 7, 11, 15 and 19 of group 0, so no two of them merge
+def scenario_stale_index_strip(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
+    for after in range(-4, 1):
+        strip_hit(stim, x + after, 0, 19 + 4 * after, 9, STALE_STAMP)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# C keeps D_fe 320, below the stale hits' age of 573 to 577 ticks, so
+# judged by C they would be late
+def scenario_stale_index_late(stim):
+    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 320)], False)
+    stale_pixels(stim, x)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
+    return 3000
+
+
+# Four gamma VALIDATEs (V 10,403 to 10,499) of an epoch with L 4,095, W
+# 1,023 and D_fe 20 claim the same 24 hits of double column 0, while every
+# strobe stops from 10,363 to 140,040. The third and fourth slots wait for
+# match-queue room far past 2^17 ticks, and their window starts (5,349 and
+# 5,381) with them. A pixel of double column 1 accepted at 139,455, in the
+# stall, is claimed by a VALIDATE at 144,045. All five events must carry
+# their hits, and no hit may expire.
+STALL_FROM, STALL_UNTIL = 10363, 140040
+
+
+def scenario_stall_half_range(stim):
+    stim.settings += ['strobe_stop %d' % STALL_FROM, 'strobe_resume %d' % STALL_UNTIL]
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(WINDOW, 1023), (DFE, 20)])
+    switch_lead(stim, tick, 100)
+    for index in range(24):
+        stamp = 6188 + 2 * index
+        hit(stim, stamp + 1, 0, 3 * index, 15, stamp)
+    for index in range(4):
+        stim.validate(10400 + 32 * index, phase=3)
+    hit(stim, 139455, 1, 40, 3, 139450)
+    validate_on(stim, 139450 + 4095 + 500)
+    check_offers(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 5})
+    expect_sources(stim, {0: 24, 1: 1}, claimed=(0, 1))
+    return 3000
+
+
+LIFETIME_SCENARIOS = {
+    'free_order_triggerless': scenario_free_order_triggerless,
+    'free_order_validated': scenario_free_order_validated,
+    'free_order_strip': scenario_free_order_strip,
+    'stale_index_switch': scenario_stale_index_switch,
+    'stale_index_ts_reset': scenario_stale_index_ts_reset,
+    'stale_index_strip': scenario_stale_index_strip,
+    'stale_index_late': scenario_stale_index_late,
+    'stall_half_range': scenario_stall_half_range,
+}
