@@ -1329,7 +1329,9 @@ int main(int argc, char **argv) {
     k.validate_khz = 60.0;
   } else if (!strcmp(k.profile, "reconfig")) {
     stated_load(&k);
-    printf("CFG exact 0\n");
+
+    /* Loss across the switches stays below the steady-state 0.2% */
+    printf("CFG exact 0\nCFG loss_limit_ppm 2000\n");
   } else if (!strcmp(k.profile, "monitor_load")) {
     stated_load(&k);
     k.lanes = 2;
