@@ -269,8 +269,9 @@ only the other.
    * - ``reconfig_1``
      - 200 epoch switches and five timestamp resets under the stated load,
        changing latency, window, masks, ``D_fe``, mode and lane count. Any
-       hit judged by the wrong epoch and any lost validation fails the test,
-       and the loss is reported
+       hit judged by the wrong epoch, any lost validation and a loss of 0.2%
+       or more of the in-window hits fail the test. An expected hit that is
+       missing counts as lost even when a loss word covers it
    * - ``fullload_fine``
      - The load, seeds and limits of ``fullload_2`` (runs
        ``fullload_fine_1`` to ``fullload_fine_8``, pooled as
@@ -284,10 +285,10 @@ only the other.
    * - ``reconfig_fine``
      - ``reconfig_1`` on the same seed with fine codes. Every region starts
        with a random offset, each epoch draws ``FINE_EN`` at random, and one
-       to four regions get new offsets before each switch. Any hit judged
-       by the wrong epoch and any lost validation fails the test. Every
-       ``FINE_EN`` write is read back, because a write that lands in the
-       release gap is decided for the model by its readback. It runs
+       to four regions get new offsets before each switch. It fails on the
+       same three conditions as ``reconfig_1``. Every ``FINE_EN`` write is
+       read back, because a write that lands in the release gap is decided
+       for the model by its readback. It runs
        outside CI in ``make load-fine``, to keep the two-core CI run within
        its budget
    * - ``triggerless_fine_256``
