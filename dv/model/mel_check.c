@@ -467,6 +467,21 @@ static int check_event(void) {
     c.stat[MEL_STAT_WRONG_EPOCH]++;
     bad = fail("event %d: hit %012llx not expected here", number, (unsigned long long)w);
   }
+  /*
+   * Hits that the model dropped itself are in-window hits too. A pixel among
+   * them counts as lost unless it arrived, and a strip always does, because
+   * its word is not kept.
+   */
+  for (int s = 0; s < MEL_NUM_SRC; s++) {
+    c.stat[MEL_STAT_EXPECTED_HITS] += it->overflow_lo[s];
+    c.stat[MEL_STAT_MISSING_HITS] += it->overflow_lo[s];
+  }
+  for (int i = 0; i < it->num_maybe; i++)
+    for (int j = 1; j < c.event_words - 1; j++)
+      if (c.event[j] == it->maybe[i]) {
+        c.stat[MEL_STAT_MISSING_HITS]--;
+        break;
+      }
   for (int s = 0; s < MEL_NUM_SRC; s++) {
     int gone = missing[s];
     c.stat[MEL_STAT_MISSING_HITS] += missing[s];
