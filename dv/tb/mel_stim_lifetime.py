@@ -30,24 +30,23 @@ def held_old_hits(stim):
     return tick
 
 
-# Off epoch from the first tick after the release of epoch 0 (at 6,247 for
-# a switch to 756), so the run ends with no slice in flight
-def end_off(stim, x):
-    tick = stim.write(x + 5500, MODE, MODE_OFF)
-    return switch_lead(stim, tick, 100)
-
-
-# A switch to X = 756 into a triggerless epoch (SLICE_LEN 256, D_fe 100)
-# with a pixel every 40 ticks in the same column, accepted five ticks after
-# its stamp. At most ten new-epoch hits wait for their slice, so with the
-# six old ones the buffer never holds more than 16 claimable hits, and
-# every slice must carry its hits without a loss word.
-def scenario_free_order_triggerless(stim):
-    tick = held_old_hits(stim)
+# Switch at X = 756 into a triggerless epoch (SLICE_LEN 256, D_fe 100), and
+# to an off epoch from the first tick after the release of epoch 0 at
+# 6,247, so the run ends with no slice in flight. Returns both switch ticks.
+def triggerless_span(stim, tick):
     tick = stim.writes(tick, [(MODE, MODE_TRIGGERLESS), (SLICE_LEN, 256), (DFE, 100)])
     x = 756
     stim.switch(tick, x)
-    end = end_off(stim, x)
+    tick = stim.write(x + 5500, MODE, MODE_OFF)
+    return x, switch_lead(stim, tick, 100)
+
+
+# The triggerless epoch with a pixel every 40 ticks in the same column,
+# accepted five ticks after its stamp. At most ten new-epoch hits wait for
+# their slice, so with the six old ones the buffer never holds more than 16
+# claimable hits, and every slice must carry its hits without a loss word.
+def scenario_free_order_triggerless(stim):
+    x, end = triggerless_span(stim, held_old_hits(stim))
     for index, stamp in enumerate(range(x, end - 40, 40)):
         hit(stim, stamp + 5, 0, index % 256, 12, stamp)
     check_offers(stim)
@@ -70,8 +69,8 @@ def scenario_free_order_validated(stim):
     return 3000
 
 
-# Four clusters of epoch 0 in strip group 0, then a switch to the
-# triggerless epoch of free_order_triggerless and a single-strip cluster
+# Four clusters of epoch 0 in strip group 0, then the triggerless epoch
+# with a single-strip cluster
 # every 16 ticks. About 24 new-epoch clusters wait for their slice at a
 # time, far below the 64 entries.
 def scenario_free_order_strip(stim):
@@ -79,10 +78,7 @@ def scenario_free_order_strip(stim):
     for index in range(4):
         stamp = 127 + 4 * index
         strip_hit(stim, stamp + 2, 0, 4 * index, 10, stamp)
-    tick = stim.writes(tick, [(MODE, MODE_TRIGGERLESS), (SLICE_LEN, 256), (DFE, 100)])
-    x = 756
-    stim.switch(tick, x)
-    end = end_off(stim, x)
+    x, end = triggerless_span(stim, tick)
     for index, stamp in enumerate(range(x, end - 16, 16)):
         strip_hit(stim, stamp + 5, 0, index % 32, 10, stamp)
     return 3000
@@ -99,59 +95,50 @@ STALE_STAMP = 6755
 STALE_SOURCES = {-4: 1, -3: 0, -2: 2, -1: 3, 0: 4}
 
 
-def stale_setup(stim, epoch_c, by_ts_reset):
+def stale_setup(stim, dfe_c, by_ts_reset):
     tick = stim.sync(0)
     tick = stim.writes(tick, [(MODE, MODE_OFF), (DFE, 5)])
     stim.switch(tick, 692)
     stim.switch(6192, 6756)
-    tick = stim.writes(6784, [(MODE, MODE_VALIDATED)] + epoch_c)
+    tick = stim.writes(6784, [(MODE, MODE_VALIDATED), (LATENCY, 0), (WINDOW, 1023), (DFE, dfe_c)])
     if by_ts_reset:
         return ts_reset(stim, 7216)
     stim.switch(tick, 7332)
     return 7332
 
 
-def stale_pixels(stim, x):
+# Strips 3, 7, 11, 15 and 19 of group 0, so no two of them merge. Only the
+# hit accepted on X_C can be late.
+def stale_case(stim, dfe_c=1023, by_ts_reset=False, strips=False, late=0):
+    x = stale_setup(stim, dfe_c, by_ts_reset)
     for after, dc in sorted(STALE_SOURCES.items()):
-        hit(stim, x + after, dc, 77, 9, STALE_STAMP)
+        if strips:
+            strip_hit(stim, x + after, 0, 19 + 4 * after, 9, STALE_STAMP)
+        else:
+            hit(stim, x + after, dc, 77, 9, STALE_STAMP)
     check_offers(stim)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: late, COUNTER_NO_EPOCH: 4})
+    return 3000
 
 
 def scenario_stale_index_switch(stim):
-    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
-    stale_pixels(stim, x)
-    validate_on(stim, x + 80)
-    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
-    return 3000
+    return stale_case(stim)
 
 
 # In C's timeline the hit accepted at X_C is 58,781 ticks old, so late
 def scenario_stale_index_ts_reset(stim):
-    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], True)
-    stale_pixels(stim, x)
-    validate_on(stim, x + 80)
-    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
-    return 3000
+    return stale_case(stim, by_ts_reset=True, late=1)
 
 
-# Strips 3, 7, 11, 15 and 19 of group 0, so no two of them merge
 def scenario_stale_index_strip(stim):
-    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 1023)], False)
-    for after in range(-4, 1):
-        strip_hit(stim, x + after, 0, 19 + 4 * after, 9, STALE_STAMP)
-    validate_on(stim, x + 80)
-    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 4})
-    return 3000
+    return stale_case(stim, strips=True)
 
 
 # C keeps D_fe 320, below the stale hits' age of 573 to 577 ticks, so
 # judged by C they would be late
 def scenario_stale_index_late(stim):
-    x = stale_setup(stim, [(LATENCY, 0), (WINDOW, 1023), (DFE, 320)], False)
-    stale_pixels(stim, x)
-    validate_on(stim, x + 80)
-    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_LATE: 1, COUNTER_NO_EPOCH: 4})
-    return 3000
+    return stale_case(stim, dfe_c=320, late=1)
 
 
 # Four gamma VALIDATEs (V 10,403 to 10,499) of an epoch with L 4,095, W
