@@ -70,9 +70,8 @@ def scenario_free_order_validated(stim):
 
 
 # Four clusters of epoch 0 in strip group 0, then the triggerless epoch
-# with a single-strip cluster
-# every 16 ticks. About 24 new-epoch clusters wait for their slice at a
-# time, far below the 64 entries.
+# with a single-strip cluster every 16 ticks. About 24 new-epoch clusters
+# wait for their slice at a time, far below the 64 entries.
 def scenario_free_order_strip(stim):
     tick = stim.sync(0)
     for index in range(4):
