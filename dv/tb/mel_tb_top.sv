@@ -75,6 +75,7 @@ module mel_tb_top
   bit                                          reg_track = 0;
   longint                                      hang_limit = 200000;
   longint                                      strobe_stop = -1;
+  longint                                      strobe_resume = -1;
   bit                                          expect_hang = 0;
   int                                          min_validations = 0;
   int                                          loss_limit_ppm = -1;
@@ -571,6 +572,7 @@ module mel_tb_top
               "reg_track": reg_track = number(tokens[2]) != 0;
               "hang_limit": hang_limit = number(tokens[2]);
               "strobe_stop": strobe_stop = number(tokens[2]);
+              "strobe_resume": strobe_resume = number(tokens[2]);
               "expect_hang": expect_hang = number(tokens[2]) != 0;
               "min_validations": min_validations = int'(number(tokens[2]));
               "loss_limit_ppm": loss_limit_ppm = int'(number(tokens[2]));
@@ -1339,7 +1341,7 @@ module mel_tb_top
     longint last_frame;
     longint tick;
     dump_started = 1;
-    if (strobe_stop >= 0) begin
+    if (strobe_stop >= 0 && strobe_resume < 0) begin
       counter_result = " counters=not_compared(strobes_stopped)";
       finish_run();
       return;
@@ -2350,7 +2352,8 @@ module mel_tb_top
     end
 
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_strobe[l] <= n == next_strobe[l] && (strobe_stop < 0 || n < strobe_stop);
+      lane_strobe[l] <= n == next_strobe[l] &&
+          (strobe_stop < 0 || n < strobe_stop || (strobe_resume >= 0 && n >= strobe_resume));
       if (n == next_strobe[l]) begin
         next_strobe[l] += longint'(LANE_STROBE_PERIOD);
         if (lanes_stall > 0 && random_below(4) == 0)
