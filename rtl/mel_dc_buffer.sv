@@ -210,6 +210,7 @@ module mel_dc_buffer
   ) u_readout (
       .clk          (clk),
       .rst_n        (rst_n),
+      .now_i        (time_info_i.now),
       .wr_valid_i   (core_wr_valid),
       .wr_drop_i    (1'b0),
       .wr_payload_i (write_payload),

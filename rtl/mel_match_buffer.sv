@@ -1,12 +1,12 @@
 // Match core shared by the double-column buffer and the strip group
 //
-// We keep hits in a circular buffer in arrival order and compare every entry in
-// parallel against each broadcast window of its own epoch index. A broadcast
-// leaves a match vector in a short queue, and the copier sends the matching
-// entries from the head followed by a marker that carries the loss counted in
-// overlapping drop records. Entries die when the expiry horizon passes them or
-// their epoch is released, and the head is freed once no vector still holds it.
-// Unclaimed entries that die are reported on expired_o one per cycle.
+// We keep every hit in place and compare all entries in parallel against each
+// broadcast window of their own epoch index. An age matrix records which of
+// two entries was written first, so the copier sends the matches of a vector
+// in acceptance order from anywhere in the buffer, followed by a marker with
+// the loss of the overlapping drop records. Entries die when the expiry
+// horizon passes them or their epoch is released, and every dead entry that
+// no vector or copier stage holds is freed in the next cycle.
 module mel_match_buffer
   import mel_pkg::*;
 #(
@@ -20,6 +20,7 @@ module mel_match_buffer
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  tsx_t                      now_i,
     // checked hits, at most one per cycle, always taken
     input  logic                      wr_valid_i,
     input  logic                      wr_drop_i,
@@ -73,17 +74,27 @@ module mel_match_buffer
     return (ptr == QPTR_W'(MATCH_Q_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // Age of a stored time, far from ENTRY_FAR_AGE until the compare wraps
+  function automatic logic turned_far(tsx_t now, tsx_t t);
+    tsx_t age;
+    age = now - t;
+    return (age >= TSX_W'(ENTRY_FAR_AGE)) && !age[TSX_W-1];
+  endfunction
+
   // Registered inputs
+  tsx_t     now_q;
   bcast_t   bcast_q;
   horizon_t horizon_q;
   release_t release_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      now_q     <= '0;
       bcast_q   <= '0;
       horizon_q <= '0;
       release_q <= '0;
     end else begin
+      now_q     <= now_i;
       bcast_q   <= bcast_i;
       horizon_q <= horizon_i;
       release_q <= release_i;
@@ -97,18 +108,65 @@ module mel_match_buffer
   entry_vec_t entry_valid_q;
   entry_vec_t entry_claimed_q;
   entry_vec_t entry_dead_q;
-  logic [IDX_W-1:0] head_q;
-  logic [IDX_W-1:0] tail_q;
+  entry_vec_t entry_far_q;
   logic [IDX_W-1:0] scan_q;
   logic [CNT_W-1:0] count_q;
-  logic full_q;
 
+  // Age matrix
+  // Only the pairs i < j are stored, as "i was written before j". A write
+  // makes the new entry younger than every other place, and a pair is read
+  // only while both entries are valid, so the bits need no reset.
+  localparam int unsigned PAIRS = DEPTH * (DEPTH - 1) / 2;
+
+  function automatic int unsigned pair_index(int unsigned i, int unsigned j);
+    return i * DEPTH - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  logic [PAIRS-1:0] written_before_q;
+  entry_vec_t older_than[DEPTH];
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        if (j < i) begin
+          older_than[i][j] = written_before_q[pair_index(j, i)];
+        end else if (j > i) begin
+          older_than[i][j] = !written_before_q[pair_index(i, j)];
+        end else begin
+          older_than[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Free places and the write place
+  // A dead entry that nothing holds is freed at the end of the cycle, and a
+  // hit written in that cycle may already take its place.
+  entry_vec_t held;
+  entry_vec_t free_now;
+  entry_vec_t open_place;
+  entry_vec_t write_place;
+  logic open_any;
+  logic [IDX_W-1:0] write_index;
+  logic full;
   logic write_en;
   logic drop_en;
-  logic free_en;
 
-  assign write_en = wr_valid_i && !wr_drop_i && !full_q;
-  assign drop_en  = wr_valid_i && (wr_drop_i || full_q);
+  assign free_now   = entry_valid_q & entry_dead_q & ~held;
+  assign open_place = ~entry_valid_q | free_now;
+
+  mel_prio_enc #(
+      .WIDTH(DEPTH)
+  ) u_write_enc (
+      .req_i(open_place),
+      .any_o(open_any),
+      .idx_o(write_index)
+  );
+
+  assign full        = !open_any;
+  assign write_en    = wr_valid_i && !wr_drop_i && !full;
+  assign drop_en     = wr_valid_i && (wr_drop_i || full);
+  assign write_place = write_en ? entry_vec_t'(1) << write_index : '0;
 
   // Release of an epoch index
   entry_vec_t release_kill;
@@ -128,83 +186,98 @@ module mel_match_buffer
     for (int i = 0; i < DEPTH; i++) begin
       match_now[i] = bcast_q.valid && entry_valid_q[i] && !entry_dead_q[i] && !release_kill[i] &&
           bcast_q.win[entry_epoch_q[i]].claim &&
+          (!entry_far_q[i] || bcast_q.win[entry_epoch_q[i]].far_past) &&
           tsx_in_window(entry_time_q[i], bcast_q.win[entry_epoch_q[i]].start,
                         bcast_q.win[entry_epoch_q[i]].width);
     end
   end
 
   // Expiry scan
+  // A far horizon kills nothing by time. Any other horizon kills a far entry
+  // whatever its time says, because the modular compare no longer holds.
   logic scan_epoch;
   tsx_t scan_time;
   tsx_t scan_horizon;
   logic scan_before;
+  logic scan_far;
   logic scan_kill;
 
   assign scan_epoch = entry_epoch_q[scan_q];
   assign scan_time = entry_time_q[scan_q];
   assign scan_horizon = horizon_q.time_x[scan_epoch];
   assign scan_before = tsx_before(scan_time, scan_horizon);
+  assign scan_far = entry_valid_q[scan_q] && turned_far(now_q, scan_time);
   assign scan_kill    = entry_valid_q[scan_q] && !entry_dead_q[scan_q] &&
-      horizon_q.valid[scan_epoch] && scan_before;
+      horizon_q.valid[scan_epoch] && !horizon_q.far_past[scan_epoch] &&
+      (entry_far_q[scan_q] || scan_before);
 
   // Entry state
+  entry_vec_t scan_place;
+  logic [CNT_W-1:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      free_count = free_count + CNT_W'(free_now[i]);
+    end
+  end
+
+  entry_vec_t dead_next;
+
+  assign scan_place = entry_vec_t'(1) << scan_q;
+  assign dead_next  = entry_dead_q | (release_kill & entry_valid_q) |
+      (scan_kill ? scan_place : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q   <= '0;
       entry_claimed_q <= '0;
       entry_dead_q    <= '0;
+      entry_far_q     <= '0;
       entry_epoch_q   <= '0;
-      head_q          <= '0;
-      tail_q          <= '0;
       scan_q          <= '0;
       count_q         <= '0;
-      full_q          <= 1'b0;
     end else begin
-      entry_claimed_q <= entry_claimed_q | match_now;
-      entry_dead_q    <= entry_dead_q | (release_kill & entry_valid_q);
-      if (scan_kill) begin
-        entry_dead_q[scan_q] <= 1'b1;
-      end
-
-      if (free_en) begin
-        entry_valid_q[head_q]   <= 1'b0;
-        entry_claimed_q[head_q] <= 1'b0;
-        entry_dead_q[head_q]    <= 1'b0;
-        head_q                  <= next_index(head_q);
-      end
+      entry_valid_q   <= (entry_valid_q & ~free_now) | write_place;
+      entry_claimed_q <= (entry_claimed_q | match_now) & ~free_now & ~write_place;
+      entry_dead_q    <= dead_next & ~free_now & ~write_place;
+      entry_far_q     <= (entry_far_q | (scan_far ? scan_place : '0)) & ~free_now & ~write_place;
 
       if (write_en) begin
-        entry_valid_q[tail_q]   <= 1'b1;
-        entry_claimed_q[tail_q] <= 1'b0;
-        entry_dead_q[tail_q]    <= release_q.valid && (release_q.idx == wr_epoch_i);
-        entry_epoch_q[tail_q]   <= wr_epoch_i;
-        tail_q                  <= next_index(tail_q);
+        entry_dead_q[write_index]  <= release_q.valid && (release_q.idx == wr_epoch_i);
+        entry_epoch_q[write_index] <= wr_epoch_i;
       end
 
       scan_q  <= next_index(scan_q);
-      count_q <= count_q + CNT_W'(write_en) - CNT_W'(free_en);
-
-      // Full flag of the next count, decided without the adder
-      if (count_q == CNT_W'(DEPTH - 1)) begin
-        full_q <= write_en && !free_en;
-      end else begin
-        full_q <= full_q && !free_en;
-      end
+      count_q <= count_q + CNT_W'(write_en) - free_count;
     end
   end
 
-  // Payload and time are qualified by entry_valid_q
+  // Payload, time and order are qualified by entry_valid_q
   always_ff @(posedge clk) begin
     if (write_en) begin
-      entry_payload_q[tail_q] <= wr_payload_i;
-      entry_time_q[tail_q]    <= wr_t_i;
+      entry_payload_q[write_index] <= wr_payload_i;
+      entry_time_q[write_index]    <= wr_t_i;
+    end
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = i + 1; j < DEPTH; j++) begin
+        if (write_place[j]) begin
+          written_before_q[pair_index(i, j)] <= 1'b1;
+        end else if (write_place[i]) begin
+          written_before_q[pair_index(i, j)] <= 1'b0;
+        end
+      end
     end
   end
 
   // Drop records
   // Record r belongs to epoch index r / DROP_RECS_PER_EPOCH, so records of
-  // two epochs never merge and a new-epoch drop always finds a place.
+  // two epochs never merge and a new-epoch drop always finds a place. Once
+  // the earliest time of a record turns far, the record is open and reaches
+  // back without limit, and once its latest time turns far it is far too.
   logic [NUM_RECORDS-1:0] record_valid_q;
+  logic [NUM_RECORDS-1:0] record_open_q;
+  logic [NUM_RECORDS-1:0] record_far_q;
   tsx_t record_min_q[NUM_RECORDS];
   tsx_t record_max_q[NUM_RECORDS];
   loss_t record_count_q[NUM_RECORDS];
@@ -212,6 +285,9 @@ module mel_match_buffer
 
   logic [NUM_RECORDS-1:0] record_expire;
   logic [NUM_RECORDS-1:0] record_release;
+  logic [NUM_RECORDS-1:0] record_drop;
+  logic [NUM_RECORDS-1:0] record_min_far;
+  logic [NUM_RECORDS-1:0] record_max_far;
   logic [NUM_RECORDS-1:0] drop_below_min;
   logic [NUM_RECORDS-1:0] drop_above_max;
   logic drop_open;
@@ -220,10 +296,15 @@ module mel_match_buffer
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
       record_expire[r] = record_valid_q[r] && horizon_q.valid[r/DROP_RECS_PER_EPOCH] &&
-          tsx_before(record_max_q[r], horizon_q.time_x[r/DROP_RECS_PER_EPOCH]);
+          !horizon_q.far_past[r/DROP_RECS_PER_EPOCH] && (record_far_q[r] ||
+          tsx_before(record_max_q[r], horizon_q.time_x[r/DROP_RECS_PER_EPOCH]));
       record_release[r] = release_q.valid && (release_q.idx == 1'(r / DROP_RECS_PER_EPOCH));
-      drop_below_min[r] = tsx_before(wr_t_i, record_min_q[r]);
-      drop_above_max[r] = tsx_before(record_max_q[r], wr_t_i);
+      record_drop[r] = drop_en && (wr_epoch_i == 1'(r / DROP_RECS_PER_EPOCH)) &&
+          (drop_slot == REC_W'(r % DROP_RECS_PER_EPOCH));
+      record_min_far[r] = turned_far(now_q, record_min_q[r]);
+      record_max_far[r] = turned_far(now_q, record_max_q[r]);
+      drop_below_min[r] = !record_open_q[r] && tsx_before(wr_t_i, record_min_q[r]);
+      drop_above_max[r] = record_far_q[r] || tsx_before(record_max_q[r], wr_t_i);
     end
   end
 
@@ -239,19 +320,33 @@ module mel_match_buffer
     end
   end
 
+  // A drop merged into a far record becomes its latest time, and the record
+  // stays open, so it still counts toward every window of the older drops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_valid_q  <= '0;
+      record_open_q   <= '0;
+      record_far_q    <= '0;
       record_newest_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RECORDS; r++) begin
         if (record_release[r]) begin
           record_valid_q[r] <= 1'b0;
-        end else if (drop_en && (wr_epoch_i == 1'(r / DROP_RECS_PER_EPOCH)) &&
-                     (drop_slot == REC_W'(r % DROP_RECS_PER_EPOCH))) begin
+        end else if (record_drop[r]) begin
           record_valid_q[r] <= 1'b1;
         end else if (record_expire[r]) begin
           record_valid_q[r] <= 1'b0;
+        end
+
+        if (record_drop[r] && drop_open) begin
+          record_open_q[r] <= 1'b0;
+          record_far_q[r]  <= 1'b0;
+        end else if (record_drop[r]) begin
+          record_open_q[r] <= record_open_q[r] || record_min_far[r] || record_max_far[r];
+          record_far_q[r]  <= 1'b0;
+        end else if (record_valid_q[r]) begin
+          record_open_q[r] <= record_open_q[r] || record_min_far[r] || record_max_far[r];
+          record_far_q[r]  <= record_far_q[r] || record_max_far[r];
         end
       end
       if (drop_en && drop_open) begin
@@ -263,8 +358,7 @@ module mel_match_buffer
   // Record range and count are qualified by record_valid_q
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      if (drop_en && (wr_epoch_i == 1'(r / DROP_RECS_PER_EPOCH)) &&
-          (drop_slot == REC_W'(r % DROP_RECS_PER_EPOCH))) begin
+      if (record_drop[r]) begin
         if (drop_open) begin
           record_min_q[r]   <= wr_t_i;
           record_max_q[r]   <= wr_t_i;
@@ -290,7 +384,11 @@ module mel_match_buffer
   base_pair_t st2_base_q;
   entry_vec_t st2_match_q;
   logic [1:0][WIN_W-1:0] st2_width_q;
+  logic [1:0] st2_win_far_q;
   logic [NUM_RECORDS-1:0] st2_live_q;
+  logic [NUM_RECORDS-1:0] st2_open_q;
+  logic [NUM_RECORDS-1:0] st2_far_q;
+  logic [NUM_RECORDS-1:0] st2_reaches_q;
   tsx_t st2_lead_q[NUM_RECORDS];
   tsx_t st2_lag_q[NUM_RECORDS];
   tsx_t st2_span_q[NUM_RECORDS];
@@ -298,38 +396,48 @@ module mel_match_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st2_valid_q <= 1'b0;
-      st2_slot_q  <= '0;
-      st2_base_q  <= '0;
-      st2_match_q <= '0;
-      st2_width_q <= '0;
-      st2_live_q  <= '0;
+      st2_valid_q   <= 1'b0;
+      st2_slot_q    <= '0;
+      st2_base_q    <= '0;
+      st2_match_q   <= '0;
+      st2_width_q   <= '0;
+      st2_win_far_q <= '0;
+      st2_live_q    <= '0;
+      st2_open_q    <= '0;
+      st2_far_q     <= '0;
     end else begin
       st2_valid_q <= bcast_q.valid;
       st2_slot_q  <= bcast_q.slot;
       st2_match_q <= match_now;
       for (int e = 0; e < 2; e++) begin
-        st2_base_q[e]  <= bcast_q.win[e].base;
-        st2_width_q[e] <= bcast_q.win[e].width;
+        st2_base_q[e]    <= bcast_q.win[e].base;
+        st2_width_q[e]   <= bcast_q.win[e].width;
+        st2_win_far_q[e] <= bcast_q.win[e].far_past;
       end
       for (int r = 0; r < NUM_RECORDS; r++) begin
         st2_live_q[r] <= bcast_q.valid && record_valid_q[r] &&
             bcast_q.win[r/DROP_RECS_PER_EPOCH].claim;
+        st2_open_q[r] <= record_open_q[r];
+        st2_far_q[r]  <= record_far_q[r];
       end
     end
   end
 
-  // Two arcs overlap when either one holds the other's first tick
+  // Two arcs overlap when either one holds the other's first tick. An open
+  // record overlaps every window that starts at or before its latest time.
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      st2_lead_q[r]  <= bcast_q.win[r/DROP_RECS_PER_EPOCH].start - record_min_q[r];
-      st2_lag_q[r]   <= record_min_q[r] - bcast_q.win[r/DROP_RECS_PER_EPOCH].start;
-      st2_span_q[r]  <= record_max_q[r] - record_min_q[r];
-      st2_count_q[r] <= record_count_q[r];
+      st2_lead_q[r]    <= bcast_q.win[r/DROP_RECS_PER_EPOCH].start - record_min_q[r];
+      st2_lag_q[r]     <= record_min_q[r] - bcast_q.win[r/DROP_RECS_PER_EPOCH].start;
+      st2_span_q[r]    <= record_max_q[r] - record_min_q[r];
+      st2_count_q[r]   <= record_count_q[r];
+      st2_reaches_q[r] <= !tsx_before(record_max_q[r], bcast_q.win[r/DROP_RECS_PER_EPOCH].start);
     end
   end
 
   // Stage 3 record overlap
+  // A far record meets only far windows, and an open one meets every far
+  // window, which can only add to the loss.
   logic st3_valid_q;
   logic [SLOT_W-1:0] st3_slot_q;
   base_pair_t st3_base_q;
@@ -340,8 +448,13 @@ module mel_match_buffer
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      overlap[r] = st2_live_q[r] && ((st2_lead_q[r] <= st2_span_q[r]) ||
-          (st2_lag_q[r] <= TSX_W'(st2_width_q[r/DROP_RECS_PER_EPOCH])));
+      if (st2_open_q[r]) begin
+        overlap[r] = st2_live_q[r] && (st2_win_far_q[r/DROP_RECS_PER_EPOCH] ||
+            (!st2_far_q[r] && st2_reaches_q[r]));
+      end else begin
+        overlap[r] = st2_live_q[r] && ((st2_lead_q[r] <= st2_span_q[r]) ||
+            (st2_lag_q[r] <= TSX_W'(st2_width_q[r/DROP_RECS_PER_EPOCH])));
+      end
     end
   end
 
@@ -429,14 +542,12 @@ module mel_match_buffer
   assign push_loss  = loss_add(st4_loss_q[0], st4_loss_q[1]);
 
   // Copier select
-  // We split the remaining bits at the head instead of rotating them. Bits at
-  // or above the head go first, then the wrapped bits below it.
+  // The oldest remaining match goes first: an entry is picked when no other
+  // remaining entry was written before it.
   entry_vec_t remaining;
-  entry_vec_t upper_mask;
-  logic upper_any;
-  logic [IDX_W-1:0] upper_index;
+  entry_vec_t copy_pick;
   logic remaining_any;
-  logic [IDX_W-1:0] lowest_index;
+  logic copy_found;
   logic [IDX_W-1:0] copy_index;
   logic queue_nonempty;
   logic stage_b_open;
@@ -453,30 +564,22 @@ module mel_match_buffer
 
   assign queue_nonempty = (queue_count_q != '0);
   assign remaining = queue_nonempty ? queue_match_q[queue_rd_q] : '0;
+  assign remaining_any = |remaining;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      upper_mask[i] = (IDX_W'(i) >= head_q);
+      copy_pick[i] = remaining[i] && ((remaining & older_than[i]) == '0);
     end
   end
 
   mel_prio_enc #(
       .WIDTH(DEPTH)
-  ) u_upper_enc (
-      .req_i(remaining & upper_mask),
-      .any_o(upper_any),
-      .idx_o(upper_index)
+  ) u_copy_enc (
+      .req_i(copy_pick),
+      .any_o(copy_found),
+      .idx_o(copy_index)
   );
 
-  mel_prio_enc #(
-      .WIDTH(DEPTH)
-  ) u_lower_enc (
-      .req_i(remaining),
-      .any_o(remaining_any),
-      .idx_o(lowest_index)
-  );
-
-  assign copy_index = upper_any ? upper_index : lowest_index;
   assign b_advance = b_valid_q && (!cp_valid_o || cp_ready_i);
   assign stage_b_open = !b_valid_q || b_advance;
   assign issue_copy = remaining_any && stage_b_open;
@@ -494,7 +597,7 @@ module mel_match_buffer
       queue_count_q <= '0;
     end else begin
       if (issue_copy) begin
-        queue_match_q[queue_rd_q][copy_index] <= 1'b0;
+        queue_match_q[queue_rd_q] <= remaining & ~copy_pick;
       end
       if (queue_push) begin
         queue_match_q[queue_wr_q] <= st4_match_q;
@@ -579,21 +682,19 @@ module mel_match_buffer
     end
   end
 
-  // Head release
+  // Held entries
   // Stage B still reads its entry in the next cycle, so it holds the entry
   // like a queued vector does.
-  entry_vec_t held;
-  logic head_held;
+  entry_vec_t b_hold;
+
+  assign b_hold = (b_valid_q && !b_marker_q) ? entry_vec_t'(1) << b_index_q : '0;
 
   always_comb begin
-    held = st2_match_q | st3_match_q | st4_match_q;
+    held = st2_match_q | st3_match_q | st4_match_q | b_hold;
     for (int q = 0; q < MATCH_Q_DEPTH; q++) begin
       held = held | queue_match_q[q];
     end
   end
-
-  assign head_held = held[head_q] || (b_valid_q && !b_marker_q && (b_index_q == head_q));
-  assign free_en   = (count_q != '0) && entry_dead_q[head_q] && !head_held;
 
   // Release expiry count
   // A release can kill every entry at once while expired_o carries one event
@@ -684,7 +785,7 @@ module mel_match_buffer
   assign wr_stored_o = write_en;
   assign overflow_o  = overflow_q;
   assign expired_o   = expired_q;
-  assign full_o      = full_q;
+  assign full_o      = full;
   assign used_o      = count_q;
 
 `ifndef SYNTHESIS
@@ -700,25 +801,55 @@ module mel_match_buffer
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH));
 
-  a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full_q == (count_q == CNT_W'(DEPTH)));
+  // Places and the count
+  a_count_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == CNT_W'($countones(entry_valid_q)));
 
-  a_head_occupied :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |-> entry_valid_q[head_q]);
-
-  a_tail_free :
-  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> !entry_valid_q[tail_q]);
-
-  a_freed_not_held :
+  a_valid_follows_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_en |-> !held[head_q] && !(b_valid_q && !b_marker_q && b_index_q == head_q));
+    entry_valid_q == (($past(entry_valid_q) & ~$past(free_now)) | $past(write_place)));
+
+  a_full_only_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    full |-> (entry_valid_q & (~entry_dead_q | held)) == '1);
+
+  a_write_place_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_en |-> !entry_valid_q[write_index] || free_now[write_index]);
+
+  a_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_now & held) == '0);
 
   a_held_entries_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) (held & ~entry_valid_q) == '0);
 
+  a_held_entries_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~entry_claimed_q) == '0);
+
+  // Age order
+  for (genvar i = 0; i < DEPTH; i++) begin : g_order_check
+    a_new_entry_youngest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(write_place[i]) |-> (older_than[i] & entry_valid_q) == (entry_valid_q & ~entry_vec_t'(
+        entry_vec_t'(1) << i)));
+
+    a_far_sticky :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_far_q[i] && !free_now[i] && !write_place[i] |=> entry_far_q[i]);
+
+    a_far_no_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      match_now[i] && entry_far_q[i] |-> bcast_q.win[entry_epoch_q[i]].far_past);
+  end
+
+  // Copier
   a_copy_from_remaining :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_copy |-> remaining[copy_index] && entry_valid_q[copy_index]);
+    issue_copy |-> copy_found && remaining[copy_index] && entry_valid_q[copy_index]);
+
+  a_copy_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_copy |-> (remaining & older_than[copy_index]) == '0);
 
   a_copy_left_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -743,7 +874,8 @@ module mel_match_buffer
   assert property (@(posedge clk) disable iff (!rst_n) bcast_i.valid |-> ##NE_LATENCY st4_valid_q);
 
   // No window may start before the horizon of its epoch while we compare,
-  // otherwise the scan can kill an entry that this broadcast must claim.
+  // otherwise the scan can kill an entry that this broadcast must claim. A
+  // far horizon makes no claim about its time.
   for (genvar e = 0; e < 2; e++) begin : g_horizon_check
     logic start_before_horizon;
 
@@ -751,7 +883,19 @@ module mel_match_buffer
 
     a_horizon_behind_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bcast_q.valid && bcast_q.win[e].claim && horizon_q.valid[e] |-> !start_before_horizon);
+      bcast_q.valid && bcast_q.win[e].claim && horizon_q.valid[e] && !horizon_q.far_past[e] |->
+        !start_before_horizon);
+  end
+
+  // Drop records
+  for (genvar r = 0; r < NUM_RECORDS; r++) begin : g_record_check
+    a_far_record_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid_q[r] && record_far_q[r] |-> record_open_q[r]);
+
+    a_far_record_only_far_windows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      overlap[r] && st2_far_q[r] |-> st2_win_far_q[r/DROP_RECS_PER_EPOCH]);
   end
 `endif
 

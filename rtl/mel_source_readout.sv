@@ -13,6 +13,7 @@ module mel_source_readout
 ) (
     input  logic     clk,
     input  logic     rst_n,
+    input  tsx_t     now_i,
     input  logic     wr_valid_i,
     input  logic     wr_drop_i,
     input  payload_t wr_payload_i,
@@ -62,6 +63,7 @@ module mel_source_readout
   ) u_match_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
+      .now_i       (now_i),
       .wr_valid_i  (wr_valid_i),
       .wr_drop_i   (wr_drop_i),
       .wr_payload_i(wr_payload_i),

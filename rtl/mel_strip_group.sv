@@ -304,6 +304,7 @@ module mel_strip_group
   ) u_readout (
       .clk          (clk),
       .rst_n        (rst_n),
+      .now_i        (now_q),
       .wr_valid_i   (core_wr_valid),
       .wr_drop_i    (core_wr_drop),
       .wr_payload_i (core_wr_payload),

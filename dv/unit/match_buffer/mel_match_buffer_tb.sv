@@ -15,6 +15,7 @@ module mel_match_buffer_tb
   // DUT ports
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
+  tsx_t                           now;
   logic                           wr_valid;
   logic                           wr_drop;
   payload_bits_t                  wr_payload;
@@ -74,6 +75,7 @@ module mel_match_buffer_tb
   endfunction
 
   function automatic void apply_drive(drive_t d);
+    now = d.now;
     wr_valid = d.wr_valid;
     wr_drop = d.wr_drop;
     wr_payload = d.wr_payload;
@@ -334,7 +336,8 @@ module mel_match_buffer_tb
         "released_entry_in_window",
         "released_record_in_window",
         "epoch_switch",
-        "vector_with_hits"
+        "vector_with_hits",
+        "freed_behind_older"
     };
     stim.auto_release = 0;
     stim.set_epoch(0, 600, 40, 30, ts_t'(stim.rng.next()));
@@ -368,6 +371,45 @@ module mel_match_buffer_tb
     stim.ready_permille = 700;
     d = next_drive;
     stim.force_release(d, 1);
+    next_drive = d;
+    wait_idle(20000);
+    held_behind_old();
+  endtask
+
+  // Two hits of a long-latency index stay claimable while hits of a new
+  // index with no retention die behind them. Their places must be reused,
+  // so the buffer never fills.
+  task automatic held_behind_old();
+    int     spacing;
+    int     count;
+    int     latency;
+    logic   old_idx;
+    tsx_t   old_t;
+    drive_t d;
+    spacing = int'(DEPTH) + 16;
+    count = 4 * int'(DEPTH);
+    latency = count * spacing + 500;
+    old_idx = stim.cur;
+    stim.stall = 0;
+    stim.ready_permille = 1000;
+    stim.set_epoch(int'(old_idx), latency, 20, 10, ts_t'(stim.rng.next()));
+    old_t = stim.now;
+    stim.add_write(old_t, old_idx, stim.random_payload());
+    stim.add_write(old_t, old_idx, stim.random_payload());
+    run(12);
+
+    stim.switch_epoch(0, 0, 4, ts_t'(stim.rng.next()));
+    for (int i = 0; i < count; i++) begin
+      stim.add_write(stim.now, stim.cur, stim.random_payload());
+      if (i % 3 == 0) stim.add_validation(stim.now);
+      run(spacing);
+    end
+
+    // The old hits are claimed last, then their index is released
+    stim.add_validation(tsx_add(old_t, latency + 10));
+    wait_idle(20000);
+    d = next_drive;
+    stim.force_release(d, old_idx);
     next_drive = d;
     wait_idle(20000);
   endtask
@@ -416,7 +458,8 @@ module mel_match_buffer_tb
         "release",
         "edge_start",
         "edge_end",
-        "write_open_outcome"
+        "write_open_outcome",
+        "freed_behind_older"
     };
     stim.set_epoch(0, stim.rng.range(0, 120), stim.rng.range(0, 40), stim.rng.range(0, 40),
                    ts_t'(stim.rng.next()));
@@ -544,6 +587,7 @@ module mel_match_buffer_tb_dut
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  tsx_t                           now,
     input  logic                           wr_valid,
     input  logic                           wr_drop,
     input  payload_bits_t                  wr_payload,
@@ -581,6 +625,7 @@ module mel_match_buffer_tb_dut
   ) u_match_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
+      .now_i       (now),
       .wr_valid_i  (wr_valid),
       .wr_drop_i   (wr_drop),
       .wr_payload_i(wr_payload_typed),
@@ -606,13 +651,13 @@ module mel_match_buffer_tb_dut
       .used_o      (used)
   );
 
-  // The full flag is a register and must agree with the count in its own cycle
+  // Full means every place is taken, and a place freed in the cycle of a
+  // write already takes it
   a_full_is_used :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (used == UsedW'(DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) full |-> used == UsedW'(DEPTH));
 
   // A write is stored when it is offered, not dropped and finds room
   a_stored_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stored == (wr_valid && !wr_drop && (used != UsedW'(DEPTH))));
+  assert property (@(posedge clk) disable iff (!rst_n) stored == (wr_valid && !wr_drop && !full));
 
 endmodule

@@ -21,8 +21,8 @@ package mel_match_buffer_tb_pkg;
   // accepts any core that stays inside them, and the scan bound adds DEPTH.
   localparam int OverflowLatencyMax = 3;
   localparam int Lookahead = 8;
-  localparam int FreeSlack = 4;
-  localparam int ScanSlack = 8;
+  localparam int FreeSlack = 0;
+  localparam int ScanSlack = 1;
   localparam int RecordSlack = 4;
   localparam int ReleaseGap = 16;
   localparam int MaxCandidates = 1024;
@@ -36,6 +36,7 @@ package mel_match_buffer_tb_pkg;
   // ---------------------------------------------------------------------
 
   typedef struct {
+    tsx_t          now;
     logic          wr_valid;
     logic          wr_drop;
     payload_bits_t wr_payload;
@@ -247,7 +248,6 @@ package mel_match_buffer_tb_pkg;
     int       next_entry_id;
     int       next_vector_id;
     mb_entry  entries          [$];
-    int       last_deadline         = -1;
     mb_vector vectors          [$];
     mb_cand   cands            [$];
     int       bcasts;
@@ -319,18 +319,19 @@ package mel_match_buffer_tb_pkg;
       return r;
     endfunction
 
+    // Every entry leaves on its own deadline, wherever it sits
     function void retire_entries(int cycle);
-      while (entries.size() != 0) begin
+      mb_entry kept[$];
+      foreach (entries[i]) begin
         int ready;
-        int deadline;
-        ready = ready_cycle(entries[0]);
-        if (ready == Never) break;
-        deadline = ready + FreeSlack;
-        if (last_deadline + 1 > deadline) deadline = last_deadline + 1;
-        if (deadline > cycle) break;
-        last_deadline = deadline;
-        void'(entries.pop_front());
+        ready = ready_cycle(entries[i]);
+        if (ready != Never && ready + FreeSlack <= cycle) begin
+          if (i != 0) hit_cover("freed_behind_older");
+          continue;
+        end
+        kept.push_back(entries[i]);
       end
+      entries = kept;
     endfunction
 
     // A copier may capture an entry well before its handshake, so a dead
@@ -343,11 +344,8 @@ package mel_match_buffer_tb_pkg;
     function int occupancy_low(int cycle);
       int n;
       n = 0;
-      foreach (entries[i]) begin
-        if (!may_be_free(entries[i], cycle)) break;
-        n++;
-      end
-      return entries.size() - n;
+      foreach (entries[i]) if (!may_be_free(entries[i], cycle)) n++;
+      return n;
     endfunction
 
     function bit vector_pending_with_hits();
@@ -408,7 +406,6 @@ package mel_match_buffer_tb_pkg;
       cands.delete();
       c = new();
       cands.push_back(c);
-      last_deadline = -1;
       bcasts = 0;
       credits = 0;
       expected_expired = 0;
@@ -431,7 +428,9 @@ package mel_match_buffer_tb_pkg;
         mb_entry e;
         e = entries[i];
         if (e.dead_from != Never) continue;
-        if (s.in.horizon.valid[e.epoch] && tsx_before(e.t, s.in.horizon.time_x[e.epoch])) begin
+        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] &&
+            (age_of(s.in.now, e.t) >= int'(ENTRY_FAR_AGE) ||
+             tsx_before(e.t, s.in.horizon.time_x[e.epoch]))) begin
           e.dead_from = c;
           if (!e.claimed) count_expiry(e, c, "horizon");
         end
@@ -440,7 +439,8 @@ package mel_match_buffer_tb_pkg;
         for (int e = 0; e < 2; e++) begin
           for (int r = 0; r < DROP_RECS_PER_EPOCH; r++) begin
             if (!cands[k].rec[e][r].used) continue;
-            if (cands[k].rec[e][r].dead_from == Never && s.in.horizon.valid[e] && tsx_before(
+            if (cands[k].rec[e][r].dead_from == Never && s.in.horizon.valid[e] &&
+                !s.in.horizon.far_past[e] && tsx_before(
                     cands[k].rec[e][r].high, s.in.horizon.time_x[e]
                 ))
               cands[k].rec[e][r].dead_from = c;
@@ -1253,6 +1253,7 @@ package mel_match_buffer_tb_pkg;
       if (!active) return d;
       cycle++;
       now = tsx_add(now, 1);
+      d.now = now;
       credit_was_empty = credits == 0;
       if (credit_seen) credits++;
       if (credits > MATCH_Q_DEPTH) begin
