@@ -341,6 +341,41 @@ covered in this way.
 A hit that no validation claimed is dropped once no pending or future
 validation can claim it, and is counted as expired unclaimed.
 
+Places in a buffer
+~~~~~~~~~~~~~~~~~~
+
+A buffer is full only when each of its places holds a hit that a pending or
+future validation can still claim, a hit that a broadcast already received
+by the source still has to copy, or a hit that is still giving up its place.
+A hit that can no longer be claimed gives up its place at most 32 cycles
+(64 in a strip group) after the source applies the horizon that passed it,
+and two cycles after the release of its epoch reaches the source. A hit that reaches the buffer in that last cycle
+already takes the place. Hits leave their places in any order, so one old
+hit that a validation can still claim never holds back the places of
+younger hits that have expired.
+
+For example, a double column that holds two hits of an epoch with ``L`` at
+4,095, while a switch has made current an epoch that keeps its hits only a
+few hundred ticks, has 30 places for the new epoch's hits until the old hits
+are claimed or expire.
+
+Hits that wait past half the time range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stalled lanes can hold a slot, and the hits it claims, for any time. A hit
+that has waited 66,560 ticks (2^16 + 2^10) since its ``T`` is far. A far hit
+keeps its meaning as older than every time that is not far. It matches only
+a window that the table marks far (see Expiry horizon). A far horizon
+expires nothing by its time, and any other valid horizon of the hit's epoch
+expires it. The same holds for a drop record whose latest ``T`` has turned far.
+
+A drop record whose earliest ``T`` has turned far reaches back without
+limit. Its count is added to every far window of its epoch, and to every
+other window of its epoch that starts at or before its latest ``T``, unless
+the latest ``T`` is far too. A drop merged into such a record becomes its
+latest ``T``, and the record keeps reaching back, so its count stays
+attached to every window that could claim a hit that it covers.
+
 Automatic hot-pixel masking
 ---------------------------
 

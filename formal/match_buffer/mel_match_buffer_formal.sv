@@ -4,6 +4,7 @@ module mel_match_buffer_formal
 (
     input logic     clk,
     input logic     rst_n,
+    input tsx_t     now_i,
     input logic     wr_valid_i,
     input logic     wr_drop_i,
     input tsx_t     wr_t_i,
@@ -74,6 +75,7 @@ module mel_match_buffer_formal
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .now_i       (now_i),
       .wr_valid_i  (wr_valid_i),
       .wr_drop_i   (wr_drop_i),
       .wr_payload_i(payload_of(sequence_q)),
@@ -129,13 +131,62 @@ module mel_match_buffer_formal
     end
   end
 
-  // Every stored hit gets the next sequence number, so buffer order is
-  // sequence order and the five bits wrap safely over four entries
+  // Every stored hit gets the next sequence number
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_q <= '0;
     end else if (dut.write_en) begin
       sequence_q <= sequence_q + 1'b1;
+    end
+  end
+
+  // Shadow of the places
+  // Each place keeps the sequence number of its hit and its age rank among
+  // the valid entries, 0 for the oldest. A free moves every younger entry
+  // down by one, and a write comes in behind all that stay.
+  seq_t             place_seq_q [DEPTH];
+  logic [IDX_W-1:0] age_rank_q  [DEPTH];
+  logic [IDX_W-1:0] kept_count;
+  logic [IDX_W-1:0] freed_older [DEPTH];
+
+  // A write needs an open place, so at most DEPTH - 1 entries stay
+  assign kept_count = IDX_W'(popcount(dut.entry_valid_q & ~dut.free_now));
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      freed_older[i] = '0;
+      for (int j = 0; j < DEPTH; j++) begin
+        freed_older[i] = freed_older[i] + IDX_W'(dut.free_now[j] && age_rank_q[j] < age_rank_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (dut.write_place[i]) begin
+        place_seq_q[i] <= sequence_q;
+        age_rank_q[i]  <= kept_count;
+      end else begin
+        age_rank_q[i] <= age_rank_q[i] - freed_older[i];
+      end
+    end
+  end
+
+  function automatic logic written_before(logic [IDX_W-1:0] i, logic [IDX_W-1:0] j);
+    return age_rank_q[i] < age_rank_q[j];
+  endfunction
+
+  // Copier stages seen from outside: the sequence number of the hit in stage
+  // B and in the output register
+  seq_t b_seq_q;
+  seq_t out_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (dut.issue_copy) begin
+      b_seq_q <= place_seq_q[dut.copy_index];
+    end
+    if (dut.b_advance && !dut.b_marker_q) begin
+      out_seq_q <= b_seq_q;
     end
   end
 
@@ -167,6 +218,18 @@ module mel_match_buffer_formal
     end
   end
 
+  // A dead entry that the harness sees unheld must be gone a cycle later
+  logic watch_free_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_free_due_q <= 1'b0;
+    end else begin
+      watch_free_due_q <= dut.entry_valid_q[watch_q] && dut.entry_dead_q[watch_q] &&
+          (pending_q == '0) && !dut.write_place[watch_q];
+    end
+  end
+
   // Expected markers, one per vector with a match or a loss
   logic [           2:0] exp_copies_q   [EXP_DEPTH];
   logic [    SLOT_W-1:0] exp_slot_q     [EXP_DEPTH];
@@ -177,12 +240,9 @@ module mel_match_buffer_formal
   logic [           2:0] copies_q;
   logic                  exp_push;
   logic [           2:0] push_copies;
-  seq_t                  last_payload_q;
-  seq_t                  payload_step;
   logic                  copied_any_q;
 
   assign exp_push = dut.queue_push && dut.st4_ne_q;
-  assign payload_step = cp_payload.seq - last_payload_q;
   assign push_copies = 3'(dut.st4_match_q[0]) + 3'(dut.st4_match_q[1]) +
       3'(dut.st4_match_q[2]) + 3'(dut.st4_match_q[3]);
 
@@ -192,7 +252,6 @@ module mel_match_buffer_formal
       exp_wr_q       <= '0;
       exp_count_q    <= '0;
       copies_q       <= '0;
-      last_payload_q <= '0;
       copied_any_q   <= 1'b0;
     end else begin
       if (exp_push) begin
@@ -208,7 +267,6 @@ module mel_match_buffer_formal
 
       if (copy_out) begin
         copies_q       <= copies_q + 1'b1;
-        last_payload_q <= cp_payload.seq;
         copied_any_q   <= 1'b1;
       end else if (marker_out) begin
         copies_q     <= '0;
@@ -234,12 +292,12 @@ module mel_match_buffer_formal
   // stored, must equal the reports that the core still owes.
   logic        [DEPTH-1:0] copied_q;
   logic signed [      6:0] unreported_q;
-  logic                    silent_free;
+  logic        [      2:0] silent_free;
   logic        [      2:0] dead_unclaimed;
   logic        [      6:0] owed;
   logic        [      2:0] live_unclaimed;
 
-  assign silent_free = dut.free_en && !copied_q[dut.head_q];
+  assign silent_free = popcount(dut.free_now & ~copied_q);
   assign dead_unclaimed = 3'(dut.entry_valid_q[0] && dut.entry_dead_q[0] && !dut.entry_claimed_q[0]) +
       3'(dut.entry_valid_q[1] && dut.entry_dead_q[1] && !dut.entry_claimed_q[1]) +
       3'(dut.entry_valid_q[2] && dut.entry_dead_q[2] && !dut.entry_claimed_q[2]) +
@@ -254,7 +312,7 @@ module mel_match_buffer_formal
       unreported_q <= '0;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
-        if (dut.write_en && dut.tail_q == IDX_W'(i)) begin
+        if (dut.write_place[i]) begin
           copied_q[i] <= 1'b0;
         end else if (dut.b_advance && !dut.b_marker_q && dut.b_index_q == IDX_W'(i)) begin
           copied_q[i] <= 1'b1;
@@ -288,8 +346,16 @@ module mel_match_buffer_formal
     pending_index <= pending_index;
   end
 
+  // Until the compare, the window start is less than FAR_AGE old or lies
+  // far enough ahead that no time in the window can turn far
+  function automatic logic near_start(tsx_t now);
+    tsx_t age;
+    age = now - pending_start;
+    return (age < tsx_t'(FAR_AGE)) || (age >= tsx_t'(2 ** (TSX_W - 1) + 2 ** WIN_W));
+  endfunction
+
   assign pending_compare = pending_sent_q && !pending_compared_q;
-  assign pending_write = dut.write_en && (dut.tail_q == pending_index) && !pending_sent_q &&
+  assign pending_write = dut.write_en && (dut.write_index == pending_index) && !pending_sent_q &&
       (wr_epoch_i == pending_epoch) && tsx_in_window(
       wr_t_i, pending_start, pending_width
   );
@@ -317,7 +383,11 @@ module mel_match_buffer_formal
       assume (bcast_i.win[pending_epoch].start == pending_start);
       assume (bcast_i.win[pending_epoch].width == pending_width);
     end
+    if (rst_n && pending_bcast_i) begin
+      assume (!bcast_i.win[pending_epoch].far_past);
+    end
     if (rst_n && !pending_sent_q) begin
+      assume (near_start(now_i));
       assume (!(release_i.valid && release_i.idx == pending_epoch));
       if (horizon_i.valid[pending_epoch]) begin
         assume (tsx_t'(pending_start - horizon_i.time_x[pending_epoch]) < tsx_t'(2 ** 16));
@@ -326,13 +396,12 @@ module mel_match_buffer_formal
   end
 
   // Induction invariants
-  // Valid entries fill the ring from the head, payloads follow the write
-  // sequence, and every broadcast in flight holds one credit. The copier
-  // state is compared with the list of outstanding vectors that the expected
-  // markers describe.
+  // The shadow ranks of the valid entries are distinct and agree with the
+  // core's age matrix, payloads follow the shadow sequence numbers, and every
+  // broadcast in flight holds one credit. The copier state is compared with
+  // the list of outstanding vectors that the expected markers describe.
   localparam int unsigned OWED_MAX = 12;
 
-  logic [IDX_W-1:0] rank             [DEPTH];
   logic [      2:0] valid_count;
   logic [      3:0] credit_sum;
   logic             cp_copy;
@@ -341,16 +410,8 @@ module mel_match_buffer_formal
   logic             b_mark;
   logic [      2:0] first_remaining;
   logic [      2:0] second_remaining;
-  seq_t             seq_base;
-
-  function automatic logic in_step(seq_t step);
-    return (step != '0) && (step < seq_t'(DEPTH));
-  endfunction
 
   always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      rank[i] = IDX_W'(i) - dut.head_q;
-    end
     valid_count = popcount(dut.entry_valid_q);
     credit_sum = 4'(credits_q) + 4'(dut.bcast_q.valid) + 4'(dut.st2_valid_q) +
         4'(dut.st3_valid_q) + 4'(dut.st4_valid_q) + 4'(dut.queue_count_q) + 4'(credit);
@@ -360,7 +421,6 @@ module mel_match_buffer_formal
     b_mark = dut.b_valid_q && dut.b_marker_q;
     first_remaining = popcount(dut.queue_match_q[dut.queue_rd_q]);
     second_remaining = popcount(dut.queue_match_q[!dut.queue_rd_q]);
-    seq_base = sequence_q - seq_t'(dut.count_q);
   end
 
   // Outstanding vectors in marker order: the marker in the output register,
@@ -427,27 +487,34 @@ module mel_match_buffer_formal
 
 `ifdef CHECK_HOLD
       // an entry held by a vector is never freed or overwritten
-      assert (!(dut.free_en && dut.head_q == watch_q && watch_held != '0));
-      assert (!(dut.write_en && dut.tail_q == watch_q && watch_held != '0));
+      assert (!(dut.free_now[watch_q] && watch_held != '0));
+      assert (!(dut.write_place[watch_q] && watch_held != '0));
+
+      // and one that nothing holds any more is freed at once
+      assert (!watch_free_due_q || !dut.entry_valid_q[watch_q]);
       assert (pending_q == 3'(dut.st2_match_q[watch_q]) + 3'(dut.st3_match_q[watch_q]) +
               3'(dut.st4_match_q[watch_q]) + 3'(dut.queue_match_q[0][watch_q]) +
               3'(dut.queue_match_q[1][watch_q]) + 3'(b_copy && dut.b_index_q == watch_q));
 `endif
 
 `ifdef CHECK_INVARIANTS
-      // ring, counts and credits
+      // places, ages, counts and credits
       assert (dut.count_q == valid_count);
-      assert (full == (dut.count_q == 3'(DEPTH)));
+      assert (full == ((dut.entry_valid_q & ~dut.free_now) == '1));
       assert (stored == (wr_valid_i && !wr_drop_i && !full));
-      assert (dut.tail_q == dut.head_q + IDX_W'(dut.count_q));
       for (int i = 0; i < DEPTH; i++) begin
-        assert (dut.entry_valid_q[i] == (3'(rank[i]) < 3'(dut.count_q)));
-        assert (!dut.entry_valid_q[i] || (dut.entry_payload_q[i] == payload_of(
-            seq_base + seq_t'(rank[i])
-        )));
+        assert (!dut.entry_valid_q[i] || 3'(age_rank_q[i]) < dut.count_q);
+        assert (!dut.entry_valid_q[i] || (dut.entry_payload_q[i] == payload_of(place_seq_q[i])));
+        for (int j = 0; j < DEPTH; j++) begin
+          if (i != j && dut.entry_valid_q[i] && dut.entry_valid_q[j]) begin
+            assert (age_rank_q[i] != age_rank_q[j]);
+            assert (dut.older_than[j][i] == written_before(IDX_W'(i), IDX_W'(j)));
+          end
+        end
       end
       assert ((dut.entry_claimed_q & ~dut.entry_valid_q) == '0);
       assert ((dut.entry_dead_q & ~dut.entry_valid_q) == '0);
+      assert ((dut.entry_far_q & ~dut.entry_valid_q) == '0);
       assert ((dut.held & ~dut.entry_claimed_q) == '0);
       assert (credit_sum == 4'(MATCH_Q_DEPTH));
       assert (dut.bcast_q.valid == bcast_delay_q[0]);
@@ -476,23 +543,11 @@ module mel_match_buffer_formal
       assert (!cp_copy || cp_slot == (b_mark ? dut.b_slot_q : dut.queue_slot_q[dut.queue_rd_q]));
       assert (!cp_copy || cp_loss == '0);
       for (int i = 0; i < DEPTH; i++) begin
-        assert (!(b_copy && dut.queue_match_q[dut.queue_rd_q][i]) || rank[i] > rank[dut.b_index_q]);
-        assert (!(cp_copy && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) || in_step(
-            dut.entry_payload_q[i].seq - cp_payload.seq
-        ));
-        assert (!(copied_any_q && !cp_mark && !b_mark && dut.queue_match_q[dut.queue_rd_q][i]) ||
-                in_step(
-            dut.entry_payload_q[i].seq - last_payload_q
-        ));
+        assert (!(b_copy && dut.queue_match_q[dut.queue_rd_q][i]) ||
+                written_before(dut.b_index_q, IDX_W'(i)));
       end
-      assert (!(cp_copy && b_copy) || in_step(
-          dut.entry_payload_q[dut.b_index_q].seq - cp_payload.seq
-      ));
-      assert (!(copied_any_q && b_copy && !cp_mark) || in_step(
-          dut.entry_payload_q[dut.b_index_q].seq - last_payload_q
-      ));
-      assert (!(copied_any_q && cp_copy) || in_step(cp_payload.seq - last_payload_q));
-      assert (!cp_copy || cp_payload == payload_of(cp_payload.seq));
+      assert (!b_copy || b_seq_q == place_seq_q[dut.b_index_q]);
+      assert (!cp_copy || cp_payload == payload_of(out_seq_q));
 
       // expected markers against the outstanding vectors
       assert (exp_count_q == model_count);
@@ -512,8 +567,10 @@ module mel_match_buffer_formal
       // the compare, and the compare matches it
       assert (!(pending_stored_q && !pending_compared_q) ||
               (dut.entry_valid_q[pending_index] && !dut.entry_dead_q[pending_index] &&
+               !dut.entry_far_q[pending_index] &&
                dut.entry_epoch_q[pending_index] == pending_epoch &&
                dut.entry_time_q[pending_index] == pending_time_q));
+      assert (!(pending_stored_q && !pending_compared_q) || near_start(dut.now_q));
       assert (!(pending_stored_q && pending_compare) || dut.match_now[pending_index]);
 
       // what the table keeps from the watched window until the compare
@@ -541,11 +598,14 @@ module mel_match_buffer_formal
 `endif
 
 `ifdef CHECK_COPY
-      // copies of one vector come in buffer order, so none twice
-      assert (!(copy_out && copied_any_q && (payload_step == '0 || payload_step >= seq_t'(DEPTH))));
+      // the copier takes the oldest remaining match of its vector
+      assert (!dut.issue_copy || (dut.copy_found && dut.remaining[dut.copy_index]));
+      for (int j = 0; j < DEPTH; j++) begin
+        assert (!(dut.issue_copy && dut.remaining[j] && written_before(IDX_W'(j), dut.copy_index)));
+      end
 
       // the whole entry comes back with its copy
-      assert (!(copy_out && cp_payload != payload_of(cp_payload.seq)));
+      assert (!(copy_out && cp_payload != payload_of(out_seq_q)));
 
       // copies and markers only for expected vectors
       assert (!(copy_out && exp_count_q == '0));
@@ -570,13 +630,19 @@ module mel_match_buffer_formal
       cover (marker_out && copies_q == 3'(DEPTH));
       cover (marker_out && copies_q == '0 && cp_loss != '0);
       cover (dut.queue_count_q == QCNT_W'(MATCH_Q_DEPTH) && dut.b_valid_q && !dut.b_marker_q);
-      cover (dut.issue_copy && dut.copy_index < dut.head_q);
+      cover (dut.issue_copy && (dut.remaining & ((4'(1) << dut.copy_index) - 4'(1))) != '0);
       cover (cp_valid && !cp_marker && !cp_ready_i && b_copy);
 
-      // head release and drop records
-      cover (dut.free_en && dut.queue_count_q != '0);
-      cover (dut.count_q != '0 && dut.entry_dead_q[dut.head_q] && dut.head_held);
+      // frees around held entries and drop records
+      cover (dut.free_now != '0 && dut.queue_count_q != '0);
+      cover (dut.free_now != '0 && (dut.entry_dead_q & dut.held) != '0);
+      cover (dut.free_now != '0 && dut.write_en && dut.free_now[dut.write_index]);
       cover (dut.drop_en && !dut.drop_open);
+
+      // far entries and records
+      cover (dut.scan_kill && dut.entry_far_q[dut.scan_q] && !dut.scan_before);
+      cover (dut.match_now != '0 && (dut.match_now & dut.entry_far_q) != '0);
+      cover (dut.overlap != '0 && (dut.st2_open_q & dut.overlap) != '0);
 
       // pending window, at its inclusive start and with the buffer full
       cover (pending_stored_q && pending_compare && dut.horizon_q.valid[pending_epoch] &&

@@ -30,6 +30,7 @@ module mel_mb_sim
   mel_match_buffer_formal u_formal (
       .clk            (clk),
       .rst_n          (rst_n),
+      .now_i          (now),
       .wr_valid_i     (wr_valid),
       .wr_drop_i      (wr_drop),
       .wr_t_i         (wr_t),
