@@ -163,7 +163,12 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``fine_mode_off_release``, ``fine_short_last_slice``,
   ``fine_off_release_tie``, ``fine_off_release_arrival``,
   ``slice_complete_on_switch``, ``slice_complete_after_switch_fine``,
-  ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``.
+  ``slice_complete_on_ts_reset`` and ``slice_complete_on_ts_reset_fine``;
+- tests of how long entries and epoch indices stay in use
+  ``free_order_triggerless``, ``free_order_validated``,
+  ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
+  ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
+  behind stalled lanes ``stall_half_range``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -934,6 +939,63 @@ only the other.
        from the cycle after its setting hit. The loss limit of ``fullload_2``
        applies to the remaining hits, and the result line reports the set
        cycles and the hot discards
+   * - ``free_order_triggerless``
+     - Six hits of epoch 0 (``L`` 4,095, ``W`` 332) in double column 0,
+       stamped 127 to 147, then a switch at 756 to a triggerless epoch
+       (``SLICE_LEN`` 256, ``D_fe`` 100) with a hit in that column every 40
+       ticks, until an off epoch takes over after epoch 0 is released at
+       6,247. The old hits stay claimable up to about 5,630 and at most ten
+       new ones wait for their slice, so the column never holds more than 16
+       hits that a validation can still claim. Every slice must carry its
+       hits with no loss word. A buffer that frees its entries only in
+       acceptance order keeps the new hits behind the old ones and loses
+       most of slices 4 to 15 to overflow
+   * - ``free_order_validated``
+     - The same old hits, then a switch at 756 to a validated epoch with
+       ``L`` 0 and ``W`` 0, a hit every 60 ticks and a VALIDATE on each
+       stamp. The bound of future validations keeps about 18 new hits
+       claimable at a time, and every event must carry its hit with no loss
+       word
+   * - ``free_order_strip``
+     - Four clusters of epoch 0 in strip group 0, then the triggerless epoch
+       of ``free_order_triggerless`` with a single-strip cluster every 16
+       ticks. About 24 new clusters wait for their slice at a time, far
+       below the 64 entries, and no slice may carry a loss word
+   * - ``stale_index_switch``, ``stale_index_strip``
+     - Epoch A (off, ``D_fe`` 5, index 1) ends at a switch to 6,756 and is
+       released at 6,777, and epoch C (validated, ``L`` 0, ``W`` 1,023,
+       ``D_fe`` 1,023) takes index 1 at ``X_C`` = 7,332. Five hits of
+       index 1 stamped at 6,755, the last tick of A, are accepted from
+       ``X_C - 4`` to ``X_C``, as pixels in five double columns or as
+       strips 3, 7, 11, 15 and 19 of strip group 0. A VALIDATE with ``V`` =
+       7,412 claims 6,389 to 7,412 of C. The four hits accepted before
+       ``X_C`` must be no-epoch discards (global counter 5 reads 4), and
+       the one accepted on ``X_C`` is judged by C and is the only hit of
+       the event. A source that takes the live bit from the time of its
+       check stage rather than the acceptance tick sends the hits of
+       ``X_C - 3`` to ``X_C - 1`` as well
+   * - ``stale_index_ts_reset``
+     - The same with a timestamp reset that starts C at 7,239, and ``V`` =
+       80 in C's timeline. The hit accepted on ``X_C`` is 58,781 ticks old
+       in C's timeline and counts as late, so the event is empty and global
+       counters 3 and 5 read 1 and 4
+   * - ``stale_index_late``
+     - The switch case with ``D_fe`` 320 in C, below the hits' age of 573
+       to 577 ticks. The four hits before ``X_C`` must still be no-epoch
+       discards and not late, and only the one on ``X_C`` is late
+   * - ``stall_half_range``
+     - Four gamma VALIDATEs (``V`` 10,403 to 10,499) of a validated epoch
+       with ``L`` 4,095, ``W`` 1,023 and ``D_fe`` 20 claim the same 24 hits
+       of double column 0 on one lane, and every strobe stops from 10,363
+       to 140,040 (settings ``strobe_stop`` and ``strobe_resume``). The
+       first event fills the lane and the builder, so the third and fourth
+       slots wait for match-queue room until long after their window
+       starts (5,349 and 5,381) are 2^17 ticks old. A pixel of double
+       column 1 accepted at 139,455, inside the stall, is claimed by a
+       VALIDATE with ``V`` = 144,045. All five events must carry their hits
+       and arrive before the drain ends at 147,064, no hit may expire, and
+       global counter 0 must read 5. The stall is shorter than the hang
+       watchdog's 200,000 cycles, so the watchdog keeps its default
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
@@ -1526,6 +1588,16 @@ the model would expect the event several hundred ticks early after a switch
 that raised the latency (``switch_window_past_end``). Every claim is tied to
 its epoch, so a later epoch on the same index is never claimed through it,
 and a claim of a released index is dropped from ``r + 4``.
+
+**Stale hits of a reused index.** The window invariant also places every
+hit on the tick count and requires it to be stamped while its epoch was
+current, which tells a hit of a released epoch from one of a later epoch on
+the same index. A front end can still offer a hit stamped in the released
+epoch after the later epoch has taken the index, and from that epoch's
+first tick on the checks at acceptance judge it by the later epoch. The
+checker therefore lets such a stamp lie up to the epoch's ``D_fe`` before
+its first tick. ``stale_index_switch`` and ``stale_index_strip`` send such
+a hit in an event.
 
 **Self-validation across a switch.** The claims are made at pin tick plus 5
 and the header epoch is taken at pin tick plus 3, so an event can hold hits
