@@ -83,7 +83,7 @@ and the readout queue are one design.
    * - ``mel_match_buffer``
      - 1 per source
      - Entries, parallel compare, drop records, match queue, copier, expiry
-       scan, head release
+       scan, age matrix, free of dead entries
    * - ``mel_validation_table``
      - 1
      - VALIDATE capture, decisions, horizon candidates, oldest slot toward the
@@ -339,10 +339,8 @@ in a registered tree and subtracts it from the ``now`` of its first stage,
 so the horizon only lags. The horizon stays invalid after reset until the
 bank constants behind it have settled, and for the first eight ticks of an
 index that has just become live (see Fine time, Margins). It is registered
-once more on entry to every source. A rotating scan visits one entry per
-cycle and marks it dead when it is of epoch ``e`` and its ``T_x`` lies
-before ``horizon.time_x[e]``. A drop record is freed when its latest time
-lies before the horizon of its epoch. The table asserts that the horizon of
+once more on entry to every source, where the match core's scan applies it
+(see Match core). The table asserts that the horizon of
 a validated epoch never moves back and never passes the window start of a
 VALIDATE on its way to a slot.
 
@@ -395,12 +393,58 @@ that found the table full to wait in its queue past the release, which it
 can do while closing clusters keep the core write port busy in every
 cycle.
 
+Match core
+----------
+
+``mel_match_buffer`` keeps every entry in its place from the write until it
+is freed. A new hit goes to the lowest place that is empty or is being freed
+in that cycle, so a write and a free can meet on one place and the write
+wins. The buffer is full only when every place holds an entry that is live,
+or dead but still held. The full flag is combinational from the state
+registers and goes to the write decision only.
+
+An entry is held while a match vector in the compare pipeline (stages 2 to
+4) or the match queue has its bit set, and while copier stage B has it,
+because stage B reads the entry in the cycle after. Every dead entry that is
+not held is freed at the end of the cycle, wherever it sits, and in the same
+cycle as any number of others. The count behind ``used_o`` subtracts them all.
+
+The copier must send the matches of a vector in acceptance order, which no
+longer follows the place. An age matrix keeps, for every pair of places
+``i < j``, whether ``i`` was written before ``j`` (496 bits at 32 entries,
+2,016 at 64). A write sets its own row and column so that the new entry is
+younger than every other place. The bits are only read for pairs of valid
+entries, so they have no reset. The copier picks the remaining match that
+no other remaining match is older than, a one-hot vector that a priority
+encoder turns into the stage B index, and clears that bit in the queued
+vector. For example, with entries written to places 5, 2 and 7 in that
+order and all three matched, the copies leave from places 5, 2 and 7.
+
+The expiry scan visits one place per cycle and also takes the source's tick
+count (``time_info.now``, registered). It sets an entry's far mark when
+``(now - T_x) mod 2^18`` lies in ``[ENTRY_FAR_AGE, 2^17)``, and the mark
+stays until the entry is freed. The scan kills an entry of index ``e`` only
+when ``horizon.valid[e]`` is set and ``horizon.far_past[e]`` is clear, and
+then when the entry is far or its ``T_x`` lies before
+``horizon.time_x[e]``. A far entry matches only a window whose
+``far_past`` is set. One scan round takes ``DEPTH`` cycles, so a place is
+given up at most ``DEPTH`` cycles after ``horizon_q`` passes its entry.
+
+Drop records are checked every cycle against the same tick count. A record
+is open once its earliest time turns far and far once its latest time
+does, and both marks stay until the record is freed or reopened. An open
+record overlaps every window with ``far_past`` set and, unless it is far,
+every other window that starts at or before its latest time (stage 2
+registers that compare). A drop merged into a far record becomes its latest
+time and clears the far mark, and the record stays open. A record expires
+by the same rule as an entry, with its latest time.
+
 Sources to the event builder
 ----------------------------
 
 Every source ends in a readout queue of ``RQ_DEPTH`` (four) words of
 ``rq_word_t``. For each match vector whose ``ne`` bit was set, the copier
-pushes the matching entries in buffer order from the head as formatted hit
+pushes the matching entries in acceptance order as formatted hit
 words, then one marker word with ``marker = 1`` whose
 ``word[LOSS_CNT_W-1:0]`` holds the overflow count of the overlapping drop
 records (zero when there is none). Every word carries the slot index of the
