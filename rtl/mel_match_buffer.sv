@@ -225,8 +225,7 @@ module mel_match_buffer
   entry_vec_t dead_next;
 
   assign scan_place = entry_vec_t'(1) << scan_q;
-  assign dead_next  = entry_dead_q | (release_kill & entry_valid_q) |
-      (scan_kill ? scan_place : '0);
+  assign dead_next  = entry_dead_q | (release_kill & entry_valid_q) | (scan_kill ? scan_place : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +417,7 @@ module mel_match_buffer
         st2_live_q[r] <= bcast_q.valid && record_valid_q[r] &&
             bcast_q.win[r/DROP_RECS_PER_EPOCH].claim;
         st2_open_q[r] <= record_open_q[r];
-        st2_far_q[r]  <= record_far_q[r];
+        st2_far_q[r] <= record_far_q[r];
       end
     end
   end
@@ -427,10 +426,15 @@ module mel_match_buffer
   // record overlaps every window that starts at or before its latest time.
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
-      st2_lead_q[r]    <= bcast_q.win[r/DROP_RECS_PER_EPOCH].start - record_min_q[r];
-      st2_lag_q[r]     <= record_min_q[r] - bcast_q.win[r/DROP_RECS_PER_EPOCH].start;
-      st2_span_q[r]    <= record_max_q[r] - record_min_q[r];
-      st2_count_q[r]   <= record_count_q[r];
+      st2_lead_q[r]  <= bcast_q.win[r/DROP_RECS_PER_EPOCH].start - record_min_q[r];
+      st2_lag_q[r]   <= record_min_q[r] - bcast_q.win[r/DROP_RECS_PER_EPOCH].start;
+      st2_span_q[r]  <= record_max_q[r] - record_min_q[r];
+      st2_count_q[r] <= record_count_q[r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
       st2_reaches_q[r] <= !tsx_before(record_max_q[r], bcast_q.win[r/DROP_RECS_PER_EPOCH].start);
     end
   end
@@ -802,12 +806,27 @@ module mel_match_buffer
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CNT_W'(DEPTH));
 
   // Places and the count
+  entry_vec_t valid_expected_q;
+  entry_vec_t written_q;
+  logic [CNT_W-1:0] valid_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_expected_q <= '0;
+      written_q        <= '0;
+    end else begin
+      valid_expected_q <= (entry_valid_q & ~free_now) | write_place;
+      written_q        <= write_place;
+    end
+  end
+
+  assign valid_total = CNT_W'($countones(entry_valid_q));
+
   a_count_is_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q == CNT_W'($countones(entry_valid_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == valid_total);
 
   a_valid_follows_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    entry_valid_q == (($past(entry_valid_q) & ~$past(free_now)) | $past(write_place)));
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid_q == valid_expected_q);
 
   a_full_only_when_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -828,10 +847,11 @@ module mel_match_buffer
 
   // Age order
   for (genvar i = 0; i < DEPTH; i++) begin : g_order_check
+    localparam entry_vec_t SELF = entry_vec_t'(1) << i;
+
     a_new_entry_youngest :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $past(write_place[i]) |-> (older_than[i] & entry_valid_q) == (entry_valid_q & ~entry_vec_t'(
-        entry_vec_t'(1) << i)));
+      written_q[i] |-> (older_than[i] & entry_valid_q) == (entry_valid_q & ~SELF));
 
     a_far_sticky :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -144,10 +144,10 @@ module mel_match_buffer_formal
   // Each place keeps the sequence number of its hit and its age rank among
   // the valid entries, 0 for the oldest. A free moves every younger entry
   // down by one, and a write comes in behind all that stay.
-  seq_t             place_seq_q [DEPTH];
-  logic [IDX_W-1:0] age_rank_q  [DEPTH];
+  seq_t             place_seq_q[DEPTH];
+  logic [IDX_W-1:0] age_rank_q [DEPTH];
   logic [IDX_W-1:0] kept_count;
-  logic [IDX_W-1:0] freed_older [DEPTH];
+  logic [IDX_W-1:0] freed_older[DEPTH];
 
   // A write needs an open place, so at most DEPTH - 1 entries stay
   assign kept_count = IDX_W'(popcount(dut.entry_valid_q & ~dut.free_now));
@@ -231,9 +231,9 @@ module mel_match_buffer_formal
   end
 
   // Expected markers, one per vector with a match or a loss
-  logic [           2:0] exp_copies_q   [EXP_DEPTH];
-  logic [    SLOT_W-1:0] exp_slot_q     [EXP_DEPTH];
-  logic [LOSS_CNT_W-1:0] exp_loss_q     [EXP_DEPTH];
+  logic [           2:0] exp_copies_q [EXP_DEPTH];
+  logic [    SLOT_W-1:0] exp_slot_q   [EXP_DEPTH];
+  logic [LOSS_CNT_W-1:0] exp_loss_q   [EXP_DEPTH];
   logic [           1:0] exp_rd_q;
   logic [           1:0] exp_wr_q;
   logic [           2:0] exp_count_q;
@@ -248,11 +248,11 @@ module mel_match_buffer_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exp_rd_q       <= '0;
-      exp_wr_q       <= '0;
-      exp_count_q    <= '0;
-      copies_q       <= '0;
-      copied_any_q   <= 1'b0;
+      exp_rd_q     <= '0;
+      exp_wr_q     <= '0;
+      exp_count_q  <= '0;
+      copies_q     <= '0;
+      copied_any_q <= 1'b0;
     end else begin
       if (exp_push) begin
         exp_copies_q[exp_wr_q] <= push_copies;
@@ -266,8 +266,8 @@ module mel_match_buffer_formal
       exp_count_q <= exp_count_q + 3'(exp_push) - 3'(marker_out);
 
       if (copy_out) begin
-        copies_q       <= copies_q + 1'b1;
-        copied_any_q   <= 1'b1;
+        copies_q     <= copies_q + 1'b1;
+        copied_any_q <= 1'b1;
       end else if (marker_out) begin
         copies_q     <= '0;
         copied_any_q <= 1'b0;
@@ -402,14 +402,14 @@ module mel_match_buffer_formal
   // the list of outstanding vectors that the expected markers describe.
   localparam int unsigned OWED_MAX = 12;
 
-  logic [      2:0] valid_count;
-  logic [      3:0] credit_sum;
-  logic             cp_copy;
-  logic             cp_mark;
-  logic             b_copy;
-  logic             b_mark;
-  logic [      2:0] first_remaining;
-  logic [      2:0] second_remaining;
+  logic [2:0] valid_count;
+  logic [3:0] credit_sum;
+  logic       cp_copy;
+  logic       cp_mark;
+  logic       b_copy;
+  logic       b_mark;
+  logic [2:0] first_remaining;
+  logic [2:0] second_remaining;
 
   always_comb begin
     valid_count = popcount(dut.entry_valid_q);

@@ -43,12 +43,16 @@ module mel_match_buffer_tb
     mel_match_buffer_tb_dut #(
         .payload_t(strip_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (.*);
+    ) u_dut (
+        .*
+    );
   end else begin : g_dc
     mel_match_buffer_tb_dut #(
         .payload_t(dc_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (.*);
+    ) u_dut (
+        .*
+    );
   end
 
   always #(ClockHalf) clk = ~clk;

@@ -428,9 +428,11 @@ package mel_match_buffer_tb_pkg;
         mb_entry e;
         e = entries[i];
         if (e.dead_from != Never) continue;
-        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] &&
-            (age_of(s.in.now, e.t) >= int'(ENTRY_FAR_AGE) ||
-             tsx_before(e.t, s.in.horizon.time_x[e.epoch]))) begin
+        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && (age_of(
+                s.in.now, e.t
+            ) >= int'(ENTRY_FAR_AGE) || tsx_before(
+                e.t, s.in.horizon.time_x[e.epoch]
+            ))) begin
           e.dead_from = c;
           if (!e.claimed) count_expiry(e, c, "horizon");
         end
