@@ -125,16 +125,16 @@ module mel_match_buffer
   logic [PAIRS-1:0] written_before_q;
   entry_vec_t older_than[DEPTH];
 
-  always_comb begin
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      for (int unsigned j = 0; j < DEPTH; j++) begin
-        if (j < i) begin
-          older_than[i][j] = written_before_q[pair_index(j, i)];
-        end else if (j > i) begin
-          older_than[i][j] = !written_before_q[pair_index(i, j)];
-        end else begin
-          older_than[i][j] = 1'b0;
-        end
+  // Generate loops, because a procedural loop over every pair of a 64-entry
+  // buffer runs past the elaborator's unroll limit.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_age_row
+    for (genvar j = 0; j < DEPTH; j++) begin : g_age_column
+      if (j < i) begin : g_below
+        assign older_than[i][j] = written_before_q[pair_index(j, i)];
+      end else if (j > i) begin : g_above
+        assign older_than[i][j] = !written_before_q[pair_index(i, j)];
+      end else begin : g_self
+        assign older_than[i][j] = 1'b0;
       end
     end
   end

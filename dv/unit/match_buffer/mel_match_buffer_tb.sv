@@ -310,7 +310,10 @@ module mel_match_buffer_tb
         "bcast_four_apart",
         "bcast_at_credit_limit",
         "bcast_on_returned_credit",
-        "vector_with_hits"
+        "vector_with_hits",
+        "far_entry_matched",
+        "far_horizon",
+        "marker_with_loss"
     };
     stim.set_epoch(0, 10, 10, 10, ts_t'(stim.rng.next()));
     wait_idle(2000);
@@ -328,6 +331,25 @@ module mel_match_buffer_tb
       stim.ready_permille = round == 0 ? 1000 : 400;
       wait_idle(5000);
     end
+    far_wait();
+  endtask
+
+  // Broadcasts held past ENTRY_FAR_AGE: the held hits and a drop turn far,
+  // the far horizon kills none of them, and the far window still claims
+  // them with the drop's count
+  task automatic far_wait();
+    tsx_t first_t;
+    stim.ready_permille = 1000;
+    stim.hold_bcast = 1;
+    first_t = stim.now;
+    for (int i = 0; i < 3; i++) stim.add_write(tsx_add(first_t, -i), 0, stim.random_payload());
+    stim.add_write(tsx_add(first_t, -1), 0, stim.random_payload(), 1'b1);
+    stim.add_window(tsx_add(first_t, -4));
+    run(int'(ENTRY_FAR_AGE) + 4 * int'(DEPTH) + 100);
+    stim.add_write(stim.now, 0, stim.random_payload());
+    stim.add_validation(stim.now);
+    stim.hold_bcast = 0;
+    wait_idle(5000);
   endtask
 
   task automatic test_release();

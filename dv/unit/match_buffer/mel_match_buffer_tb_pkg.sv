@@ -495,12 +495,14 @@ package mel_match_buffer_tb_pkg;
     function void apply_bcast(sample_t s);
       mb_vector v;
       int c;
+      tsx_t c_now;
       if (!s.in.bcast.valid) return;
       c = s.cycle;
       v = new();
       v.id = next_vector_id++;
       v.bcast_cycle = c;
       v.bc = s.in.bcast;
+      c_now = s.in.now;
       if (c - last_bcast_cycle == BcastSpacing) hit_cover("bcast_four_apart");
       last_bcast_cycle = c;
       if (occupancy_low(c) >= depth) hit_cover("bcast_while_full");
@@ -514,6 +516,8 @@ package mel_match_buffer_tb_pkg;
         finish = tsx_add(w.start, int'(w.width));
         if (e.t == tsx_add(w.start, -1) || e.t == tsx_add(finish, 1)) hit_cover("edge_outside");
         if (!tsx_in_window(e.t, w.start, w.width)) continue;
+        if (age_of(c_now, e.t) >= int'(ENTRY_FAR_AGE) && !w.far_past) continue;
+        if (age_of(c_now, e.t) >= int'(ENTRY_FAR_AGE)) hit_cover("far_entry_matched");
         if (e.released) begin
           hit_cover("released_entry_in_window");
           continue;
@@ -1294,9 +1298,10 @@ package mel_match_buffer_tb_pkg;
         for (int e = 0; e < 2; e++) begin
           if (claims(w, e)) begin
             d.bcast.win[e].claim = 1;
+            d.bcast.win[e].far_past = age_of(now, w.start[e]) >= int'(FAR_AGE);
             d.bcast.win[e].start = w.start[e];
             d.bcast.win[e].width = WIN_W'(w.width[e]);
-            d.bcast.win[e].base  = ep[e].base;
+            d.bcast.win[e].base = ep[e].base;
           end else begin
             // Fields of an unclaimed index carry noise
             d.bcast.win[e].claim = 0;
@@ -1318,8 +1323,10 @@ package mel_match_buffer_tb_pkg;
       // Horizon, never ahead of a window still to be matched
       for (int e = 0; e < 2; e++) begin
         if (!ep[e].live) continue;
-        d.horizon.valid[e]  = 1;
+        d.horizon.valid[e] = 1;
         d.horizon.time_x[e] = horizon_of(e);
+        d.horizon.far_past[e] = age_of(now, d.horizon.time_x[e]) >= int'(FAR_AGE);
+        if (d.horizon.far_past[e]) hit_cover("far_horizon");
         if (have_horizon[e] && tsx_before(d.horizon.time_x[e], last_horizon[e]))
           fail($sformatf("horizon of index %0d moved back", e));
         last_horizon[e] = d.horizon.time_x[e];
