@@ -15,6 +15,7 @@ module mel_match_buffer_tb
   // DUT ports
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
+  tsx_t                           now;
   logic                           wr_valid;
   logic                           wr_drop;
   payload_bits_t                  wr_payload;
@@ -42,12 +43,16 @@ module mel_match_buffer_tb
     mel_match_buffer_tb_dut #(
         .payload_t(strip_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (.*);
+    ) u_dut (
+        .*
+    );
   end else begin : g_dc
     mel_match_buffer_tb_dut #(
         .payload_t(dc_payload_t),
         .DEPTH    (DEPTH)
-    ) u_dut (.*);
+    ) u_dut (
+        .*
+    );
   end
 
   always #(ClockHalf) clk = ~clk;
@@ -74,6 +79,7 @@ module mel_match_buffer_tb
   endfunction
 
   function automatic void apply_drive(drive_t d);
+    now = d.now;
     wr_valid = d.wr_valid;
     wr_drop = d.wr_drop;
     wr_payload = d.wr_payload;
@@ -304,7 +310,10 @@ module mel_match_buffer_tb
         "bcast_four_apart",
         "bcast_at_credit_limit",
         "bcast_on_returned_credit",
-        "vector_with_hits"
+        "vector_with_hits",
+        "far_entry_matched",
+        "far_horizon",
+        "marker_with_loss"
     };
     stim.set_epoch(0, 10, 10, 10, ts_t'(stim.rng.next()));
     wait_idle(2000);
@@ -322,6 +331,25 @@ module mel_match_buffer_tb
       stim.ready_permille = round == 0 ? 1000 : 400;
       wait_idle(5000);
     end
+    far_wait();
+  endtask
+
+  // Broadcasts held past ENTRY_FAR_AGE: the held hits and a drop turn far,
+  // the far horizon kills none of them, and the far window still claims
+  // them with the drop's count
+  task automatic far_wait();
+    tsx_t first_t;
+    stim.ready_permille = 1000;
+    stim.hold_bcast = 1;
+    first_t = stim.now;
+    for (int i = 0; i < 3; i++) stim.add_write(tsx_add(first_t, -i), 0, stim.random_payload());
+    stim.add_write(tsx_add(first_t, -1), 0, stim.random_payload(), 1'b1);
+    stim.add_window(tsx_add(first_t, -4));
+    run(int'(ENTRY_FAR_AGE) + 4 * int'(DEPTH) + 100);
+    stim.add_write(stim.now, 0, stim.random_payload());
+    stim.add_validation(stim.now);
+    stim.hold_bcast = 0;
+    wait_idle(5000);
   endtask
 
   task automatic test_release();
@@ -334,7 +362,8 @@ module mel_match_buffer_tb
         "released_entry_in_window",
         "released_record_in_window",
         "epoch_switch",
-        "vector_with_hits"
+        "vector_with_hits",
+        "freed_behind_older"
     };
     stim.auto_release = 0;
     stim.set_epoch(0, 600, 40, 30, ts_t'(stim.rng.next()));
@@ -368,6 +397,45 @@ module mel_match_buffer_tb
     stim.ready_permille = 700;
     d = next_drive;
     stim.force_release(d, 1);
+    next_drive = d;
+    wait_idle(20000);
+    held_behind_old();
+  endtask
+
+  // Two hits of a long-latency index stay claimable while hits of a new
+  // index with no retention die behind them. Their places must be reused,
+  // so the buffer never fills.
+  task automatic held_behind_old();
+    int     spacing;
+    int     count;
+    int     latency;
+    logic   old_idx;
+    tsx_t   old_t;
+    drive_t d;
+    spacing = int'(DEPTH) + 16;
+    count = 4 * int'(DEPTH);
+    latency = count * spacing + 500;
+    old_idx = stim.cur;
+    stim.stall = 0;
+    stim.ready_permille = 1000;
+    stim.set_epoch(int'(old_idx), latency, 20, 10, ts_t'(stim.rng.next()));
+    old_t = stim.now;
+    stim.add_write(old_t, old_idx, stim.random_payload());
+    stim.add_write(old_t, old_idx, stim.random_payload());
+    run(12);
+
+    stim.switch_epoch(0, 0, 4, ts_t'(stim.rng.next()));
+    for (int i = 0; i < count; i++) begin
+      stim.add_write(stim.now, stim.cur, stim.random_payload());
+      if (i % 3 == 0) stim.add_validation(stim.now);
+      run(spacing);
+    end
+
+    // The old hits are claimed last, then their index is released
+    stim.add_validation(tsx_add(old_t, latency + 10));
+    wait_idle(20000);
+    d = next_drive;
+    stim.force_release(d, old_idx);
     next_drive = d;
     wait_idle(20000);
   endtask
@@ -416,7 +484,8 @@ module mel_match_buffer_tb
         "release",
         "edge_start",
         "edge_end",
-        "write_open_outcome"
+        "write_open_outcome",
+        "freed_behind_older"
     };
     stim.set_epoch(0, stim.rng.range(0, 120), stim.rng.range(0, 40), stim.rng.range(0, 40),
                    ts_t'(stim.rng.next()));
@@ -544,6 +613,7 @@ module mel_match_buffer_tb_dut
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  tsx_t                           now,
     input  logic                           wr_valid,
     input  logic                           wr_drop,
     input  payload_bits_t                  wr_payload,
@@ -581,6 +651,7 @@ module mel_match_buffer_tb_dut
   ) u_match_buffer (
       .clk         (clk),
       .rst_n       (rst_n),
+      .now_i       (now),
       .wr_valid_i  (wr_valid),
       .wr_drop_i   (wr_drop),
       .wr_payload_i(wr_payload_typed),
@@ -606,13 +677,13 @@ module mel_match_buffer_tb_dut
       .used_o      (used)
   );
 
-  // The full flag is a register and must agree with the count in its own cycle
+  // Full means every place is taken, and a place freed in the cycle of a
+  // write already takes it
   a_full_is_used :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (used == UsedW'(DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) full |-> used == UsedW'(DEPTH));
 
   // A write is stored when it is offered, not dropped and finds room
   a_stored_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stored == (wr_valid && !wr_drop && (used != UsedW'(DEPTH))));
+  assert property (@(posedge clk) disable iff (!rst_n) stored == (wr_valid && !wr_drop && !full));
 
 endmodule
