@@ -6,7 +6,9 @@
 // epoch index. The old index is released once its last legal hit has had
 // D_fe + M_IN ticks to arrive and its horizon has passed the last old tick,
 // plus OFF_MARGIN when the old bank has FINE_EN set, since a corrected hit
-// time can lie that far past X - 1.
+// time can lie that far past X - 1. A far horizon has passed nothing, and a
+// last old tick that has itself turned far lies behind every horizon that is
+// not far.
 // We decide the release three cycles before release_valid, so that STATUS
 // shows it from the cycle after the decision, and the lock clears in the
 // release_valid cycle.
@@ -30,6 +32,11 @@ module mel_reconfig
 
   localparam int unsigned RELEASE_AHEAD = 2;
 
+  // The last old tick turns far a little after FAR_AGE, so that a slot
+  // window at or before it has turned far and reached our horizon input
+  // first. The slot mark and the horizon tree take about ten cycles.
+  localparam int unsigned LAST_FAR_AGE = FAR_AGE + 64;
+
   typedef enum logic [1:0] {
     ST_IDLE    = 2'd0,
     ST_PENDING = 2'd1,
@@ -48,6 +55,7 @@ module mel_reconfig
   ts_t              toggle_at_q;
   logic             old_idx_q;
   tsx_t             last_old_q;
+  logic             last_far_q;
   logic   [DFE_W:0] fe_span_q;
   tsx_t             fe_due_q;
   logic             fe_done_q;
@@ -68,14 +76,21 @@ module mel_reconfig
 
   // Release conditions on the old index
   tsx_t last_corrected;
+  tsx_t last_age;
+  logic last_far;
+  logic horizon_far;
   logic horizon_past;
   logic fe_reached;
 
   // The old bank stays locked until the release, so its margin is steady
   assign last_corrected = last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : '0);
-  assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
+  assign last_age = time_info_i.now - last_corrected;
+  assign last_far = !last_age[TSX_W-1] && (last_age >= tsx_t'(LAST_FAR_AGE));
+  assign horizon_far = horizon_i.valid[old_idx_q] && horizon_i.far_past[old_idx_q];
+  assign horizon_past = !horizon_i.valid[old_idx_q] ||
+                        (!horizon_far && (last_far_q || tsx_before(
       last_corrected, horizon_i.time_x[old_idx_q]
-  );
+  )));
 
   // The wait is checked two ticks early, because the decision leads the
   // release tick by two
@@ -95,6 +110,7 @@ module mel_reconfig
       toggle_at_q <= '0;
       old_idx_q   <= 1'b0;
       last_old_q  <= '0;
+      last_far_q  <= 1'b0;
       fe_span_q   <= '0;
       fe_due_q    <= '0;
       fe_done_q   <= 1'b0;
@@ -113,6 +129,7 @@ module mel_reconfig
             state_q <= ST_SPAN;
             old_idx_q <= time_info_i.cur_idx;
             last_old_q <= time_info_i.now;
+            last_far_q <= 1'b0;
             fe_span_q <= (DFE_W + 1)'(cfg_i.bank[time_info_i.cur_idx].dfe) + (DFE_W + 1)'(M_IN);
             fe_done_q <= 1'b0;
           end else if (ts_lead == toggle_at_q) begin
@@ -129,7 +146,8 @@ module mel_reconfig
           if (release_q) begin
             state_q <= ST_IDLE;
           end else begin
-            fe_done_q <= fe_done_q || fe_reached;
+            fe_done_q  <= fe_done_q || fe_reached;
+            last_far_q <= last_far_q || last_far;
           end
         end
       endcase
@@ -204,10 +222,18 @@ module mel_reconfig
 
   a_release_after_margin :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_decide |-> !horizon_i.valid[old_idx_q] || tsx_before(
+    (release_decide && !last_far_q) |-> !horizon_i.valid[old_idx_q] || tsx_before(
       last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : tsx_t'(0)),
       horizon_i.time_x[old_idx_q]
   ));
+
+  a_release_never_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_decide |-> !(horizon_i.valid[old_idx_q] && horizon_i.far_past[old_idx_q]));
+
+  a_last_far_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ($past(last_far_q) && !last_far_q) |-> $past(toggle_q && (state_q == ST_PENDING)));
 
   a_release_after_fe :
   assert property (@(posedge clk) disable iff (!rst_n) release_q |-> !tsx_before(

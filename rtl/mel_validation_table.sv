@@ -499,6 +499,36 @@ module mel_validation_table
     assign slot_win[i].width = slot_info[i].win.width;
   end
 
+  // Far window starts
+  // A slot can wait behind stalled lanes for longer than the modular compare
+  // reaches, so each claimed window start is marked far once it is FAR_AGE
+  // ticks old. The mark is set while the age still reads true, and it stays
+  // until the slot is taken again.
+  logic [NUM_SLOTS-1:0][1:0] slot_far_q;
+
+  function automatic logic far_age(tsx_t now, tsx_t t);
+    tsx_t age;
+    age = now - t;
+    return !age[TSX_W-1] && (age >= tsx_t'(FAR_AGE));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_far_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        for (int e = 0; e < 2; e++) begin
+          if (do_alloc && (tail_idx == SLOT_W'(i))) begin
+            slot_far_q[i][e] <= 1'b0;
+          end else if (slot_used[i] && !slot_run_only[i] && slot_info[i].win.claim[e] &&
+                       far_age(tinfo_q.now, slot_info[i].win.start[e])) begin
+            slot_far_q[i][e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   logic              skip_valid;
   logic [SLOT_W-1:0] skip_slot;
 
@@ -520,6 +550,7 @@ module mel_validation_table
       .rejected_i  (slot_rejected),
       .win_i       (slot_win),
       .hold_i      (slot_hold),
+      .far_i       (slot_far_q),
       .credit_i    (credit_i),
       .bcast_o     (bcast_o),
       .skip_valid_o(skip_valid),
@@ -644,6 +675,7 @@ module mel_validation_table
       .restart_i   (coming_live),
       .cand_valid_i(hz_valid),
       .cand_start_i(hz_start),
+      .cand_far_i  (slot_far_q),
       .next_valid_i(slice_next_valid),
       .next_start_i(slice_next_start),
       .fixed_age_i (fixed_age_q),
@@ -774,13 +806,14 @@ module mel_validation_table
     a_horizon_not_back :
     assert property (@(posedge clk) disable iff (!rst_n)
       (horizon_o.valid[e] && horizon_prev_q.valid[e] && mode_validated[e] &&
-       validated_prev_q[e]) |-> !tsx_before(
+       validated_prev_q[e] && !horizon_o.far_past[e] && !horizon_prev_q.far_past[e]) |->
+      !tsx_before(
         horizon_now, horizon_prev
     ));
 
     a_val_inside_horizon :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (val_pend_q && mode_validated[e] && horizon_o.valid[e]) |->
+      (val_pend_q && mode_validated[e] && horizon_o.valid[e] && !horizon_o.far_past[e]) |->
       !tsx_before(
         val_start, horizon_now
     ));
@@ -820,11 +853,29 @@ module mel_validation_table
 
     a_complete_with_margin :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (bcast_o.valid && bcast_o.win[e].claim && live_now[e] &&
+      (bcast_o.valid && bcast_o.win[e].claim && !bcast_o.win[e].far_past && live_now[e] &&
        (bank_steady_q[e] == 4'(BANK_STEADY))) |->
       !tsx_before(
         tinfo_q.now - tsx_t'(1), due
     ));
+  end
+
+  // Far marks
+  // A mark clears only when its slot is taken again, and a claimed window
+  // start of a slot in use is marked by the cycle after it turns FAR_AGE old
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_far_mark
+    for (genvar e = 0; e < 2; e++) begin : g_index
+      a_far_mark_sticky :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ($past(slot_far_q[i][e]) && !slot_far_q[i][e]) |->
+        $past(do_alloc && (tail_idx == SLOT_W'(i))));
+
+      a_far_mark_in_time :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (slot_used[i] && !slot_run_only[i] && slot_info[i].win.claim[e] &&
+         (tsx_t'(tinfo_q.now - slot_info[i].win.start[e]) == tsx_t'(FAR_AGE + 1))) |->
+        slot_far_q[i][e]);
+    end
   end
 
   // Horizon of a newly live index
@@ -878,7 +929,7 @@ module mel_validation_table
 
     a_fresh_horizon_floor :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (fresh_q[e] && horizon_o.valid[e]) |-> !tsx_before(
+      (fresh_q[e] && horizon_o.valid[e] && !horizon_o.far_past[e]) |-> !tsx_before(
         fresh_floor_q[e], horizon_o.time_x[e]
     ));
 

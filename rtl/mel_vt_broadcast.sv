@@ -5,7 +5,9 @@
 // fires once it is complete, the spacing since the last broadcast has run out
 // and every source held a credit in the cycle before. Run-only slots and
 // rejected slots are stepped over at once. Each source hands a credit back
-// whenever a match vector leaves its queue.
+// whenever a match vector leaves its queue. A slot with a far window start is
+// complete whatever its compares read, because they wrap once the slot has
+// waited 2^17 ticks.
 module mel_vt_broadcast
   import mel_pkg::*;
 #(
@@ -28,6 +30,7 @@ module mel_vt_broadcast
     input  logic      [NUM_SLOTS-1:0]           rejected_i,
     input  slot_win_t [NUM_SLOTS-1:0]           win_i,
     input  tsx_t      [NUM_SLOTS-1:0]           hold_i,
+    input  logic      [NUM_SLOTS-1:0][     1:0] far_i,
     input  logic      [  NUM_SRC-1:0]           credit_i,
     output bcast_t                              bcast_o,
     output logic                                skip_valid_o,
@@ -45,6 +48,7 @@ module mel_vt_broadcast
     logic              valid;
     logic [SLOT_W-1:0] slot;
     slot_win_t         win;
+    logic [1:0]        far_mark;
     tsx_t              hold;
   } bc_stage_t;
 
@@ -68,11 +72,13 @@ module mel_vt_broadcast
   logic                                  skip_valid_q;
   logic      [ SLOT_W-1:0]               skip_slot_q;
 
-  // Stage D's claim is left for the live one at the fire, and its hold end
-  // was already checked in stage C
+  // Stage D's claim and far marks are left for the live ones at the fire, and
+  // its hold end was already checked in stage C
   logic                                  unused_stage_claim;
+  logic                                  unused_stage_far;
   logic                                  unused_stage_hold;
   assign unused_stage_claim = ^stage_d_q.win.claim;
+  assign unused_stage_far = ^stage_d_q.far_mark;
   assign unused_stage_hold = ^stage_d_q.hold;
 
   assign bptr_idx = bptr_q[SLOT_W-1:0];
@@ -80,6 +86,20 @@ module mel_vt_broadcast
   assign bptr_skip = bcast_pending && (run_only_i[bptr_idx] || rejected_i[bptr_idx]);
   assign bcast_fire    = stage_d_q.valid && complete_d_q && (stage_d_q.slot == bptr_idx) &&
                          (gap_q == '0) && credit_ok_q && !rejected_i[bptr_idx];
+
+  // Completeness of stage C
+  // A far mark is set 2^16 ticks after its window start, when the window is
+  // long complete and the hold over, and stays until the slot is taken
+  // again. It keeps both true once the compares below have wrapped.
+  logic [1:0] window_done;
+  logic       hold_done;
+
+  for (genvar e = 0; e < 2; e++) begin : g_window_done
+    assign window_done[e] = !stage_c_q.win.claim[e] || stage_c_q.far_mark[e] ||
+                            !tsx_before(now_i, due_c_q[e]);
+  end
+
+  assign hold_done = (stage_c_q.far_mark != '0) || !tsx_before(now_i, stage_c_q.hold);
 
   // Completeness pipeline of the oldest slot not yet broadcast
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,6 +115,7 @@ module mel_vt_broadcast
       stage_a_q.valid <= bcast_pending && !bptr_skip && !bcast_fire;
       stage_a_q.slot <= bptr_idx;
       stage_a_q.win <= win_i[bptr_idx];
+      stage_a_q.far_mark <= far_i[bptr_idx];
       stage_a_q.hold <= hold_i[bptr_idx];
 
       stage_b_q <= stage_a_q;
@@ -104,13 +125,7 @@ module mel_vt_broadcast
         end_b_q[e] <= stage_a_q.win.start[e] + tsx_t'(stage_a_q.win.width[e]);
         due_c_q[e] <= end_b_q[e] + dfe_m_i[e];
       end
-      complete_d_q <= (!stage_c_q.win.claim[0] || !tsx_before(
-          now_i, due_c_q[0]
-      )) && (!stage_c_q.win.claim[1] || !tsx_before(
-          now_i, due_c_q[1]
-      )) && !tsx_before(
-          now_i, stage_c_q.hold
-      );
+      complete_d_q <= window_done[0] && window_done[1] && hold_done;
 
       if (bcast_fire || bptr_skip) begin
         stage_b_q.valid <= 1'b0;
@@ -140,7 +155,8 @@ module mel_vt_broadcast
         // The claim is read from the slot at the fire, since a release can
         // drop it while the slot is in the pipeline
         for (int e = 0; e < 2; e++) begin
-          bcast_q.win[e].claim <= win_i[bptr_idx].claim[e];
+          bcast_q.win[e].claim    <= win_i[bptr_idx].claim[e];
+          bcast_q.win[e].far_past <= far_i[bptr_idx][e];
           bcast_q.win[e].start <= stage_d_q.win.start[e];
           bcast_q.win[e].width <= stage_d_q.win.width[e];
           bcast_q.win[e].base  <= base_i[e];
@@ -231,6 +247,43 @@ module mel_vt_broadcast
     assert property (@(posedge clk) disable iff (!rst_n)
       (bcast_fire && !credit_i[s]) |-> (credit_q[s] != '0));
   end
+
+  a_far_slot_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stage_d_q.valid && (stage_d_q.far_mark != '0)) |-> complete_d_q);
+
+  // A slot that was seen complete at the pointer stays complete until it
+  // leaves, unless a bank under one of its claims changed in between
+  logic [NUM_SLOTS-1:0] seen_complete_q;
+  logic [          3:0] dfe_steady_q;
+  tsx_t [          1:0] dfe_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_complete_q <= '0;
+      dfe_steady_q    <= '0;
+      dfe_prev_q      <= '0;
+    end else begin
+      dfe_prev_q <= dfe_m_i;
+      if (dfe_m_i != dfe_prev_q) begin
+        dfe_steady_q    <= '0;
+        seen_complete_q <= '0;
+      end else if (dfe_steady_q != 4'hf) begin
+        dfe_steady_q <= dfe_steady_q + 1'b1;
+      end
+      if (stage_d_q.valid && complete_d_q && (dfe_steady_q >= 4'd4)) begin
+        seen_complete_q[stage_d_q.slot] <= 1'b1;
+      end
+      if (bcast_fire || bptr_skip) begin
+        seen_complete_q[bptr_idx] <= 1'b0;
+      end
+    end
+  end
+
+  a_complete_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stage_d_q.valid && seen_complete_q[stage_d_q.slot] && (dfe_steady_q >= 4'd4)) |->
+    complete_d_q);
 
   a_bptr_between :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,6 +16,7 @@ bind mel_top mel_ho_props u_ho_props (
     .toggle_at_i     (u_reconfig.toggle_at_q),
     .last_old_i      (u_reconfig.last_old_q),
     .last_corrected_i(u_reconfig.last_corrected),
+    .last_far_i      (u_reconfig.last_far_q),
     .fe_span_i       (u_reconfig.fe_span_q),
     .fe_due_i        (u_reconfig.fe_due_q),
     .fe_done_i       (u_reconfig.fe_done_q),

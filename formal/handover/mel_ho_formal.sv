@@ -114,9 +114,10 @@ module mel_ho_formal
     // Horizon as the validation table drives it. Valid trails live, and the
     // time never runs ahead of the current tick or backwards. It also stays
     // within HORIZON_AGE_MAX ticks of the current tick, which is the age
-    // limit on every stored time.
+    // limit on every stored time, and so it is never far.
     for (int e = 0; e < 2; e++) begin
       assume (horizon_i.valid[e] == live_hist_q[HORIZON_LAG-1][e]);
+      assume (!horizon_i.far_past[e]);
       if (horizon_i.valid[e]) begin
         assume (tsx_t'(time_info.now - tsx_t'(TIME_LEAD) - horizon_i.time_x[e]) <=
                 tsx_t'(HORIZON_AGE_MAX));

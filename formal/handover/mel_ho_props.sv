@@ -27,6 +27,7 @@ module mel_ho_props
     input ts_t                  toggle_at_i,
     input tsx_t                 last_old_i,
     input tsx_t                 last_corrected_i,
+    input logic                 last_far_i,
     input logic       [DFE_W:0] fe_span_i,
     input tsx_t                 fe_due_i,
     input logic                 fe_done_i,
@@ -135,6 +136,25 @@ module mel_ho_props
     end
   end
 
+  // Last claimable old tick turned far
+  // Once it lies LAST_FAR_AGE ticks back, every window start at or before it
+  // is far, so a horizon that is not far has passed it
+  localparam int unsigned LAST_FAR_AGE = FAR_AGE + 64;
+
+  tsx_t last_age;
+  logic last_far;
+  logic last_far_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_far_q <= 1'b0;
+    end else if (bus_changed) begin
+      last_far_q <= 1'b0;
+    end else begin
+      last_far_q <= last_far;
+    end
+  end
+
   // Release conditions of the old epoch. The unit decides three cycles
   // before release_valid, so the horizon is kept for three cycles. With
   // FINE_EN set in the old bank a corrected hit time reaches OFF_MARGIN ticks
@@ -148,9 +168,12 @@ module mel_ho_props
 
   assign fe_due = last_old_q + tsx_t'(cfg_i.bank[old_idx_q].dfe) + tsx_t'(M_IN);
   assign last_claimable = last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : '0);
-  assign horizon_past = !horizon_i.valid[old_idx_q] || tsx_before(
+  assign last_age = tick - last_claimable;
+  assign last_far = last_far_q || (!last_age[TSX_W-1] && (last_age >= tsx_t'(LAST_FAR_AGE)));
+  assign horizon_past = !horizon_i.valid[old_idx_q] ||
+                        (!horizon_i.far_past[old_idx_q] && (last_far || tsx_before(
       last_claimable, horizon_i.time_x[old_idx_q]
-  );
+  )));
   assign release_ready = lock_q && switched_q && !tsx_before(tick, fe_due) && horizon_past;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,7 +470,7 @@ module mel_ho_props
     (!(reconfig_state_i == STATE_SPAN) ||
      (pending_q && (toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) &&
       (last_old_i == time_info_i.now - 1'b1) && (fe_span_i == old_span) &&
-      (last_corrected_i == last_old_i + old_margin) &&
+      (last_corrected_i == last_old_i + old_margin) && !last_far_i &&
       (is_reset_q ? ((reset_age_q == 2'd1) && (time_info_i.ts[time_info_i.cur_idx] == '0)) :
                     (time_info_i.ts[time_info_i.cur_idx] == target_q)))));
 
@@ -455,7 +478,7 @@ module mel_ho_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!(reconfig_state_i == STATE_DRAIN) ||
      ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
-      (last_corrected_i == last_old_i + old_margin) &&
+      (last_corrected_i == last_old_i + old_margin) && !last_far_i &&
       (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
       (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
       (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i))) &&

@@ -25,6 +25,7 @@ module mel_ho_sim
   cmd_epoch_t             cmd_epoch;
   reg_req_t               reg_req;
   horizon_t               horizon;
+  int unsigned            far_left  [2];
   logic                   locked;
   logic       [CNT_W-1:0] mon_value;
   logic                   rd_ready;
@@ -110,6 +111,7 @@ module mel_ho_sim
       cmd_gap   <= FRAME_CYCLES;
       live_hist <= '0;
       horizon   <= '0;
+      far_left  <= '{default: 0};
     end else begin
       // Horizon trails live, and its time only moves forward up to now
       live_hist <= {live_hist[HORIZON_LAG-2:0], time_info.live};
@@ -117,6 +119,13 @@ module mel_ho_sim
         tsx_t target;
         target = tick - tsx_t'($urandom_range(0, 600));
         horizon.valid[e] <= live_hist[HORIZON_LAG-2][e];
+        // Short far spells, which must hold back any release
+        if (far_left[e] != 0) begin
+          far_left[e] <= far_left[e] - 1;
+        end else if ($urandom_range(0, 999) == 0) begin
+          far_left[e] <= $urandom_range(1, 40);
+        end
+        horizon.far_past[e] <= live_hist[HORIZON_LAG-2][e] && (far_left[e] != 0);
         if (!horizon.valid[e]) begin
           horizon.time_x[e] <= tick - tsx_t'(1000);
         end else if (tsx_before(horizon.time_x[e], target) && $urandom_range(0, 3) == 0) begin

@@ -1009,6 +1009,9 @@ module mel_vt_formal
 
   typedef logic [AGE_W-1:0] age_t;
 
+  // Age that a far window start takes in the tree
+  localparam tsx_t FAR_AGE_KEY = tsx_t'(age_t'('1));
+
   function automatic age_t age_of(tsx_t now, tsx_t start);
     tsx_t diff;
     diff = now - start;
@@ -1083,7 +1086,13 @@ module mel_vt_formal
     // Ages the leaves take in the next cycle
     always_comb begin
       for (int i = 0; i < NUM_SLOTS; i++) begin
-        leaf_age[i] = dut.hz_valid[i][e] ? tsx_t'(age_of(dut.tinfo_q.now, dut.hz_start[i][e])) : '0;
+        if (!dut.hz_valid[i][e]) begin
+          leaf_age[i] = '0;
+        end else if (dut.slot_far_q[i][e]) begin
+          leaf_age[i] = FAR_AGE_KEY;
+        end else begin
+          leaf_age[i] = tsx_t'(age_of(dut.tinfo_q.now, dut.hz_start[i][e]));
+        end
       end
       leaf_age[SLICE_LEAF] = dut.slice_next_valid[e] ?
           tsx_t'(age_of(dut.tinfo_q.now, dut.slice_next_start[e])) : '0;
@@ -1148,6 +1157,20 @@ module mel_vt_formal
       assert property (@(posedge clk) disable iff (!rst_n)
         (!(age_rule && dut.horizon_live[e] && level_live[0]) ||
          (leaf_age[n] <= max_age(node_age[0][n], spare_node[0]) + 1'b1)));
+    end
+
+    // The output is far exactly when the root it was taken from held the
+    // far age, and no candidate is far inside the age rule, since a window
+    // start turns far only at twice the rule's age limit
+    a_hz_inv_out_far :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((dut.u_vt_props.since_reset_q < 5'd6) ||
+       (horizon.far_past[e] == (horizon.valid[e] && (node_age[OUT_LEVEL][0] == FAR_AGE_KEY)))));
+
+    for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_far_clear
+      a_hz_inv_far_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!(age_rule && dut.hz_valid[i][e]) || !dut.slot_far_q[i][e]));
     end
 
     a_hz_inv_out_range :

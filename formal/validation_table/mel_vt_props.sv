@@ -454,9 +454,15 @@ module mel_vt_props
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_monotone
+    // Inside the age rule no window start is far, so neither is the horizon
+    a_horizon_not_far :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(horizon_judged && horizon_i.valid[e]) || !horizon_i.far_past[e]));
+
     a_horizon_monotone :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(horizon_judged && horizon_i.valid[e] && horizon_prev_q.valid[e]) ||
+      (!(horizon_judged && horizon_i.valid[e] && horizon_prev_q.valid[e] &&
+         !horizon_prev_q.far_past[e]) ||
        !tsx_before(
         horizon_eff[e], horizon_prev_eff[e]
     )));
