@@ -245,6 +245,30 @@ the claimed windows. The builder visits exactly those sources. Because the
 order of events is the order of slots, a slow slot holds back every younger
 one, but it never changes what they contain.
 
+**Slots that wait long.** A slot can wait behind stalled lanes for any
+time. Once its windows are complete and its hold end has passed, both stay
+so until the slot is broadcast or skipped. Because internal times are 18
+bits and compared modulo 2^18, the table marks each claimed window start of
+a slot as far from the tick after it is ``FAR_AGE`` (65,536) ticks old, and
+the mark stays until the slot is used again. A slot with a far window is
+complete. The broadcast carries the far mark of each window. A source takes
+a hit as far from ``ENTRY_FAR_AGE`` (66,560) ticks after its time, and a far
+hit matches only a window that is marked far. A window start turns far
+1,024 ticks before any hit of its window does, so every hit that a slot
+claimed when it was placed is still claimed when it is broadcast.
+
+For example, with ``L`` = 4,095, ``W`` = 1,023 and ``D_fe`` = 20, a VALIDATE
+with ``V_x`` = 10,403 claims 5,285 to 6,308. If its slot is still waiting at
+tick 70,821, when the window start is 65,536 ticks old, the start is marked
+far from tick 70,822, and the slot is broadcast with that mark whenever the
+lanes let it. A hit at 6,000 turns far at 72,560 and is still claimed.
+
+Two stored times that are both far are compared modulo 2^18. A slot that is
+broadcast more than about 2^18 ticks (786 us) after its window start can
+therefore also claim a hit that is still buffered and was stamped a
+multiple of 2^18 ticks after a tick of its window. The reference model does
+not expect such a hit, and this limit of the design stays.
+
 **Claims of a released epoch.** The old epoch that a slot claims can be
 released in tick ``r`` while the slot still waits (see Registers, masks and
 monitor, Epoch switches and the shadow lock). This needs an old window that
@@ -504,6 +528,22 @@ these bounds, in ticks before ``now``:
 
 A hit counted as expired is therefore one that no validation claimed and
 none could still claim.
+
+**Far horizon.** The horizon of an epoch is far while a slot that holds it
+has a far window start for that epoch (see Broadcast and completeness,
+Slots that wait long). It turns far with the same delay as any other change
+of a slot candidate, and it stops being far when that slot's nonempty bits
+are back or the slot is skipped. While the horizon of an epoch is far, the
+sources expire no hit of that epoch by time. Once it is no longer far, every
+hit of the epoch that has turned far expires, together with the hits before
+the horizon. The bounds of future validations and the next slice start lie
+less than 2^13 ticks behind ``now``, so they never make a horizon far.
+
+The old epoch of a handover is not released while its horizon is far. When
+``X - 1 + m_old`` lies ``2^16 + 64`` ticks or more in the past, a horizon of
+the old epoch that is not far counts as having passed it. With the lanes
+running, none of this shows at the ports, because no slot waits for 2^16
+ticks.
 
 **Newly live epoch.** With FINE_EN set, a hit of the epoch that becomes
 current at ``X`` can carry a corrected time down to ``X - m``, so the

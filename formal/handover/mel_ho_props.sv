@@ -148,10 +148,8 @@ module mel_ho_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_far_q <= 1'b0;
-    end else if (bus_changed) begin
-      last_far_q <= 1'b0;
     end else begin
-      last_far_q <= last_far;
+      last_far_q <= switched_q && !bus_changed && last_far;
     end
   end
 
@@ -470,7 +468,7 @@ module mel_ho_props
     (!(reconfig_state_i == STATE_SPAN) ||
      (pending_q && (toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) &&
       (last_old_i == time_info_i.now - 1'b1) && (fe_span_i == old_span) &&
-      (last_corrected_i == last_old_i + old_margin) && !last_far_i &&
+      (last_corrected_i == last_old_i + old_margin) && !last_far_i && !last_far_q &&
       (is_reset_q ? ((reset_age_q == 2'd1) && (time_info_i.ts[time_info_i.cur_idx] == '0)) :
                     (time_info_i.ts[time_info_i.cur_idx] == target_q)))));
 
@@ -478,7 +476,7 @@ module mel_ho_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!(reconfig_state_i == STATE_DRAIN) ||
      ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
-      (last_corrected_i == last_old_i + old_margin) && !last_far_i &&
+      (last_corrected_i == last_old_i + old_margin) && !last_far_i && !last_far_q &&
       (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
       (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
       (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i))) &&

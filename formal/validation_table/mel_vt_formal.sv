@@ -589,6 +589,12 @@ module mel_vt_formal
     end
   end
 
+  // The last old tick turns far only after the drain count has saturated,
+  // since it is cleared at the toggle and needs 2^16 ticks
+  a_hz_inv_last_far_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(handing_over && u_reconfig.last_far_q) || (drain_cycles_q == '1)));
+
   a_hz_inv_settle :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((since_reset <= 5'd12) &&
@@ -940,6 +946,13 @@ module mel_vt_formal
     assert property (@(posedge clk) disable iff (!rst_n)
       (!(slicer_live && dut.g_slicer[e].u_slicer.limit_valid_q) ||
        (draining && (u_reconfig.old_idx_q == 1'(e)))));
+
+    // The last old tick turns far only long after the old slicer is done,
+    // because the slicer's next start lies before it
+    a_hz_inv_last_far :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(draining && u_reconfig.last_far_q && (u_reconfig.old_idx_q == 1'(e)) && in_age_rule) ||
+       !dut.slice_next_valid[e]));
 
     a_hz_inv_release_done :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -67,12 +67,12 @@ hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_h
 credit: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/dut.u_bcast.stage_d_q
 cut: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
 prove: chformal -assert -remove mel_vt_formal/* @keep %d
-hz: select -set base mel_vt_formal/*a_hz_inv_time mel_vt_formal/*a_hz_inv_stage_time mel_vt_formal/*a_hz_inv_live_lag mel_vt_formal/*a_hz_inv_reset_state mel_vt_formal/*a_hz_inv_reset_slicer mel_vt_formal/*a_hz_inv_settle mel_vt_formal/*a_hz_inv_bank mel_vt_formal/*a_hz_inv_bank_lag mel_vt_formal/*a_hz_inv_bank_age mel_vt_formal/*a_hz_inv_bank_live mel_vt_formal/*a_hz_inv_lw_range mel_vt_formal/*a_hz_inv_val_decide mel_vt_formal/*a_hz_inv_val_times mel_vt_formal/*a_hz_inv_val_start mel_vt_formal/*a_hz_inv_self_start mel_vt_formal/*a_hz_inv_self_time mel_vt_formal/*a_hz_inv_alloc mel_vt_formal/*a_hz_inv_epochs mel_vt_formal/*a_hz_inv_switch_time mel_vt_formal/*a_hz_inv_release_late mel_vt_formal/*a_hz_inv_release_idle mel_vt_formal/*a_hz_inv_drain mel_vt_formal/*a_hz_inv_live_rise mel_vt_formal/*a_hz_inv_table_rise mel_vt_formal/*a_hz_inv_live_stage mel_vt_formal/*a_hz_inv_live_run mel_vt_formal/*a_hz_inv_old_run mel_vt_formal/*a_hz_inv_rise_run mel_vt_formal/*a_hz_inv_first_tick mel_vt_formal/*a_hz_inv_restart mel_vt_formal/*a_hz_inv_restart_tick mel_vt_formal/*a_hz_inv_restart_rise mel_vt_formal/*a_hz_inv_level_reset mel_vt_formal/*a_hz_inv_out_range mel_vt_formal/*a_hz_inv_out_far mel_vt_formal/*a_hz_inv_far_clear mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
+hz: select -set base mel_vt_formal/*a_hz_inv_time mel_vt_formal/*a_hz_inv_stage_time mel_vt_formal/*a_hz_inv_live_lag mel_vt_formal/*a_hz_inv_reset_state mel_vt_formal/*a_hz_inv_reset_slicer mel_vt_formal/*a_hz_inv_settle mel_vt_formal/*a_hz_inv_bank mel_vt_formal/*a_hz_inv_bank_lag mel_vt_formal/*a_hz_inv_bank_age mel_vt_formal/*a_hz_inv_bank_live mel_vt_formal/*a_hz_inv_lw_range mel_vt_formal/*a_hz_inv_val_decide mel_vt_formal/*a_hz_inv_val_times mel_vt_formal/*a_hz_inv_val_start mel_vt_formal/*a_hz_inv_self_start mel_vt_formal/*a_hz_inv_self_time mel_vt_formal/*a_hz_inv_alloc mel_vt_formal/*a_hz_inv_epochs mel_vt_formal/*a_hz_inv_switch_time mel_vt_formal/*a_hz_inv_release_late mel_vt_formal/*a_hz_inv_release_idle mel_vt_formal/*a_hz_inv_drain mel_vt_formal/*a_hz_inv_last_far_late mel_vt_formal/*a_hz_inv_live_rise mel_vt_formal/*a_hz_inv_table_rise mel_vt_formal/*a_hz_inv_live_stage mel_vt_formal/*a_hz_inv_live_run mel_vt_formal/*a_hz_inv_old_run mel_vt_formal/*a_hz_inv_rise_run mel_vt_formal/*a_hz_inv_first_tick mel_vt_formal/*a_hz_inv_restart mel_vt_formal/*a_hz_inv_restart_tick mel_vt_formal/*a_hz_inv_restart_rise mel_vt_formal/*a_hz_inv_level_reset mel_vt_formal/*a_hz_inv_out_range mel_vt_formal/*a_hz_inv_out_far mel_vt_formal/*a_hz_inv_far_clear mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
 hz: select -set goals mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
 hz_base: chformal -assert -remove mel_vt_formal/* @base %d
 hz_group: chformal -assert -assert2assume @base
 hz_group: chformal -assert -remove @goals
-hz_slicer: select -set target mel_vt_formal/*a_hz_inv_slicer mel_vt_formal/*a_hz_inv_slice_end mel_vt_formal/*a_hz_inv_slice_steps mel_vt_formal/*a_hz_inv_slice_start mel_vt_formal/*a_hz_inv_cur_limit mel_vt_formal/*a_hz_inv_old_limit mel_vt_formal/*a_hz_inv_old_enabled mel_vt_formal/*a_hz_inv_release_done mel_vt_formal/*a_hz_inv_slice_fresh mel_vt_formal/*a_hz_inv_slice_covered mel_vt_formal/*a_hz_inv_horizon_age %%
+hz_slicer: select -set target mel_vt_formal/*a_hz_inv_slicer mel_vt_formal/*a_hz_inv_slice_end mel_vt_formal/*a_hz_inv_slice_steps mel_vt_formal/*a_hz_inv_slice_start mel_vt_formal/*a_hz_inv_cur_limit mel_vt_formal/*a_hz_inv_old_limit mel_vt_formal/*a_hz_inv_old_enabled mel_vt_formal/*a_hz_inv_release_done mel_vt_formal/*a_hz_inv_last_far mel_vt_formal/*a_hz_inv_slice_fresh mel_vt_formal/*a_hz_inv_slice_covered mel_vt_formal/*a_hz_inv_horizon_age %%
 hz_bound: select -set target mel_vt_formal/*a_hz_inv_level_bound mel_vt_formal/*a_hz_inv_level_fixed %%
 hz_steps: select -set target mel_vt_formal/*a_hz_inv_level_slice mel_vt_formal/*a_hz_inv_level_step mel_vt_formal/*a_hz_inv_leaf_step mel_vt_formal/*a_hz_inv_out_prev mel_vt_formal/*a_hz_inv_out_step %%
 hz_slot0: select -set target mel_vt_formal/g_hz_tree?*?.g_level?0?.g_slot?*?.a_hz_inv_level_slot %%
