@@ -302,6 +302,40 @@ broadcast pointer, the spacing counter, the credit counts and
 ``slot_ready`` sit in ``mel_vt_broadcast``. The table hands it the windows
 of every slot (``slot_win_t``), and it selects the slot at its own pointer.
 
+A slot can wait behind stalled lanes for longer than the 2^17 ticks that
+the 18-bit compares reach, and the completeness compares would then read
+its due ticks as lying in the future. The table therefore keeps a far mark
+per slot and claimed index (``slot_far_q``), set in the cycle after the
+window start is ``FAR_AGE`` ticks old and cleared only when the slot is
+written again. A far window is complete and its hold has ended, because
+both lie within about 10,000 ticks of the window start, so the pipeline
+treats a window with a far mark as done and a slot with any far mark as past
+its hold. The mark is set while the compares still read true, so a slot
+never goes from complete back to incomplete, including the slots behind the
+pointer that are only looked at later. Until a mark is set nothing changes,
+so the fire decision keeps its ticks in normal operation. The broadcast
+register takes the marks from the slot at the fire, like the claim, and
+sends them as ``win[e].far_past``.
+
+The other stored times of the table need no mark, because no stall holds
+them:
+
+- the window starts of a VALIDATE or a strip pulse wait only a few cycles
+  for the decision, which takes at most one other request in between;
+- a slice is taken, or refused as busy, within two ticks of being complete,
+  so the slicer's next start stays within ``SLICE_LEN + D_fe + M_IN + m``
+  (about 2,100 ticks) of ``now``, and its end, due tick and limit are
+  rebuilt with it;
+- the hold end of a slot and its due ticks lie within about 10,000 ticks of
+  its window start, so the far mark covers them;
+- the completeness stages reload from the slot in every cycle;
+- the reject records hold tags, and the self-validation hold-off is a
+  count.
+
+In the reconfiguration unit, the switch tick is compared in the 16-bit
+timeline only while a switch is pending, which is less than 2^15 ticks, and
+the ``D_fe + M_IN`` wait is latched in ``fe_done_q`` when it is first met.
+
 The release of an epoch index drops every slot's claim of that index. The
 table keeps a dropped bit per slot and index, set in the cycle after
 ``time_info.live`` falls and cleared when the slot is written again, and
@@ -336,7 +370,13 @@ takes the oldest of these candidates:
 
 ``mel_vt_horizon`` turns every candidate into an age, keeps the largest age
 in a registered tree and subtracts it from the ``now`` of its first stage,
-so the horizon only lags. The horizon stays invalid after reset until the
+so the horizon only lags. A slot window with a far mark enters the tree as
+the all-ones age, which no other candidate reaches (slot starts that are not
+far are younger than ``FAR_AGE + 2`` ticks, the fixed ages and the next
+slice start stay below 2^13 ticks), so it always wins, and the output sets
+``far_past`` for that index. A source expires nothing of a far index by
+time. Without the mark, a start more than 2^17 ticks old would read as a
+start in the future with age zero, and the horizon would jump to ``now``. The horizon stays invalid after reset until the
 bank constants behind it have settled, and for the first eight ticks of an
 index that has just become live (see Fine time, Margins). It is registered
 once more on entry to every source. A rotating scan visits one entry per
@@ -344,7 +384,44 @@ cycle and marks it dead when it is of epoch ``e`` and its ``T_x`` lies
 before ``horizon.time_x[e]``. A drop record is freed when its latest time
 lies before the horizon of its epoch. The table asserts that the horizon of
 a validated epoch never moves back and never passes the window start of a
-VALIDATE on its way to a slot.
+VALIDATE on its way to a slot, while it is not far.
+
+These assertions cover the far marks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Assertion
+     - Module
+     - Holds that
+   * - ``a_far_mark_sticky``
+     - ``mel_validation_table``
+     - a far mark clears only when its slot is written again
+   * - ``a_far_mark_in_time``
+     - ``mel_validation_table``
+     - a claimed window start of a slot in use is marked by the time it is
+       ``FAR_AGE + 1`` ticks old
+   * - ``a_far_slot_complete``
+     - ``mel_vt_broadcast``
+     - a slot with a far window is complete
+   * - ``a_complete_stays``
+     - ``mel_vt_broadcast``
+     - a slot seen complete at the pointer stays complete until it is
+       broadcast or skipped, unless a bank constant changed in between
+   * - ``a_far_candidate_far``
+     - ``mel_vt_horizon``
+     - the horizon is far whenever a far candidate was in the tree
+   * - ``a_not_ahead_of_candidate``, ``a_not_ahead_of_next``
+     - ``mel_vt_horizon``
+     - a horizon that is not far lies at or before every slot window start
+       and next slice start of the same sample
+   * - ``a_next_start_young``
+     - ``mel_vt_horizon``
+     - the next slice start is less than ``FAR_AGE`` ticks old
+   * - ``a_release_never_far``
+     - ``mel_reconfig``
+     - no release is decided while the old horizon is far
 
 Release
 -------
@@ -970,11 +1047,11 @@ Assertions
    * - ``a_release_after_margin``
      - ``mel_reconfig``
      - the release is decided only once the old horizon has passed
-       ``X - 1 + m_old``
+       ``X - 1 + m_old``, unless that tick has turned far
    * - ``a_complete_with_margin``
      - ``mel_validation_table``
-     - a broadcast window of a live index is complete by that index's
-       ``D_fe + M_IN + m``
+     - a broadcast window of a live index that is not far is complete by
+       that index's ``D_fe + M_IN + m``
    * - ``a_fresh_horizon_floor``
      - ``mel_validation_table``
      - the horizon of a newly live index stays at or before ``X - m`` while
@@ -1073,6 +1150,15 @@ cycle ``r + 2``, while STATUS must show the release from a read in
    * - ``r + 2``
      - ``time_info`` shows the old index dead, which the checks of hits
        accepted in ``r`` see.
+
+A far old horizon has passed nothing, so the release waits while it is
+far. The last old tick can itself age far during such a wait. The unit sets
+``last_far_q`` once ``X - 1 + m_old`` is ``FAR_AGE + 64`` ticks old, and
+from then on a valid old horizon that is not far counts as past it. The 64
+ticks cover the cycle of the slot mark and the horizon tree, so any slot
+window at or before that tick is already far at our input. The wait on
+``D_fe + M_IN`` is latched in ``fe_done_q`` when it is first met, and it is
+met about a thousand ticks after the switch, so it needs no mark.
 
 The wait is known at the switch, so it is met exactly. A release that the
 horizon decides lags the bound of the epoch's mode, because the horizon
