@@ -128,8 +128,11 @@ module mel_vt_horizon
     a_fixed_age_range :
     assert property (@(posedge clk) disable iff (!rst_n) !fixed_age_i[e][TSX_W-1]);
 
+    // A far horizon's time is the oldest the tree can express, and the
+    // sources do not read it
     a_horizon_not_ahead :
-    assert property (@(posedge clk) disable iff (!rst_n) horizon_o.valid[e] |-> !tsx_before(
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (horizon_o.valid[e] && !horizon_o.far_past[e]) |-> !tsx_before(
         now_stage[0], horizon_o.time_x[e]
     ));
 
