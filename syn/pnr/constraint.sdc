@@ -3,7 +3,7 @@ set clk_period 3000
 set clk_setup_uncertainty 50
 set clk_hold_uncertainty 20
 set io_max 600
-set io_min 50
+set io_min 10
 
 # Reset tree behind the reset synchronizer
 set reset_tree 150
@@ -30,11 +30,16 @@ foreach ref_pin [all_registers -clock_pins] {
 }
 set ref_pin [get_pins [lindex [lsort $ref_names] 0]]
 
-# Every data port gets a minimum and a maximum delay
+# Port hold budget
+# An input assumes its data change no earlier than io_min after the edge, and
+# every output, the chip's own outputs included, must hold its data that long,
+# so both sides of a boundary check the same figure. On ASAP7 at BC the
+# fastest flop (DFFHQNx1, light load) has 31 ps from clock to output, and
+# taking off the 20 ps allowed for skew between units leaves 10 ps.
 set_input_delay -max $io_max -clock clk -reference_pin $ref_pin [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk -reference_pin $ref_pin [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk -reference_pin $ref_pin [all_outputs]
-set_output_delay -min $io_min -clock clk -reference_pin $ref_pin [all_outputs]
+set_output_delay -min [expr { -$io_min }] -clock clk -reference_pin $ref_pin [all_outputs]
 
 # Reset
 # Inside a unit rst_n is already synchronous to clk and is timed as data. It
