@@ -86,7 +86,7 @@ read_unit() {
   fi
 
   # Summary lines, exactly in this order
-  mapfile -t lines < <(head -n 6 "$checks")
+  mapfile -t lines < <(head -n 8 "$checks")
 
   line=${lines[0]:-}
   if [[ $line =~ ^cells\ ([0-9]+)\ area\ ([0-9.]+)\ core\ ([0-9.]+)$ ]]; then
@@ -126,6 +126,19 @@ read_unit() {
       fi
     else
       problem "$check at $corner" "cannot read '$line'"
+    fi
+  done
+
+  # Worst hold at the ports, BC
+  local direction
+  for direction in input output; do
+    line=${lines[$index]:-}
+    index=$((index + 1))
+    if [[ $line =~ ^port\ BC\ min\ $direction\ worst\ ($number)\ from\ (.+)\ to\ (.+)$ ]]; then
+      details+=("$(printf "%-22s %s ps (%s -> %s)" "hold at BC, $direction" "${BASH_REMATCH[1]}" \
+        "${BASH_REMATCH[2]}" "${BASH_REMATCH[3]}")")
+    elif [[ $line != "port BC min $direction none" ]]; then
+      problem "$direction hold at BC" "cannot read '$line'"
     fi
   done
 

@@ -26,6 +26,25 @@ proc corner_summary { file check scene } {
   }
 }
 
+# Worst hold path from an input port or to an output port at BC
+proc port_hold_summary { file direction } {
+  if { $direction == "input" } {
+    set paths [find_timing_paths -path_delay min -scenes BC -from [all_inputs -no_clocks] \
+      -sort_by_slack -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -path_delay min -scenes BC -to [all_outputs] \
+      -sort_by_slack -group_path_count 1]
+  }
+  if { [llength $paths] == 0 } {
+    puts $file "port BC min $direction none"
+    return
+  }
+  set path [lindex $paths 0]
+  puts $file [format "port BC min %s worst %.2f from %s to %s" $direction \
+    [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
 set block [ord::get_db_block]
 set report_name $::env(REPORTS_DIR)/6_checks.rpt
 set report [open $report_name w]
@@ -67,6 +86,8 @@ corner_summary $report max WC
 corner_summary $report min BC
 corner_summary $report min WC
 corner_summary $report max BC
+port_hold_summary $report input
+port_hold_summary $report output
 close $report
 
 # Worst paths in full
@@ -74,3 +95,5 @@ report_checks -path_delay max -scenes WC -group_path_count 5 -format full >> $re
 report_checks -path_delay min -scenes BC -group_path_count 5 -format full >> $report_name
 report_checks -path_delay min -scenes WC -group_path_count 5 -format full >> $report_name
 report_checks -path_delay max -scenes BC -group_path_count 5 -format full >> $report_name
+report_checks -path_delay min -scenes BC -from [all_inputs -no_clocks] -format full >> $report_name
+report_checks -path_delay min -scenes BC -to [all_outputs] -format full >> $report_name
