@@ -27,14 +27,9 @@ proc corner_summary { file check scene } {
 }
 
 # Worst hold path from an input port or to an output port at BC
-proc port_hold_summary { file direction } {
-  if { $direction == "input" } {
-    set paths [find_timing_paths -path_delay min -scenes BC -from [all_inputs -no_clocks] \
-      -sort_by_slack -group_path_count 1]
-  } else {
-    set paths [find_timing_paths -path_delay min -scenes BC -to [all_outputs] \
-      -sort_by_slack -group_path_count 1]
-  }
+proc port_hold_summary { file direction args } {
+  set paths [find_timing_paths -path_delay min -scenes BC {*}$args -sort_by_slack \
+    -group_path_count 1]
   if { [llength $paths] == 0 } {
     puts $file "port BC min $direction none"
     return
@@ -86,8 +81,8 @@ corner_summary $report max WC
 corner_summary $report min BC
 corner_summary $report min WC
 corner_summary $report max BC
-port_hold_summary $report input
-port_hold_summary $report output
+port_hold_summary $report input -from [all_inputs -no_clocks]
+port_hold_summary $report output -to [all_outputs]
 close $report
 
 # Worst paths in full
