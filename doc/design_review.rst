@@ -307,6 +307,8 @@ validated mode and the command-line codes, so they are listed here in the
 same form. C6 was found later by a directed test, C7 by a read of the
 validation table while the release gap was being specified, and C8 by a
 read of the fine-time RTL, although the slicer logic it concerns is older.
+C9 to C11 were found by directed cases against the laid-out RTL, and C12 by
+a check of the layout constraints in OpenSTA.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +441,65 @@ read of the fine-time RTL, although the slicer logic it concerns is older.
        (each fails on the RTL before the fix), the slicer's tiling
        assertions in every triggerless test, and the mutant rows M227 and
        M228 on the new condition.
+   * - C9
+     - Six hits of a validated epoch with ``L`` 4,095 wait in a double
+       column when a switch starts a triggerless epoch (``SLICE_LEN`` 256,
+       ``D_fe`` 100). The buffer freed only its head, so the oldest
+       held hit kept every later dead entry in place, and from the fifth
+       slice on every new-epoch hit was lost to overflow until the old
+       epoch was released.
+     - Loss
+     - Entries stay in place and a hit takes the lowest open place. An
+       age matrix keeps the acceptance order for the copier, and every dead
+       entry that no queued vector or copier stage holds is freed in the
+       next cycle (Loss accounting gives the bound).
+     - ``free_order_triggerless``, ``free_order_validated`` and
+       ``free_order_strip`` (each fails on the RTL before the fix), the
+       match-core unit test and proof with out-of-order frees and copies in
+       acceptance order.
+   * - C10
+     - A stale hit of a released epoch index, accepted in ``X - 3`` to
+       ``X - 1`` of a switch that gives the index to a new epoch, was
+       judged by the new epoch and sent in its events, because the
+       liveness check read the live bits two cycles after the handshake
+       from a bus that leads the time bus by one tick.
+     - Wrong epoch
+     - A hit is live only if its index was live at its acceptance tick and
+       still is in the check stage, so the start of an epoch is cut at the
+       acceptance tick and the release cut stays where it was.
+     - ``stale_index_switch``, ``stale_index_ts_reset``,
+       ``stale_index_strip`` and ``stale_index_late`` (each fails on the RTL
+       before the fix), the hot-pixel unit test's start cuts, and the input
+       checks' assertions on the no-epoch outcome.
+   * - C11
+     - Four slots claim 24 hits while every lane strobe stops for about
+       130,000 ticks. Once the third slot's window start was 2^17 ticks old
+       the modular compare read it as lying in the future, so the horizon
+       jumped ahead and expired the hits it claims, and its completeness
+       read false again until the tick count wrapped.
+     - Loss and hang
+     - Slot window starts, entries and drop records get far marks at
+       ``FAR_AGE`` and ``ENTRY_FAR_AGE`` ticks of age. A far candidate makes
+       the horizon far, a far horizon expires nothing by time and holds the
+       release, far windows count as complete and past their hold end, and
+       a far hit matches only a far window (Validations and events, Slots
+       that wait long).
+     - ``stall_half_range`` (fails on the RTL before the fix), the far-mark
+       assertions of the table, the horizon, the release and the match core,
+       and the match-core unit test's far case.
+   * - C12
+     - Every input and output of the layout constraints had a minimum delay
+       of +50 ps, so an output's hold requirement was relaxed to -30 ps
+       while each input assumed data no earlier than 50 ps after the edge.
+       In OpenSTA at BC a flop to an output port showed +68.5 ps and an
+       input port to a flop +20.0 ps, but the two joined flop to flop
+       only +8.2 ps.
+     - Hold at unit boundaries
+     - Inputs assume 10 ps and outputs hold 10 ps (a minimum output delay of
+       -10 ps), the fastest clock-to-output at BC less the skew allowed
+       between units, so both sides of a boundary check one figure.
+     - ``make pnr-unit`` of every unit with the new constraints (Layout in
+       the README lists which units have been run).
 
 Second-level reject
 -------------------
