@@ -258,9 +258,11 @@ Second review
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
      - Silent loss
-     - Internal times are 18 bits, so a queued time can age 2^17 ticks. The
-       worst backpressure case (16 full events on one lane) is about 63,000
-       ticks.
+     - Internal times are 18 bits, and a stored time that waits past
+       ``FAR_AGE`` (2^16 ticks) is marked far (C11), so a slot may wait
+       behind stalled lanes longer than half the range. The worst
+       backpressure case with strobes every 16 cycles (16 full events on one
+       lane) is about 63,000 ticks.
      - ``corner_long_queue``: sixteen events of 256 hits on one lane, and
        every expected hit must come out. The 16th slot waits about 46,000
        cycles before it is built, past half the 16-bit range. A run on the

@@ -218,9 +218,11 @@ free-running tick counter ``now`` that only the block reset clears. The
 timestamp that the front ends and output words see is 16 bits and belongs
 to an epoch's timeline: ``ts_e = (now - base_e) mod 2^16``. A timestamp
 reset changes only ``base`` of the new epoch, so no stored time is ever
-rebased, and a queued time can age 2^17 ticks before an 18-bit comparison
-goes wrong. A 16-bit hit time ``T`` of epoch index ``e`` is extended once, at
-acceptance, as ``T_x = now - ((ts_e - T) mod 2^16)``. The late check has
+rebased. An 18-bit comparison holds while two times lie less than 2^17
+ticks apart, and a time that can wait longer behind stalled lanes is marked
+far (see Validations and events, Slots that wait long, in the interface
+specification). A 16-bit hit time ``T`` of epoch index ``e`` is extended
+once, at acceptance, as ``T_x = now - ((ts_e - T) mod 2^16)``. The late check has
 already bounded that age by ``D_fe``. A pixel hit of a bank with FINE_EN set
 is then corrected by its region offset, and its ``T_cx`` is stored in place
 of ``T_x`` (see Fine time). The correction comes after the extension,

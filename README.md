@@ -47,7 +47,12 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   epoch at run time.
 - Double-column buffers of 32 entries and strip groups of 64 clusters with
   eight open clusters each, matched in parallel against every broadcast, with
-  inclusive window edges and modular time.
+  inclusive window edges and modular time. An entry that no validation can
+  claim any more gives up its place wherever it sits, and matches leave in
+  acceptance order.
+- Stored times that wait behind stalled lanes for longer than half the
+  internal time range are marked far, so a waiting slot keeps the hits it
+  claims while the lanes stop (Known issues gives the limit).
 - Sixteen validations in flight, strict slot-order broadcast with per-source
   credits, and busy, lost and no-epoch run records so that no validation
   number disappears.
@@ -240,76 +245,42 @@ clock when this unit's own flops do. Every unit is laid out whole, with a
 core utilization of 45 % and a placement density of 0.60. `make pnr` runs
 `make pnr-unit` for every unit in turn. It has not been run as one command,
 because each large unit needs the machine to itself, so every row below is
-its own `make pnr-unit` run. The detailed routing of the strip group took
-71 minutes on seven threads and 15 GB of memory, that of the validation
-table with the slicer's settle at a switch 33 minutes on six threads and
-14.7 GB (56 minutes for its whole flow, beside tests on the other cores),
-and that of the DC buffer with fine
-time 23 minutes on six threads and 13.1 GB (35 minutes for its whole flow,
-with the machine to itself).
+its own `make pnr-unit` run.
 
-The SDC keeps 50 ps of clock uncertainty for setup and takes 20 ps for
-hold, because a hold check compares one clock edge with itself and cycle
-jitter does not enter it. Every row was measured with this SDC.
+The SDC keeps 50 ps of clock uncertainty for setup and 20 ps for hold,
+because a hold check compares one clock edge with itself and cycle jitter
+does not enter it. Every input assumes that its data change no earlier than
+10 ps after the edge at the reference pin, and every output, the chip's own
+outputs included (`lane_block`, `time_bus`, `col_ready`, `strip_ready`),
+must hold its data that long (a minimum output delay of -10 ps), so both
+sides of a unit boundary check the same figure. 10 ps is the clock-to-output
+delay of the fastest flop at BC (31 ps for DFFHQNx1 at a light load) less
+the 20 ps allowed for skew between units. Each side of a boundary still
+takes the 20 ps hold uncertainty, which costs hold buffers but no margin.
+The final checks report the worst hold path from an input port and to an
+output port at BC, and `syn/pnr_report.sh` fails when either is missing.
 
-The second-level reject changed the command decoder, the configuration,
-the monitor, the event builder and the validation table, and these five
-were laid out again on its RTL. Automatic hot-pixel masking then changed
-the DC buffer, the configuration and the monitor, and the strip group only
-where it ties the new hot input of the shared input checks to zero. These
-three were laid out again on the release 1.2 RTL. The strip group of that
-RTL was proved equivalent to the RTL before the hot-pixel stage: both sides
-flattened in Yosys with every flip-flop starting at zero, the mask bus's
-hot flag held at zero (the configuration unit never sends a hot access to
-a strip group), and a miter of every output, the two hot event bits
-against zero included, proved by ABC `dprove` in 2 s; the same miter with
-one planted fault in the strip group was found unequal in frame 7. The files
-of the other units are unchanged since their layouts, and the package
-gained fields that they do not use (the configuration struct's `L2_HOLD`,
-`HOT_LIMIT` and `HOT_INTERVAL` among them).
+The seven units in the first rows were laid out on the current RTL with this
+budget. The DC buffer, the strip group and the validation table changed in
+the match core, the input checks and the table's far marks after their
+layouts, which ran on the RTL of commit f386474 under the earlier budget of
++50 ps minimum delay on every input and output, and they have not been laid
+out again (Known issues). No ECO or metal change was made to any layout.
+The detailed routing of those three took 23 to 71 minutes on six or seven
+threads and 13 to 15 GB of memory.
 
-Fine-time codes changed the DC buffer, the configuration, the
-reconfiguration control and the validation table, which were laid out again
-on the fine-time RTL. The DC buffer's layout includes the shared bank
-module that now serves both its masks and its offsets. The strip group
-changed only in the shared modules it instantiates (the input checks
-without the fine-time correction, the mask banks) and in the mask-bus
-record, whose offset flag the configuration unit never sends to a strip
-group. `make equiv-strip-group` proved it equal to the release 1.2 strip
-group (commit 0f215d2): every output in one miter, every flip-flop starting
-at zero, the offset flag held at zero and the `FINE_EN` bits left free,
-proved by ABC `dprove` in 33 s; the same check with its planted test fault
-was found unequal in frame 4 (`syn/equiv/README.rst`). The slicer's settle
-at a switch then changed the validation table alone, which was laid out
-again on it. It has 2,176 more cells than the fine-time layout (40,865),
-far more than the two comparisons that the change adds. The unit was not
-synthesized alone before and after the change, so the share of the change
-and that of the flow's buffering and resizing are not known. The same check of the
-strip group, now with the shared miter script, was equal again in 32 s and
-unequal in frame 4 with its fault.
-
-The strip group's row was laid out on RTL that has been edited since
-without a change of logic. The match core now exports its write pulse to
-the readout, among edits of names elsewhere. The strip group and the DC
-buffer of the edited RTL were each proved equivalent, flattened, to the RTL
-of their layouts with Yosys (`equiv_make`, `equiv_simple`,
-`equiv_induct`), as was the validation table then, whose check failed as
-it must with one planted fault. Assertions added since at the end of
-four modules are not synthesized. The column "RTL" says which rows this
-concerns.
-
-| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Router DRC | Result | RTL | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `mel_timebase` | 1,332 | +1,842.1 ps | +9.6 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_timebase` |
-| `mel_cmd_decoder` | 790 | +2,150.2 ps | +10.4 ps | 0 | Met (every one of 983 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_cmd_decoder` |
-| `mel_reconfig` | 1,383 | +1,351.4 ps | +10.8 ps | 0 | Met (every one of 1,580 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_reconfig` |
-| `mel_config` | 5,824 | +1,479.4 ps | +8.5 ps | 0 | Met (every one of 6,796 nets routed, 642 copy flops for 214 voted bits) | current, with fine time | `make pnr-unit UNIT=mel_config` |
-| `mel_event_builder` | 3,596 | +1,567.7 ps | +20.2 ps | 0 | Met (every one of 4,448 nets routed) | current, with the reject, unchanged by hot-pixel masking and fine time | `make pnr-unit UNIT=mel_event_builder` |
-| `mel_output_framer` | 6,355 | +1,282.0 ps | +16.8 ps | 0 | Met | current, unchanged by the reject, hot-pixel masking and fine time | `make pnr-unit UNIT=mel_output_framer` |
-| `mel_monitor` | 15,964 | +1,277.3 ps | +14.8 ps | 0 | Met (every one of 17,726 nets routed) | current, with hot-pixel masking, unchanged by fine time | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | 0 | Met (every one of 47,867 nets routed) | before the match-core edit, proved equivalent to the RTL before the hot-pixel stage, to which the release 1.2 strip group is proved equivalent, and the current strip group to that of release 1.2 | `make pnr-unit UNIT=mel_strip_group`, `make equiv-strip-group` |
-| `mel_dc_buffer` | 38,041 | +968.5 ps | +7.9 ps | 0 | Met (every one of 41,028 nets routed) | current, with fine time | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 43,041 | +742.6 ps | +5.1 ps | 0 | Met (every one of 47,817 nets routed) | current, with fine time and the slicer's settle at a switch | `make pnr-unit UNIT=mel_validation_table` |
+| Unit | Cells | Setup WNS at WC | Hold WNS at BC | Worst hold at BC, input port / output port | Router DRC | Nets routed | RTL and SDC | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `mel_timebase` | 1,427 | +1,808.8 ps | +8.4 ps | +9.0 ps / +24.1 ps | 0 | 1,705 of 1,705 | current | `make pnr-unit UNIT=mel_timebase` |
+| `mel_cmd_decoder` | 842 | +2,149.5 ps | +10.7 ps | +14.5 ps / +24.4 ps | 0 | 1,035 of 1,035 | current | `make pnr-unit UNIT=mel_cmd_decoder` |
+| `mel_reconfig` | 1,379 | +1,212.4 ps | +9.7 ps | +9.7 ps / +26.6 ps | 0 | 1,579 of 1,579 | current, with the release's far marks | `make pnr-unit UNIT=mel_reconfig` |
+| `mel_config` | 5,883 | +1,439.5 ps | +7.0 ps | +7.0 ps / +26.6 ps | 0 | 6,855 of 6,855 (642 copy flops for 214 voted bits) | current | `make pnr-unit UNIT=mel_config` |
+| `mel_event_builder` | 3,914 | +1,568.1 ps | +19.2 ps | +19.2 ps / +25.3 ps | 0 | 4,766 of 4,766 | current | `make pnr-unit UNIT=mel_event_builder` |
+| `mel_output_framer` | 6,364 | +1,274.5 ps | +12.9 ps | +12.9 ps / +22.6 ps | 0 | 7,056 of 7,056 | current | `make pnr-unit UNIT=mel_output_framer` |
+| `mel_monitor` | 16,340 | +1,423.4 ps | +8.5 ps | +8.5 ps / +25.7 ps | 0 | 18,104 of 18,104 | current | `make pnr-unit UNIT=mel_monitor` |
+| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | not reported | 0 | 47,867 of 47,867 | RTL before the match-core repairs, earlier port budget | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 38,041 | +968.5 ps | +7.9 ps | not reported | 0 | 41,028 of 41,028 | RTL of f386474, earlier port budget | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_validation_table` | 43,041 | +742.6 ps | +5.1 ps | not reported | 0 | 47,817 of 47,817 | RTL of f386474, earlier port budget | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -325,7 +296,7 @@ proof.
 | 1.0 | The block after timing, formal, mutant and coverage closure, with the release gap specified and tested and a release that drops the claims of its epoch | The eight-core `.ci/run` (lint, elab, unit tests, every top-level test, coverage, `make formal` and every mutant row), `make synth`, `make gls`, `make gls-test`, `make mutants-all` and the survivor proofs on the RTL of that release, and `make pnr-unit` of every unit on that RTL or on RTL proved equivalent to it | Made |
 | 1.1 | The second-level reject: REJECT command, `L2_HOLD`, tag lookup with a record per tag, skip and drain, the rejected run word and three counters | The 22 reject tests in `make coverage` and `fullload_reject` in `make test-full`, with every earlier test and target unchanged at `L2_HOLD` 0, the reject proofs and covers in `make formal`, the mutant rows M155 to M174 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make gls`, `make gls-test` and `make measure` (unchanged figures at `L2_HOLD` 0); and `make pnr-unit` of the five changed units on the current RTL (Measured results, Layout) | Made |
 | 1.2 | Automatic hot-pixel masking: per-pixel rate counts and hot bits in every double column, `HOT_LIMIT` and `HOT_INTERVAL`, the hot bank of the mask access, counters 16 and 17 | The 20 hot-pixel tests in `make coverage` and `fullload_hot` in `make test-full`, with every earlier test and target unchanged at `HOT_LIMIT` 0, the hot-pixel unit test, the mutant rows M181 to M200 and M175 to M180 in `make mutants-ci`, all in the eight-core and two-core `.ci/run`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after the stage, `make gls`, `make gls-test`, `make mutants-all` and `make mutants-schemata-check`; and `make pnr-unit` of the DC buffer, the configuration and the monitor on the RTL of this release, with the strip group proved equivalent to its layout's RTL (Measured results, Layout) | Made |
-| 1.3 | Fine-time codes with region offsets: the 4-bit fine code on the column bus and in bits 27:24 of the pixel word, two banks of 16 offsets in every double column on the mask access, `FINE_EN` in every epoch bank, the correction on the extended timeline, and the margins in completeness, release and the triggerless slice tiling | The 25 directed fine-time tests and `lossfree_fine_1` in `make coverage`, with the four `slice_complete_` tests of the fix to the slicer's settle at a switch (design review C8), `triggerless_fine_256` in `make test-full`, with every earlier test and target unchanged at `FINE_EN` 0, the fine-time and hot-pixel unit tests, the match-core and handover proofs with the widened entry and the release margin and the table proofs with `FINE_EN` free in `make formal`, the mutant rows M201 to M226 in `make mutants-ci`, all in the six-core and two-core `.ci/run`; `make load-fine`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after, `make gls`, `make gls-test`, `make measure`, `make mutants-all` and `make mutants-schemata-check` of the rows that fine time drew or moved; and `make pnr-unit` of the DC buffer (with the machine to itself), the configuration, the reconfiguration control and the validation table on the current RTL, with the strip group proved equal to that of release 1.2 by `make equiv-strip-group` (Measured results, Layout) | Made |
+| 1.3 | Fine-time codes with region offsets: the 4-bit fine code on the column bus and in bits 27:24 of the pixel word, two banks of 16 offsets in every double column on the mask access, `FINE_EN` in every epoch bank, the correction on the extended timeline, and the margins in completeness, release and the triggerless slice tiling | The 25 directed fine-time tests and `lossfree_fine_1` in `make coverage`, with the four `slice_complete_` tests of the fix to the slicer's settle at a switch (design review C8), `triggerless_fine_256` in `make test-full`, with every earlier test and target unchanged at `FINE_EN` 0, the fine-time and hot-pixel unit tests, the match-core and handover proofs with the widened entry and the release margin and the table proofs with `FINE_EN` free in `make formal`, the mutant rows M201 to M226 in `make mutants-ci`, all in the six-core and two-core `.ci/run`; `make load-fine`; `make synth`, `make synth-unit UNIT=mel_dc_buffer` before and after, `make gls`, `make gls-test`, `make measure`, `make mutants-all` and `make mutants-schemata-check` of the rows that fine time drew or moved; and `make pnr-unit` of the DC buffer (with the machine to itself), the configuration, the reconfiguration control and the validation table on the RTL of that release, with the strip group proved equal to that of release 1.2 by `make equiv-strip-group` | Made |
 
 ## Known issues
 
