@@ -1830,7 +1830,7 @@ environment of every task are given in the Formal proofs document.
    * - ``match_buffer`` ``prove`` and ``reach``
      - Induction, cover
      - Match queue under the credit rule, ``ne`` latency, no held or pending
-       entry freed, copies in buffer order with their marker, every expiry
+       entry freed, copies in acceptance order with their marker, every expiry
        reported once
 
 Coverage and mutants
