@@ -303,8 +303,9 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- The 8 + 2 build synthesizes to 467,515 cells and 65,203 flops (`make
-  synth`), about 4.7 times the budget of 75,000 to 100,000 cells. The match
+- On the RTL of commit f386474, before the repairs of the match core,
+  the input checks and the table, the 8 + 2 build synthesized to 467,515
+  cells and 65,203 flops (`make synth`, not run again on the current RTL), about 4.7 times the budget of 75,000 to 100,000 cells. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
@@ -377,13 +378,22 @@ weakness found by a test, a proof or by reading the design.
   registers as `mel_bus_banks` (select, then write, address and data). A
   shared capture module could serve both, but the capture was left as it
   is because the DC buffer had been laid out on it.
+- The DC buffer, the strip group and the validation table have not been
+  laid out on the current RTL, whose match core frees entries out of order
+  and carries far marks, whose input checks cut the start of an epoch at
+  the acceptance tick, and whose table marks far times. Their rows in
+  Layout are from the RTL of commit f386474 (the strip group's from older
+  RTL proved equivalent to it) under the earlier port budget of +50 ps
+  minimum delay, so their hold figures do not show the unit-boundary
+  budget. Each needs the machine to itself for its detailed routing. The
+  repairs add about 2,400 cells to a DC buffer (38,439 to 40,853) and
+  about 7,600 to a strip group (42,336 to 49,894), measured by `make
+  synth-unit` without timing, so the strip group's layout is expected to
+  take longer than before. `make equiv-strip-group` now finds the strip
+  group unequal to that of its reference commit, as it must, because the
+  match core changed.
 - `make pnr` has not been run as one command. Every unit was laid out by
-  its own `make pnr-unit` run, and the strip group's on RTL that was
-  edited afterwards without a change of logic, which Yosys and ABC proved
-  equivalent (Layout). The same
-  check of the whole `mel_top` at 8 + 2 and at 1 + 1 went past 6 GB of
-  memory in its second step and was stopped, so the top as a whole was not
-  proved equivalent.
+  its own `make pnr-unit` run.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
@@ -569,3 +579,30 @@ weakness found by a test, a proof or by reading the design.
   a frame that yields or leaves up to that many blocks off the deferral
   rule can pass. The build cycle is pinned only where a test reads
   MON_DATA_LO around it (`mon_service_clear`, `service_interval_change`).
+- Two stored times that are both far are compared modulo 2^18, so a slot
+  that is broadcast more than about 2^18 ticks (786 us) after its window
+  start could also claim a hit that is still buffered and was stamped a
+  multiple of 2^18 ticks after a tick of its window. No test stalls the
+  lanes that long, and the reference model does not expect such a hit.
+- While the lanes are stopped, a drop record whose earliest time has
+  turned far reaches back without limit, so it can add its count to a far
+  window that its drops do not overlap. The count is never below the true
+  loss.
+- The far marks are proved only to be absent inside the age rule of the
+  table and handover proofs. Their behaviour is checked by assertions in
+  `stall_half_range`, `far_record_expiry`, the match-core unit test's far
+  case and the short far spells of the handover simulation. No test or
+  proof makes a release after the last old tick has turned far, and the
+  handover properties bound into the top-level tests require a drain to
+  end within 2^15 + 13 ticks, so a switch during a stall of that length
+  would stop such a test.
+- The match-core unit test's far case never passes 2^17 ticks, so it
+  checks only that a far horizon expires nothing.
+- A hit of a released epoch index that is accepted from the first tick of
+  the epoch that takes the index over is judged by that epoch, because the
+  ports cannot tell it from one of the new epoch. Its stamp can lie up to
+  that epoch's `D_fe` before the epoch's first tick.
+- The mutant row M233, which leaves two compare stages out of the match
+  core's held vector, is waived as equivalent in the whole design only
+  (dv/mutants/README.rst). M243 inverts the sink that keeps the last
+  broadcast stage's far marks from a lint warning and has no reader.
