@@ -603,6 +603,6 @@ weakness found by a test, a proof or by reading the design.
   ports cannot tell it from one of the new epoch. Its stamp can lie up to
   that epoch's `D_fe` before the epoch's first tick.
 - The mutant row M233, which leaves two compare stages out of the match
-  core's held vector, is waived as equivalent in the whole design only
-  (dv/mutants/README.rst). M243 inverts the sink that keeps the last
+  core's held vector, is waived as equivalent in the whole design only,
+  because no entry dies in the two cycles after its match. M243 inverts the sink that keeps the last
   broadcast stage's far marks from a lint warning and has no reader.
