@@ -159,10 +159,13 @@ module mel_vt_horizon
       !tsx_before($past(next_start_i[e], DEPTH + 1), horizon_o.time_x[e]));
 
     // The next slice start is refreshed at least once per slice and never
-    // comes near the far age, so it needs no far mark of its own
+    // comes near the far age, so it needs no far mark of its own. In the
+    // switch cycle that starts a triggerless epoch it still holds the start
+    // of the index's previous epoch, but the index is not yet live here, so
+    // that candidate never reaches a valid horizon.
     a_next_start_young :
     assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid_i[e] |-> (tsx_t'(now_i - next_start_i[e]) < tsx_t'(FAR_AGE)) ||
+      live_i[e] && next_valid_i[e] |-> (tsx_t'(now_i - next_start_i[e]) < tsx_t'(FAR_AGE)) ||
                           tsx_before(now_i, next_start_i[e]));
   end
 `endif
