@@ -203,16 +203,16 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
 | Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 132 of 132 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 25 directed fine-time tests, `lossfree_fine_1` and the four tests of slices complete around a switch), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 53 of 53 model self-test runs, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
-| Loss at the stated load in validated mode | below 0.2% | 0 of 36,378 in-window hits (0%) over 1,160 validations | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
+| Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
 | Latency at the same load on four lanes | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_4`) |
-| Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 15,245 hits lost over 441 events | `make test-full` (`reconfig_1`) |
+| Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 7 of 15,252 in-window hits lost (0.046%) over 441 events. The checker fails on a wrong-epoch hit, on a lost validation and at 0.2% loss, where a missing hit counts as lost even when a loss word covers it | `make test-full` (`reconfig_1`) |
 | Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
 | Automatic hot-pixel masking at the stated load, two lanes, four injected pixels at 500 kHz each in four double columns, `HOT_LIMIT` 15 and `HOT_INTERVAL` 6 (65,536 cycles) | the four pixels hot within their first interval, no other pixel hot, loss of the remaining hits below 0.2% | the four pixels hot 9,580 to 12,916 cycles after the restart and read back hot before the interval ended, no other hot bit in the 1,024 hot words read after the traffic, counter 16 at 4 and counter 17 at 2,191 (the testbench checks each against the stimulus), 0 of 3,630 in-window hits lost over 117 validations; latency median 246, 99th percentile 406, maximum 422 cycles (no target, since the latency target is measured with `HOT_LIMIT` at 0) | `make test-full` (`fullload_hot`, one run of 400,000 ticks of traffic on seed 41) |
-| Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 0 of 36,434 in-window hits lost over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
-| Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level | 0 wrong-epoch hits, 0 lost validations (the checker fails on either), 0 of 19,153 hits lost over 528 events | `make load-fine` (`reconfig_fine`; it ran in the eight-core `.ci/run` before it moved there) |
+| Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | on the RTL of commit f386474 and before the checker counted the hits that the model expects to be lost: 0 of 36,434 in-window hits lost over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs. Not run again | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
+| Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 1 of 19,154 in-window hits lost (0.0052%) over 528 events, with the same three checks as `reconfig_1` | `make load-fine` (`reconfig_fine`) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows, 824 runs on the RTL before the slicer change and the model before its release-gap change: 818 passed, and the six that failed joined their rows as known failures (Known issues). On the current RTL and model the committed list ran whole on six jobs in 201 s: 95 runs, 87 passed, and the 8 that failed are the 8 listed in Known issues | `make sweep-fine` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
