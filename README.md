@@ -183,18 +183,18 @@ the mutant builds.
 ## Measured results
 
 Figures measured by the make targets named in each row, on fixed seeds.
-Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
-`make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
-`make coverage`, `make formal` and `make mutants-ci` come from the `.ci/run`
-of the current RTL, with fine-time codes and the slicer's settle at a
-switch, on six cores. `make synth`, `make gls`, `make gls-test`, `make
-measure`, `make load-fine` and the layout of the validation table ran on the
-current RTL too. The other layouts of the units that fine time changed and
-`make mutants-all` ran on the fine-time RTL before the slicer change, which
-touched the validation table alone, and the proofs of M02, M14 and the
-64-entry M40 on the RTL named in their row. The eight full-load runs of
-`make load-fine` linked the reference model as it was before its
-release-gap change, and `reconfig_fine` ran again with the current model.
+Cycle counts are 3 ns clock cycles. The current RTL frees buffer entries
+out of order, cuts the start of an epoch at the acceptance tick and marks
+far times. The rows of `make lint`, `make elab`, `make slip-check`, `make
+unit-test`, `make test-full`, `make checker-test`, `make coverage`, `make
+formal` and `make mutants-ci` come from the eight-core `.ci/run` of the
+current RTL, and `reconfig_fine` of `make load-fine` and the layouts of the
+seven smaller units ran on it too. Rows that name commit f386474 were
+measured on the RTL before these repairs and were not run again: `make
+synth`, `make gls`, `make gls-test`, `make measure`, `fullload_fine`, `make
+mutants-all` and `make mutants-schemata-check` except where their row says
+otherwise, and the layouts of the DC buffer, the strip group and the
+validation table.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -205,8 +205,8 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 132 of 132 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 25 directed fine-time tests, `lossfree_fine_1` and the four tests of slices complete around a switch), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 53 of 53 model self-test runs, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
-| Latency at the same load on one lane | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
-| Latency at the same load on four lanes | none stated | on the current RTL, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_4`) |
+| Latency at the same load on one lane | none stated | on the RTL of commit f386474, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
+| Latency at the same load on four lanes | none stated | on the RTL of commit f386474, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 155, 99th percentile 257, maximum 321 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_4`) |
 | Reconfiguration, 200 switches and 5 timestamp resets under the stated load, with shadow writes and VALIDATEs allowed inside the release gap | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 7 of 15,252 in-window hits lost (0.046%) over 441 events. The checker fails on a wrong-epoch hit, on a lost validation and at 0.2% loss, where a missing hit counts as lost even when a loss word covers it | `make test-full` (`reconfig_1`) |
 | Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
@@ -223,14 +223,15 @@ release-gap change, and `reconfig_fine` ran again with the current model.
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s. The slicer's settle at a switch changed the validation table only, and M02 and M14 were proved again on that RTL in 456 s and 471 s, side by side | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M224, M227 and M228, the rows on the slicer's settle at a switch, each killed by its named test with `dv/mutants/run.sh` and their ids. On the fine-time RTL before that change: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the hot-pixel RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change. On the current RTL, the 24 fine-time rows M201 to M226, M63, M64 and M190, whose lines fine time rewrote, and the eight rows that moved to the shared bank module or the hot-pixel select were checked, each with its file at selector 0, and found equivalent (1,516 s and 57 s). The 28 rows of `mel_bus_banks`, `mel_source_check`, `mel_prio_enc`, `mel_tmr_reg` and `mel_vt_slicer` were then checked again at the parameters of each of their instances in the full-size top, 13 parameter sets in all, and found equivalent, each row changing the netlist at one set at least (M204 at the DC buffer's instance), in 67 s. M224, M227 and M228 on the slicer's settle at a switch were checked the same way on the current RTL and found equivalent (11 s) | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit f386474: 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
-| Configuration copies in the netlist | three per bit | 642 flops for 214 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
-| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
-| Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known | `make gls` |
+| Cells of one DC buffer and one strip group, hierarchy kept, before and after the out-of-order free and the far marks | no stated budget | DC buffer 38,439 before and 40,853 after (match core 19,948 to 22,366), strip group 42,336 before and 49,894 after (match core 34,039 to 41,833), with an age matrix of 496 and 2,016 bits | `make synth-unit UNIT=mel_dc_buffer`, `make synth-unit UNIT=mel_strip_group` |
+| Configuration copies in the netlist | three per bit | on the RTL of commit f386474: 642 flops for 214 bits | `make synth` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | on the RTL of commit f386474: worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
+| Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | on the RTL of commit f386474: 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit f386474: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
+| Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit f386474: known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the current RTL: 68 minutes (4,085 s): formal 882 s on one job beside lint, elab, unit-test and coverage (979 s together), then test 3,201 s on two jobs beside the mutant stage 2,752 s on one; every stage passed, 217 passed and 0 failed. The six-core run, synthesis, the netlist tests, `make measure` and the proofs of M02 and M14 ran on the other six cores, pinned there, during it. Its first start stopped at once on the package lock that the six-core run held while it installed ccache, and it was started again two minutes later with ccache in place. Before the slicer change: 67 minutes (4,030 s). The full-size testbench is compiled with its functions split at 5,000 statements, which took its build from 1,641 to 299 CPU seconds. On the release 1.2 RTL: 65 minutes (3,895 s) | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL, pinned to six of the eight cores (`taskset -c 2-7`, so `JOBS=6`) while the two-core run had the other two: 32 minutes (1,946 s), test 1,925 s on three jobs, mutant stage 1,941 s on one, formal 1,396 s on one, coverage 537 s on two, unit-test 346 s, elab 71 s and lint 26 s; every stage passed, 217 passed and 0 failed. The machine also ran synthesis, the netlist tests and `make measure` during it, so the stage times are longer than on a free machine. Before the slicer change: 30 minutes (1,823 s). On the release 1.2 RTL, on eight cores: 26 minutes (1,563 s) | `.ci/run` (`make ci`) |
 
