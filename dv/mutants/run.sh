@@ -103,7 +103,11 @@ fine_validated_switch:fine_validated_switch
 fine_validated_ts_reset:fine_validated_ts_reset
 triggerless_late_bound:fine_triggerless_late_bound
 triggerless_newly_live:fine_triggerless_newly_live
-fine_short_last_slice:fine_short_last_slice"
+fine_short_last_slice:fine_short_last_slice
+free_order_triggerless:free_order_triggerless free_order_validated:free_order_validated
+free_order_strip:free_order_strip stale_index_switch:stale_index_switch
+stale_index_ts_reset:stale_index_ts_reset stale_index_strip:stale_index_strip
+stale_index_late:stale_index_late stall_half_range:stall_half_range"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
