@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Plant one mutant: replace the old text by the new one on its line."""
 import argparse
+import functools
 import re
 import subprocess
 import sys
@@ -14,12 +15,36 @@ def git(*args):
     return result.stdout if result.returncode == 0 else None
 
 
+@functools.lru_cache(maxsize=None)
+def table_at(commit, table):
+    return git("show", f"{commit}:{table}") or ""
+
+
+def row_place(commit, row_id, table):
+    """File, line and old text of the row in the table of a commit, or None."""
+    for text in table_at(commit, table).splitlines():
+        fields = text.split("\t")
+        if fields[0] == row_id and len(fields) > 4:
+            return fields[1], fields[2], fields[4]
+    return None
+
+
+def placed_at(row_id, table):
+    """Newest commit that added the row or changed its file, line or old text."""
+    commits = git("log", "--format=%H", "-G", f"^{row_id}\t", "--", table) or ""
+    for commit in commits.split():
+        place = row_place(commit, row_id, table)
+        if place is not None and place != row_place(f"{commit}^", row_id, table):
+            return commit
+    return None
+
+
 def moved_line(file, line, row_id, table):
-    """Follow the line from the commit that added the row to the working tree."""
-    added = git("log", "--reverse", "--format=%H", "-S", f"{row_id}\t", "--", table)
-    if not added:
+    """Follow the line from the commit that last placed the row to the working tree."""
+    placed = placed_at(row_id, table)
+    if not placed:
         return None
-    diff = git("diff", "-U0", added.split()[0], "--", file)
+    diff = git("diff", "-U0", placed, "--", file)
     if diff is None:
         return None
     shift = 0
