@@ -107,7 +107,8 @@ fine_short_last_slice:fine_short_last_slice
 free_order_triggerless:free_order_triggerless free_order_validated:free_order_validated
 free_order_strip:free_order_strip stale_index_switch:stale_index_switch
 stale_index_ts_reset:stale_index_ts_reset stale_index_strip:stale_index_strip
-stale_index_late:stale_index_late stall_half_range:stall_half_range"
+stale_index_late:stale_index_late stall_half_range:stall_half_range
+far_record_expiry:far_record_expiry"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
