@@ -214,7 +214,7 @@ validation table.
 | Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | on the RTL of commit f386474 and before the checker counted the hits that the model expects to be lost: 0 of 36,434 in-window hits lost over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs. Not run again | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 1 of 19,154 in-window hits lost (0.0052%) over 528 events, with the same three checks as `reconfig_1` | `make load-fine` (`reconfig_fine`) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
-| Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows, 824 runs on the RTL before the slicer change and the model before its release-gap change: 818 passed, and the six that failed joined their rows as known failures (Known issues). On the current RTL and model the committed list ran whole on six jobs in 201 s: 95 runs, 87 passed, and the 8 that failed are the 8 listed in Known issues | `make sweep-fine` |
+| Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | on the current RTL, the committed list on two jobs: 95 runs, 88 passed, and the 7 that failed are the 7 listed in Known issues (`sweep_dense_16` and `sweep_short_latency_91` pass now, `sweep_reconfig_4` fails on the reconfig profile's loss limit). The list came from 824 runs of seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows on the fine-time RTL | `make sweep-fine` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 132 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
@@ -353,17 +353,26 @@ weakness found by a test, a proof or by reading the design.
   because it gives no delay from a broadcast to the release. The model
   takes both writes as carried out, the block refused the first, and global
   counter 11 reports one refusal more than the model allows.
-- `sweep_dense_16`, `sweep_short_latency_91` and `sweep_short_latency_242`
-  of `make sweep-fine` compare words exactly above buffer overflow, where
-  the model's occupancy is only a lower bound, and the block drops one hit
-  more than the model. The same stimuli pass with the testbench's inexact
-  comparison, which the CI tests use at that load.
+- `sweep_short_latency_242` of `make sweep-fine` compares words exactly
+  above buffer overflow, where the model's occupancy is only a lower bound,
+  and the block drops one hit more than the model. The same stimulus passes
+  with the testbench's inexact comparison, which the CI tests use at that
+  load. `sweep_dense_16` and `sweep_short_latency_91` failed the same way
+  on the RTL that freed only the head of a buffer and pass now.
+- `sweep_reconfig_4` of `make sweep-fine` fails on the loss limit of the
+  reconfig profile: one of its 241 in-window hits is a strip that the model
+  itself expects to be lost to overflow, which is 0.41%. The target is set
+  over 200 switches at the stated load, where `reconfig_1` and
+  `reconfig_fine` meet it.
 - `sweep_reconfig_140` of `make sweep-fine` fails on a LATENCY write that
   reaches the unit while the last slice of the old triggerless epoch waits
   behind an older self-validation slot. The block refuses it and the model
   binds it as carried out. The model's lower bound of the release gap
   follows slot order only behind slots that the ports have shown placed,
-  and this case was not examined further.
+  and this case was not examined further. The checker
+  reports it first at tick 94,624, where event 2 lacks one strip of source
+  65 and carries no loss word for it, and the RTL of commit f386474 fails
+  there in the same way.
 - `sweep_reconfig_89` and `sweep_reconfig_142` of `make sweep-fine` fail on
   the reference model's cluster table. The model drops a strip accepted one
   tick before an older cluster closes, which the block stores, and the
