@@ -168,7 +168,7 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``free_order_triggerless``, ``free_order_validated``,
   ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
   ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
-  behind stalled lanes ``stall_half_range``.
+  behind stalled lanes ``stall_half_range`` and ``far_record_expiry``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -997,6 +997,16 @@ only the other.
        and arrive before the drain ends at 147,064, no hit may expire, and
        global counter 0 must read 5. The stall is shorter than the hang
        watchdog's 200,000 cycles, so the watchdog keeps its default
+   * - ``far_record_expiry``
+     - Double column 0 takes 36 pixels stamped 6,188 to 6,258 and drops the
+       last four into its two drop records. Four VALIDATEs (``V`` 10,403 to
+       10,499) claim all of them while every strobe stops from 10,363 to
+       150,000, so the records are more than 2^17 ticks old when the far
+       slots leave and only their far marks can expire them. After the stall
+       33 more pixels stamped from 152,000 on fill the column, and the last
+       one, dropped at 152,065, must open a record of its own. The first
+       VALIDATE after the stall carries that drop, and the second, whose
+       window starts 100 ticks after it, must carry no loss word
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
