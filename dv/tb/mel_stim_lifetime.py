@@ -150,16 +150,21 @@ def scenario_stale_index_late(stim):
 STALL_FROM, STALL_UNTIL = 10363, 140040
 
 
-def scenario_stall_half_range(stim):
-    stim.settings += ['strobe_stop %d' % STALL_FROM, 'strobe_resume %d' % STALL_UNTIL]
+def stalled_claims(stim, stall_from, stall_until, count):
+    """Four VALIDATEs claim count pixels of column 0 while the strobes stop"""
+    stim.settings += ['strobe_stop %d' % stall_from, 'strobe_resume %d' % stall_until]
     tick = stim.sync(0)
     tick = stim.writes(tick, [(WINDOW, 1023), (DFE, 20)])
     switch_lead(stim, tick, 100)
-    for index in range(24):
+    for index in range(count):
         stamp = 6188 + 2 * index
         hit(stim, stamp + 1, 0, 3 * index, 15, stamp)
     for index in range(4):
         stim.validate(10400 + 32 * index, phase=3)
+
+
+def scenario_stall_half_range(stim):
+    stalled_claims(stim, STALL_FROM, STALL_UNTIL, 24)
     hit(stim, 139455, 1, 40, 3, 139450)
     validate_on(stim, 139450 + 4095 + 500)
     check_offers(stim)

@@ -1,9 +1,9 @@
 # Directed cases for mutants that the other tests left alive
 
-from mel_stim import DFE, WINDOW, switch_lead, validate_on
+from mel_stim import validate_on
 from mel_stim_fine import COUNTER_EVENTS, expect_globals, expect_sources
 from mel_stim_hot_epoch import check_offers
-from mel_stim_lifetime import hit
+from mel_stim_lifetime import hit, stalled_claims
 
 # Double column 0 (32 entries) takes 36 pixels stamped 6,188 to 6,258 and
 # drops the last four into its two drop records. Four VALIDATEs (V 10,403
@@ -25,15 +25,7 @@ REFILL_DROP = REFILL_STAMP + 2 * 32 + 1
 
 
 def scenario_far_record_expiry(stim):
-    stim.settings += ['strobe_stop %d' % FAR_STALL_FROM, 'strobe_resume %d' % FAR_STALL_UNTIL]
-    tick = stim.sync(0)
-    tick = stim.writes(tick, [(WINDOW, 1023), (DFE, 20)])
-    switch_lead(stim, tick, 100)
-    for index in range(36):
-        stamp = 6188 + 2 * index
-        hit(stim, stamp + 1, 0, 3 * index, 15, stamp)
-    for index in range(4):
-        stim.validate(10400 + 32 * index, phase=3)
+    stalled_claims(stim, FAR_STALL_FROM, FAR_STALL_UNTIL, 36)
 
     for index in range(33):
         stamp = REFILL_STAMP + 2 * index
