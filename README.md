@@ -612,7 +612,13 @@ weakness found by a test, a proof or by reading the design.
   the epoch that takes the index over is judged by that epoch, because the
   ports cannot tell it from one of the new epoch. Its stamp can lie up to
   that epoch's `D_fe` before the epoch's first tick.
-- The mutant row M233, which leaves two compare stages out of the match
-  core's held vector, is waived as equivalent in the whole design only,
-  because no entry dies in the two cycles after its match. M243 inverts the sink that keeps the last
+- Two mutant rows are waived, the most the requirements allow. M233, which
+  leaves two compare stages out of the match core's held vector, is
+  equivalent in the whole design only, because no entry dies in the two
+  cycles after its match. M40, the all-ones default index of the priority
+  encoder, is proved in the cluster table and the builder, but its proof in
+  the match core with the age matrix was undecided within 19 minutes at 32
+  entries and stopped undecided after about 25 minutes at 64 entries and in
+  the DC buffer, because no invariant states that the matrix is a strict
+  order. M243 inverts the sink that keeps the last
   broadcast stage's far marks from a lint warning and has no reader.
