@@ -202,7 +202,7 @@ validation table.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 132 of 132 on the 8 + 2 coverage build (60 tests, the 22 reject tests, the 20 hot-pixel tests, the 25 directed fine-time tests, `lossfree_fine_1` and the four tests of slices complete around a switch), 22 of 22 checks that the checker fails on a corrupted model stream (8 of them on rejects, 6 on hot pixels and 3 on fine time) and 53 of 53 model self-test runs, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 141 of 141 on the 8 + 2 coverage build (among them the three `free_order_`, four `stale_index_` and two stall tests of the repairs), and 75 checker self-test and model self-test lines, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | on the RTL of commit f386474, at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 0 of 33,970 hits lost, as before the hot-pixel stage | `make measure` (`measure_lanes_1`) |
@@ -216,13 +216,13 @@ validation table.
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | on the current RTL, the committed list on two jobs: 95 runs, 88 passed, and the 7 that failed are the 7 listed in Known issues (`sweep_dense_16` and `sweep_short_latency_91` pass now, `sweep_reconfig_4` fails on the reconfig profile's loss limit). The list came from 824 runs of seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows on the fine-time RTL | `make sweep-fine` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 98.9% of branches over the 132 tests of the coverage build | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 141 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule), handover and match core by k-induction, the reject outcomes, tag record and start by k-induction with REJECTs of any tag, the reject cover task (every outcome, a skip, a drain, a reject in the start cycle) and the handover and match-core cover tasks reached. With fine time, the table's tasks leave `FINE_EN` free in each of their five banks, the handover proof includes the release margin and the locked `FINE_EN` and offset writes, and the match core is proved with the entry that carries the fine code; 1,396 s on one job in the six-core run of the current RTL, beside synthesis and the netlist tests (1,149 s in the six-core run before the slicer change, 509 s on two jobs in the eight-core run before the bank merge), 882 s on one job in the two-core run of the current RTL, 560 s on two jobs in the eight-core run of the release 1.2 RTL. The table's own cover task runs only in `make formal-cover` (`formal/README.rst`) | `make formal` |
-| Mutants, whole table in CI (226 rows, every row but M32 against its named test behind a run-time selector, M32 in a copy of its own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the six-core run of the current RTL: 217 killed (the 24 rows M201 to M226 on the fine-time lines and M227 and M228 on the slicer's settle at a switch among them), 7 proved by proofs run in the stage (M94 among them, which the fine code made equivalent by filling the pixel word's last reserved bits), 2 proved by proofs that run outside CI (M02, M14); 1,941 s on one job. Before the slicer change: 224 rows, 215 killed, 9 proved, 1,810 s. On the release 1.2 RTL: 200 rows, 192 killed, 8 proved, 1,047 s (`dv/mutants/README.rst`) | `make mutants-ci` |
-| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 9 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M40 (with an invariant inside the match core, at 32 and 64 entries) and M129 (in a harness of the builder and the framer); no row waived. The proofs that run outside CI ran again on the release 1.0 RTL: M02 in about 4 minutes, M14 in about 2, and M40 in the DC buffer in about 2, in the 64-entry match core in about 9 and in the strip group in about 14, each proved, one after another in two queues beside `make mutants-all` on four jobs. M02 and M14, whose broadcast stages a skip now also clears, were proved again on the reject's RTL in 595 s and 584 s, one at a time. M40 in the DC buffer and in the strip group were proved again on the hot-pixel RTL in 197 s and 830 s. On the current RTL, with fine time and the shared bank module, the five proofs outside CI ran again with `dv/mutants/prove.sh`, one after another beside `make mutants-all`, and each was proved: M40 in the DC buffer in 207 s, M14 in 507 s, M02 in 505 s, M40 in the 64-entry match core in 351 s and in the strip group in 578 s. The slicer's settle at a switch changed the validation table only, and M02 and M14 were proved again on that RTL in 456 s and 471 s, side by side | `make mutants-table`, `dv/mutants/prove.sh` |
-| Mutants, every row in a copy of its own | as above | on the current RTL, M224, M227 and M228, the rows on the slicer's settle at a switch, each killed by its named test with `dv/mutants/run.sh` and their ids. On the fine-time RTL before that change: 224 rows, 215 killed by their named tests, the 9 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build. The run was split in two, rows M01 to M134 by `make mutants-all` on three jobs (stopped once they were done) and M135 to M226 by `dv/mutants/run.sh` with their ids on four jobs (1,020 s), beside the CI runs. On the hot-pixel RTL: 200 rows, 192 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 3,491 s on four jobs. Earlier, on the release 1.0 RTL: 154 rows, 146 killed by their named tests, the 8 survivors listed as proved, 0 waived, 0 errors, 0 rows that did not build; 2,496 s on four jobs. On the reject's RTL only the 20 new rows ran this way (`dv/mutants/run.sh` with their ids), each killed by its named test | `make mutants-all` |
-| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | 153 of 153 guarded rows and every file at selector 0 equivalent in Yosys on the RTL before the release fix (the top at 1 + 1, the monitor and the validation table at 8 + 2, each such row shown to change the netlist). The rows of the files changed since were checked again: the 23 of the release fix and the broadcast module, and the 9 rows that moved with the renames of the slot ring, the broadcast unit and the match core. The rows of the table and the broadcast unit were not checked after the release's claim drop, and no row was checked on the reject's RTL. On the hot-pixel RTL, 122 rows were checked and found equivalent: M155 to M200 and every older row of the files that the reject or the hot-pixel stage changed, except M152 to M154 in the top, whose lines did not change. On the current RTL, the 24 fine-time rows M201 to M226, M63, M64 and M190, whose lines fine time rewrote, and the eight rows that moved to the shared bank module or the hot-pixel select were checked, each with its file at selector 0, and found equivalent (1,516 s and 57 s). The 28 rows of `mel_bus_banks`, `mel_source_check`, `mel_prio_enc`, `mel_tmr_reg` and `mel_vt_slicer` were then checked again at the parameters of each of their instances in the full-size top, 13 parameter sets in all, and found equivalent, each row changing the netlist at one set at least (M204 at the DC buffer's instance), in 67 s. M224, M227 and M228 on the slicer's settle at a switch were checked the same way on the current RTL and found equivalent (11 s) | `make mutants-schemata-check` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 682 s on two jobs in the eight-core `.ci/run` of the current RTL, and 459 s on two jobs in a separate run (formal README). The table's own cover task runs only in `make formal-cover` | `make formal` |
+| Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved again on this RTL in 598 s and 636 s), M233 waived, and M40 undecided in the match core within 19 minutes, which failed the stage; 3,320 s on two jobs. M40 is waived since (Known issues), and the stage alone on a clean clone then gave MUTANT_RERUN | `make mutants-ci` |
+| Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
+| Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
+| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the RTL of commit f386474 and earlier (rows listed in `dv/mutants/README.rst`). Not run on the current RTL | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit f386474: 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
@@ -232,8 +232,8 @@ validation table.
 | Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | on the RTL of commit f386474: 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit f386474: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit f386474: known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | on the current RTL: 68 minutes (4,085 s): formal 882 s on one job beside lint, elab, unit-test and coverage (979 s together), then test 3,201 s on two jobs beside the mutant stage 2,752 s on one; every stage passed, 217 passed and 0 failed. The six-core run, synthesis, the netlist tests, `make measure` and the proofs of M02 and M14 ran on the other six cores, pinned there, during it. Its first start stopped at once on the package lock that the six-core run held while it installed ccache, and it was started again two minutes later with ccache in place. Before the slicer change: 67 minutes (4,030 s). The full-size testbench is compiled with its functions split at 5,000 statements, which took its build from 1,641 to 299 CPU seconds. On the release 1.2 RTL: 65 minutes (3,895 s) | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL, pinned to six of the eight cores (`taskset -c 2-7`, so `JOBS=6`) while the two-core run had the other two: 32 minutes (1,946 s), test 1,925 s on three jobs, mutant stage 1,941 s on one, formal 1,396 s on one, coverage 537 s on two, unit-test 346 s, elab 71 s and lint 26 s; every stage passed, 217 passed and 0 failed. The machine also ran synthesis, the netlist tests and `make measure` during it, so the stage times are longer than on a free machine. Before the slicer change: 30 minutes (1,823 s). On the release 1.2 RTL, on eight cores: 26 minutes (1,563 s) | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | not run on the current RTL. On the RTL of commit f386474: 68 minutes (4,085 s). The mutant stage has grown by 19 rows since, and the match core's larger proofs (`formal-match`) take about twice as long, so the figure is expected to rise | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 55 minutes (3,324 s), with the mutant stage failing on M40 alone (3,320 s on two jobs, 19 minutes of it in M40's undecided proof); test 2,287 s on four jobs, coverage 914 s, formal 682 s, unit-test 427 s, elab 188 s and lint 115 s, every other stage passed, 226 passed and 0 failed. The machine also ran the seed sweep, `reconfig_fine`, two proofs and a layout during it. On the RTL of commit f386474, pinned to six cores: 32 minutes (1,946 s) | `.ci/run` (`make ci`) |
 
 ### Layout
 
