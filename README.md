@@ -144,8 +144,9 @@ process may use, so `taskset` limits it. The test plan is in
 `doc/test_plan.rst`.
 
 The mutant stage builds one copy of the tree that carries every row of the
-mutant table but M32 (in the package's CRC function, planted in a copy of its
-own) behind a run-time selector, as mcy does with Yosys `mutate
+mutant table but M32 (in the package's CRC function) and M244 and M246
+(whose faults the selector cannot guard), each planted in a copy of its
+own, behind a run-time selector, as mcy does with Yosys `mutate
 -ctrl`, and runs each row's test with the selector set to that row. The
 product RTL never holds the selector. Rows listed as proved equivalent run
 their proofs instead. The proofs marked `outside` in `dv/mutants/proofs.txt`
