@@ -97,10 +97,10 @@ First review
        in a double column and on a full cluster table, and runs exact. Its
        window claims the large-ToT hit and none of the three younger drops
        (it also claims stored hits of the same source), so only a record
-       that keeps the modular minimum ``T`` overlaps it. Of the loss-covered
-       runs, ``fullload_2`` and ``reconfig_1`` lost no hit in the runs
-       recorded in the README, so their loss checks had no missing hit to
-       cover there, and no figure is recorded for ``fullload_1``.
+       that keeps the modular minimum ``T`` overlaps it. The loss-covered
+       runs ``fullload_1``, ``fullload_2`` and ``reconfig_1`` do not
+       compare a drop that both the block and the model make with its loss
+       word, so they cannot catch a wrong drop-record range.
        The merge across epochs is covered by ``corner_loss_switch`` (S5).
    * - R6
      - A timestamp reset left slot times and the decoder's stamp in the old
@@ -159,14 +159,16 @@ First review
        configuration and SDC.
      - ``make synth`` reports cells per unit against the budget, for the
        8 + 2 build and at full size for the four units that grow with the
-       source count. The 8 + 2 build comes to about 3.6 times the planned
-       75,000 to 100,000 cells, which is listed as a known issue in the
-       README. Under ``make pnr-unit`` every unit is laid out whole at
-       8 + 2, the strip group and the validation table included, and meets
-       every check after routing with the current SDC. Three units were
-       laid out on RTL that was later edited without a change of logic and
-       proved equivalent to the later RTL with Yosys. These layouts and
-       proofs were made on the RTL before fine time. ``make pnr`` has
+       source count. On the RTL of commit f386474 the 8 + 2 build came to
+       467,515 cells, about 4.7 times the planned 75,000 to 100,000, which
+       is listed as a known issue in the README. Under ``make pnr-unit``
+       every unit is laid out whole at 8 + 2, the strip group and the
+       validation table included, and every layout meets every check after
+       routing. The seven smaller units were laid out on the current RTL
+       with the current SDC. The DC buffer, the strip group and the
+       validation table were laid out on the RTL of commit f386474 (the
+       strip group on older RTL proved equivalent to it) under the earlier
+       port budget, and have not been laid out again. ``make pnr`` has
        not been run as one command, and the top was not laid out as a
        whole. The README's Layout section has the figures.
    * - R10
@@ -248,12 +250,11 @@ Second review
      - The synthesis scripts put a keep attribute on the three copies, and
        ``make synth`` fails unless every configuration bit has three copy
        flops in the netlist.
-     - ``make synth`` (636 copy flops for 212 bits), and ``tmr_flip`` in
+     - ``make synth`` (642 copy flops for 214 bits), and ``tmr_flip`` in
        ``make gls-test``, which flips one bit in each of the three copy flops
        of the 2 + 1 netlist in turn and checks the vote, the scrub and the
-       correction counter. Both ran on the RTL before fine time, whose
-       FINE_EN adds a bit to each bank. ``tmr_scrub`` checks the vote and
-       the scrub at RTL.
+       correction counter. Both ran on the RTL of commit f386474 and not
+       since. ``tmr_scrub`` checks the vote and the scrub at RTL.
    * - S3
      - A validation queued behind long backpressure can wait past half the
        16-bit range, so live hits looked older than the horizon.
@@ -500,8 +501,10 @@ a check of the layout constraints in OpenSTA.
      - Inputs assume 10 ps and outputs hold 10 ps (a minimum output delay of
        -10 ps), the fastest clock-to-output at BC less the skew allowed
        between units, so both sides of a boundary check one figure.
-     - ``make pnr-unit`` of every unit with the new constraints (Layout in
-       the README lists which units have been run).
+     - ``make pnr-unit`` with the new constraints, which has run for the
+       seven smaller units. The DC buffer, the strip group and the
+       validation table have not been laid out with them (Layout in the
+       README).
 
 Second-level reject
 -------------------
