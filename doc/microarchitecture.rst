@@ -622,9 +622,9 @@ sets STARTED when the record is PLACED and no other slot holds the tag, and
 a refusal of the tag (full or no epoch) or a lost report sets NONE. The start
 of an older slot that holds the same tag from 64 tags earlier must leave the
 record alone, because the record belongs to the host's latest use of the
-tag. The PLACED state is our addition to the plan, where a 64-bit
-record of started tags alone would let a REJECT take an older slot when the
-host's latest use of the tag was refused. The lookup compares the tag with
+tag. We added the PLACED state because a 64-bit record of started tags
+alone would let a REJECT take an older slot when the host's latest use of
+the tag was refused. The lookup compares the tag with
 all 16 slots in parallel, qualified by used, not run-only and kind VALIDATE,
 and a priority encoder from the tail picks the youngest match. The match and
 the record state are registered together. Telling the tag's latest holder
@@ -646,8 +646,8 @@ Each slot also stores its hold end, ``p + L2_HOLD`` for a VALIDATE placed in
 ages like every other stored time. The completeness test of
 ``mel_vt_broadcast`` takes it as a third condition in stage C, so a slot
 is complete from ``max(c, p + 4, h)`` and fires at the earliest one cycle
-later. The hold end is 18 bits wide rather than the 16 of the plan's budget,
-because every stored time is. The hold does not enter the horizon, since a
+later. The hold end is 18 bits wide rather than 16, because every stored time
+is. The hold does not enter the horizon, since a
 slot that has not been broadcast keeps its windows there anyway.
 
 The broadcast unit alone decides what happens to a rejected slot. In the

@@ -1933,19 +1933,20 @@ stream and from the model's placement of the event that the checker matched.
 CI runs every row of ``dv/mutants/mutants.tsv`` with ``make mutants-ci``.
 One copy of the tree carries every row behind a run-time selector, and each
 row runs its named test on that copy's 8 + 2 testbench with the selector set
-to the row. A row that is fixed at elaboration (today M32, in a function
-that a parameter calls) is planted in a copy of its own. A row without a
-named test runs the whole mutant suite, the unit tests first for the match
-core. The suite holds 12 directed cases, 6 seeded tests and 20 scripted
-tests at the 8 + 2 size. A survivor must be listed in
+to the row. A row that the selector cannot guard is planted in a copy of
+its own. These are M32, in a function that a parameter calls, M244, whose
+condition runs over three lines, and M246, in the ``return`` of a function.
+A row without a named test runs the whole mutant suite, the unit tests
+first for the match core. The suite holds 12 directed cases, 6 seeded tests
+and 89 scripted tests at the 8 + 2 size. A survivor must be listed in
 ``dv/mutants/survivors.txt`` as proved or waived, with its reason. A proved
 row runs its proofs from ``dv/mutants/proofs.txt`` in CI, except the proofs
 marked there as too long for CI, which run only in ``make mutants-table``.
-These are M02 and M14 on the full-size validation table, and M40 in the
-64-entry match core, the double-column buffer and the strip group. ``make
+These are M02 and M14 on the full-size validation table. M40 is waived,
+so none of its proofs run. ``make
 mutants-all`` plants every row in a copy of its own, and ``make mutants``
 does so for the 30 rows of ``dv/mutants/ci_subset.txt`` (15 on control lines
-and 15 on data lines, in 18 files and every unit). ``dv/mutants/README.rst``
+and 15 on data lines, in 18 files and every unit). The Mutants document
 gives how the rows and the subset were drawn and how the selector is
 planted.
 
