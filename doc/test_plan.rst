@@ -1544,11 +1544,12 @@ known failures included, so it stays outside CI. A run of seeds 100 to 139
 over every kind (320 runs) passed. A later run of seeds 13 to 99, 140 to 150
 and 241 to 245 over every kind but the dense one (824 runs) had six
 failures, and their seeds joined their rows. The committed list (95 runs)
-has the eight known failures of ``dv/known_failures.txt``: three exact
-comparisons above overflow, two
-release-gap writes that the ports leave open, two strips that the model's
-cluster table treats unlike the block, and one reconfiguration run that
-ends in a triggerless epoch while its last slice is still inside the block.
+has the seven known failures of ``dv/known_failures.txt``: one exact
+comparison above overflow, one reconfiguration run over its profile's loss
+limit, two release-gap writes that the ports leave open, two strips that
+the model's cluster table treats unlike the block, and one reconfiguration
+run that ends in a triggerless epoch while its last slice is still inside
+the block.
 
 Reference model readings
 ------------------------
@@ -1798,7 +1799,10 @@ pixel just below and just above the limit, boundary and restart sweeps at
 limits 1 and 15 and to and from limit 0, a hot clear swept around an
 automatic set, and a reset in mid-interval. Four random tests of 30,000
 cycles each run on their own seeds. Every run fails when one of its listed
-corner cases is not reached, so ``make unit-test`` makes 26 runs in all.
+corner cases is not reached. A third testbench drives the fine codes and
+region offsets of one double-column buffer in one directed and two random
+runs, and checks every pixel word and every mask and offset readback
+against a reference of its own, so ``make unit-test`` makes 29 runs in all.
 
 Formal proofs
 -------------
