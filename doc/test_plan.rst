@@ -1021,8 +1021,12 @@ the model's words held back 5,000 ticks, as behind a slow lane, once with
 each outcome of the request in the gap, and both runs must pass. Without the
 delay, ``release_gap`` must fail when the epoch index on ``time_bus`` is
 inverted at tick 3,500, where the switch is surely refused, or at tick
-7,000, where the requested switch is surely taken. These are the 12 runs of
-``make checker-test``.
+7,000, where the requested switch is surely taken. These are 12 of the 75
+runs of ``make checker-test``. The others are two runs of
+``self_claim_released`` (as played, and with a hit moved onto the window of
+a dropped claim) and the model's self-test scenarios for the second-level
+reject (26 runs), hot pixels (13), fine time (10) and slot order in the
+release gap (12).
 
 The command-line codes are checked apart from simulation by ``make
 slip-check``, which the same two targets also run first. It reads the SYNC
