@@ -622,7 +622,7 @@ sets STARTED when the record is PLACED and no other slot holds the tag, and
 a refusal of the tag (full or no epoch) or a lost report sets NONE. The start
 of an older slot that holds the same tag from 64 tags earlier must leave the
 record alone, because the record belongs to the host's latest use of the
-tag. We added the PLACED state because a 64-bit record of started tags
+tag. The PLACED state is needed because a 64-bit record of started tags
 alone would let a REJECT take an older slot when the host's latest use of
 the tag was refused. The lookup compares the tag with
 all 16 slots in parallel, qualified by used, not run-only and kind VALIDATE,
