@@ -13,7 +13,7 @@ module mel_vt_broadcast
 #(
     parameter int unsigned NUM_SRC       = NUM_SRC_MAX,
     // verilator lint_off VARHIDDEN
-    parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,
+    parameter int unsigned NUM_SLOTS     = mel_pkg::NUM_SLOTS,  // hides the package count
     parameter int unsigned SLOT_W        = $clog2(NUM_SLOTS),
     parameter int unsigned MATCH_Q_DEPTH = mel_pkg::MATCH_Q_DEPTH,
     // verilator lint_on VARHIDDEN

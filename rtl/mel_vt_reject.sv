@@ -9,7 +9,7 @@ module mel_vt_reject
   import mel_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter int unsigned NUM_SLOTS = mel_pkg::NUM_SLOTS,
+    parameter int unsigned NUM_SLOTS = mel_pkg::NUM_SLOTS,  // hides the package count
     parameter int unsigned SLOT_W    = $clog2(NUM_SLOTS)
     // verilator lint_on VARHIDDEN
 ) (
