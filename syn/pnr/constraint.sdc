@@ -35,7 +35,8 @@ set ref_pin [get_pins [lindex [lsort $ref_names] 0]]
 # every output, the chip's own outputs included, must hold its data that long,
 # so both sides of a boundary check the same figure. On ASAP7 at BC the
 # fastest flop (DFFHQNx1, light load) has 31 ps from clock to output, and
-# taking off the 20 ps allowed for skew between units leaves 10 ps.
+# taking off the 20 ps allowed for skew between units leaves 11 ps, which we
+# round down to 10 ps.
 set_input_delay -max $io_max -clock clk -reference_pin $ref_pin [all_inputs -no_clocks]
 set_input_delay -min $io_min -clock clk -reference_pin $ref_pin [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk -reference_pin $ref_pin [all_outputs]

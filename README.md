@@ -50,8 +50,8 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   inclusive window edges and modular time. An entry that no validation can
   claim any more gives up its place wherever it sits, and matches leave in
   acceptance order.
-- Stored times that wait behind stalled lanes for longer than half the
-  internal time range are marked far, so a waiting slot keeps the hits it
+- Stored times that wait behind stalled lanes for 2^16 ticks or more
+  (2^16 + 2^10 for a buffered hit) are marked far, so a waiting slot keeps the hits it
   claims while the lanes stop (Known issues gives the limit).
 - Sixteen validations in flight, strict slot-order broadcast with per-source
   credits, and busy, lost and no-epoch run records so that no validation
@@ -101,7 +101,7 @@ and in the RTL and what covers each one. The register header for software is
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `mel.f` as the file list of every build |
-| `dv/` | Testbench, C reference model and checker, stimulus generators, unit testbench, mutants |
+| `dv/` | Testbench, C reference model and checker, stimulus generators, unit testbenches, mutants |
 | `tests/cases/` | Directed stimulus files and the seed lists of the generated tests |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | Elaboration check, synthesis, static timing, netlist tests, place-and-route configuration |
@@ -219,21 +219,21 @@ validation table.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 141 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the architecture's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 682 s on two jobs in the eight-core `.ci/run` of the current RTL, and 459 s on two jobs in a separate run. The table's own cover task runs only in `make formal-cover` | `make formal` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 682 s on two jobs in the eight-core `.ci/run` of the current RTL, and 459 s on two jobs in a separate run. The table's own cover task runs only in `make formal-cover` | `make formal` |
 | Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved again on this RTL in 598 s and 636 s), M233 waived, and M40 undecided in the match core within 19 minutes, which failed the stage; 3,320 s on two jobs. M40 is waived since (Known issues), and `make mutants-ci` alone on a clean clone then passed: 245 rows, 234 killed, 9 proved (M02 and M14 by proofs not run there), 2 waived, 0 errors, 1,091 s on six jobs | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the RTL of commit f386474 and earlier (rows listed in `dv/mutants/README.rst`). Not run on the current RTL | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit f386474: 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
-| Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the plan's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
-| Cells of one DC buffer, hierarchy kept, before and after fine time | the plan's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
+| Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the specification's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
+| Cells of one DC buffer, hierarchy kept, before and after fine time | the specification's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer and one strip group, hierarchy kept, before and after the out-of-order free and the far marks | no stated budget | DC buffer 38,439 before and 40,853 after (match core 19,948 to 22,366), strip group 42,336 before and 49,894 after (match core 34,039 to 41,833), with an age matrix of 496 and 2,016 bits | `make synth-unit UNIT=mel_dc_buffer`, `make synth-unit UNIT=mel_strip_group` |
 | Configuration copies in the netlist | three per bit | on the RTL of commit f386474: 642 flops for 214 bits | `make synth` |
 | Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | on the RTL of commit f386474: worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
 | Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | on the RTL of commit f386474: 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit f386474: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit f386474: known | `make gls` |
-| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the CI budget of a two-core machine | not run on the current RTL. On the RTL of commit f386474: 68 minutes (4,085 s). The mutant stage has grown by 19 rows since, and the match core's larger proofs (`formal-match`) take about twice as long, so the figure is expected to rise | `.ci/run` (`make ci`) |
+| `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the project's CI budget on two cores | not run on the current RTL. On the RTL of commit f386474: 68 minutes (4,085 s). The mutant stage has grown by 19 rows since, and the match core's larger proofs (`formal-match`) take about twice as long, so the figure is expected to rise | `.ci/run` (`make ci`) |
 | `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 55 minutes (3,324 s), with the mutant stage failing on M40 alone (3,320 s on two jobs, 19 minutes of it in M40's undecided proof); test 2,287 s on four jobs, coverage 914 s, formal 682 s, unit-test 427 s, elab 188 s and lint 115 s, every other stage passed, 226 passed and 0 failed. The machine also ran the seed sweep, `reconfig_fine`, two proofs and a layout during it. On the RTL of commit f386474, pinned to six cores: 32 minutes (1,946 s) | `.ci/run` (`make ci`) |
 
 ### Layout
@@ -255,9 +255,9 @@ does not enter it. Every input assumes that its data change no earlier than
 10 ps after the edge at the reference pin, and every output, the chip's own
 outputs included (`lane_block`, `time_bus`, `col_ready`, `strip_ready`),
 must hold its data that long (a minimum output delay of -10 ps), so both
-sides of a unit boundary check the same figure. 10 ps is the clock-to-output
-delay of the fastest flop at BC (31 ps for DFFHQNx1 at a light load) less
-the 20 ps allowed for skew between units. Each side of a boundary still
+sides of a unit boundary check the same figure. The clock-to-output delay
+of the fastest flop at BC (31 ps for DFFHQNx1 at a light load) less the
+20 ps allowed for skew between units leaves 11 ps, rounded down to 10 ps. Each side of a boundary still
 takes the 20 ps hold uncertainty, which costs hold buffers but no margin.
 The final checks report the worst hold path from an input port and to an
 output port at BC, and `syn/pnr_report.sh` fails when either is missing.
@@ -313,14 +313,14 @@ weakness found by a test, a proof or by reading the design.
   add about 1.8 times the planned storage.
 - The hot-pixel stage of a double column is 9,419 cells and 1,360 flops
   (`make synth-unit UNIT=mel_dc_buffer`, instance `u_hot`), against about
-  5,000 cells in the plan's budget. It takes the DC buffer from 26,161 to
+  5,000 cells in the specification's budget. It takes the DC buffer from 26,161 to
   35,100 cells (34 % more, against the 17 % planned), because the read
   of 1,280 stored bits needs 2,065 fan-out buffers and every stored bit a
   hold multiplexer. The full size gains about 570,000 cells.
 - Fine time takes one DC buffer from 35,100 to 38,662 cells (`make
   synth-unit UNIT=mel_dc_buffer`, 3,562 more, 10 %), of which the offset
   banks are 1,951 cells and the rest the wider entries, readout queue and
-  input stage, against about 3,000 cells in the plan's budget. The 8 + 2
+  input stage, against about 3,000 cells in the specification's budget. The 8 + 2
   build gains 27,492 cells and the full size 213,681 (`make synth`).
 - The last slice of a triggerless epoch with `FINE_EN` set ends at
   `X - 1 + 8` and is complete another 8 ticks later, so its old bank is
@@ -416,7 +416,7 @@ weakness found by a test, a proof or by reading the design.
   still arriving, and the testbench then reports the slice as never
   received. The generators and the run tests switch back to validated
   mode before the end to avoid it, except the reconfiguration profile
-  (`sweep_reconfig_34` below).
+  (`sweep_reconfig_34` above).
 - CI does not rerun every mutant proof. The proofs of M02 and M14 on the
   full-size validation table take about ten minutes each, and their time
   depends strongly on the load of the machine, so they run in `make
@@ -424,7 +424,7 @@ weakness found by a test, a proof or by reading the design.
   not run. On the current RTL they ran with `dv/mutants/prove.sh` in 598 s
   and 636 s, each proved.
 - The equivalence proofs of surviving mutants use a Yosys miter from reset
-  and ABC `dprove` instead of eqy or mcy, which the requirements name,
+  and ABC `dprove` instead of eqy or mcy, which the specification names,
   because eqy's sat strategy passed partitions that hold a register
   without checking them.
 - `dv/mutants/prove.sh` starts every register at zero, one of the power-up
@@ -435,11 +435,12 @@ weakness found by a test, a proof or by reading the design.
 - The validation-table horizon is proved by induction only at small
   sizes (five banks with compensations of 0 and 6 ticks, four slots, `D_fe`
   up to 7, slices from 4 ticks) and only while every horizon candidate lies
-  less than 2^15 ticks behind the tick count, the architecture's age rule,
+  less than 2^15 ticks behind the tick count, the specification's age rule,
   which the table keeps only while the builder and the sources drain it.
   The induction is split into ten tasks that assume each other one cycle
   late, because the whole set in one query was undecided after 25 minutes.
-- `make formal` took 882 s on one job in the two-core `.ci/run`, most
+- `make formal` took 882 s on one job in the two-core `.ci/run` of the RTL
+  of commit f386474, most
   of it in the ten horizon tasks, the table's numbering induction and the
   reject tasks. The table's cover task runs only in `make formal-cover`.
   It reached every cover by step 30 on the reject's RTL in a run outside
@@ -510,8 +511,6 @@ weakness found by a test, a proof or by reading the design.
   reach, so their rows M175 to M180 come from an added operator that
   inverts the right-hand side of a statement (`--invert-statements`). The
   configuration had two such lines and the monitor four.
-- `make mutants-schemata-check` did not check M152 to M154 in the top on
-  the current RTL, whose lines did not change.
 - The release that drops a slot's claim of its index got no mutant row of
   its own. Its test, `self_claim_released`, fails on the RTL before the
   change, where the self-validation event carried the later epoch's hits.
@@ -607,7 +606,7 @@ weakness found by a test, a proof or by reading the design.
   the epoch that takes the index over is judged by that epoch, because the
   ports cannot tell it from one of the new epoch. Its stamp can lie up to
   that epoch's `D_fe` before the epoch's first tick.
-- Two mutant rows are waived, the most the requirements allow. M233, which
+- Two mutant rows are waived, the most the specification allows. M233, which
   leaves two compare stages out of the match core's held vector, is
   equivalent in the whole design only, because no entry dies in the two
   cycles after its match. M40, the all-ones default index of the priority
@@ -615,11 +614,9 @@ weakness found by a test, a proof or by reading the design.
   the match core with the age matrix was undecided within 19 minutes at 32
   entries and stopped undecided after about 25 minutes at 64 entries and in
   the DC buffer, because no invariant states that the matrix is a strict
-  order. M243 inverts the sink that keeps the last
-  broadcast stage's far marks from a lint warning and has no reader.
+  order.
 - The eight-core `.ci/run` of the current RTL took 55 minutes, against the
   aim of about 30, while the machine also ran the seed sweep, a load run,
   two proofs and a layout, and 19 minutes of its mutant stage went to
   M40's undecided proof, which no longer runs. The two-core `.ci/run` has
-  not been run on the current RTL, so the budget of 75 minutes on two
-  cores is not shown for it.
+  not been run on the current RTL, so no two-core figure is shown for it.
