@@ -1,5 +1,7 @@
 // Epoch handover checks bound into every simulation of the top level
-bind mel_top mel_ho_props u_ho_props (
+bind mel_top mel_ho_props #(
+    .HORIZON_AGE_KEPT(1'b0)
+) u_ho_props (
     .clk             (clk),
     .rst_n           (rst_sync_n),
     .time_bus_i      (time_bus),

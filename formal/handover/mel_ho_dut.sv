@@ -2,9 +2,10 @@
 module mel_ho_dut
   import mel_pkg::*;
 #(
-    parameter int unsigned SWITCH_LEAD     = MIN_SWITCH_LEAD,
-    parameter cfg_t        RESET_CFG       = CFG_DEFAULT,
-    parameter int unsigned HORIZON_AGE_MAX = 2 ** 15
+    parameter int unsigned SWITCH_LEAD      = MIN_SWITCH_LEAD,
+    parameter cfg_t        RESET_CFG        = CFG_DEFAULT,
+    parameter int unsigned HORIZON_AGE_MAX  = 2 ** 15,
+    parameter bit          HORIZON_AGE_KEPT = 1'b1
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -81,8 +82,9 @@ module mel_ho_dut
   );
 
   mel_ho_props #(
-      .HORIZON_AGE_MAX(HORIZON_AGE_MAX),
-      .SWITCH_LEAD    (SWITCH_LEAD)
+      .HORIZON_AGE_MAX (HORIZON_AGE_MAX),
+      .HORIZON_AGE_KEPT(HORIZON_AGE_KEPT),
+      .SWITCH_LEAD     (SWITCH_LEAD)
   ) u_props (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -5,6 +5,10 @@ module mel_ho_props
     // The environment keeps the horizon of a live epoch at most this many
     // ticks behind the current tick
     parameter int unsigned HORIZON_AGE_MAX = 2 ** 15,
+    // Set where the environment is known to keep that rule, as in the formal
+    // harness, which then proves that the rule held. The top-level bind
+    // clears it, since a testbench may stall the lanes for any time.
+    parameter bit          HORIZON_AGE_KEPT = 1'b1,
     parameter int unsigned SWITCH_LEAD = MIN_SWITCH_LEAD
 ) (
     input logic                 clk,
@@ -156,8 +160,12 @@ module mel_ho_props
   // Release conditions of the old epoch. The unit decides three cycles
   // before release_valid, so the horizon is kept for three cycles. With
   // FINE_EN set in the old bank a corrected hit time reaches OFF_MARGIN ticks
-  // past X - 1, and the horizon must pass that tick.
+  // past X - 1, and the horizon must pass that tick. The end of the D_fe wait
+  // is kept once passed, because a stall can hold the drain past 2^17 ticks,
+  // where the modular compare turns back.
   tsx_t       fe_due;
+  logic       fe_passed;
+  logic       fe_passed_q;
   tsx_t       last_claimable;
   logic       horizon_past;
   logic [2:0] horizon_past_q;
@@ -165,6 +173,7 @@ module mel_ho_props
   logic [2:0] ready_cycles_q;
 
   assign fe_due = last_old_q + tsx_t'(cfg_i.bank[old_idx_q].dfe) + tsx_t'(M_IN);
+  assign fe_passed = fe_passed_q || !tsx_before(tick, fe_due);
   assign last_claimable = last_old_q + (cfg_i.bank[old_idx_q].fine_en ? tsx_t'(OFF_MARGIN) : '0);
   assign last_age = tick - last_claimable;
   assign last_far = last_far_q || (!last_age[TSX_W-1] && (last_age >= tsx_t'(LAST_FAR_AGE)));
@@ -176,9 +185,11 @@ module mel_ho_props
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fe_passed_q    <= 1'b0;
       horizon_past_q <= '0;
       ready_cycles_q <= '0;
     end else begin
+      fe_passed_q    <= switched_q && !bus_changed && fe_passed;
       horizon_past_q <= {horizon_past_q[1:0], horizon_past};
       if (!release_ready || epoch_ctl_i.release_valid) begin
         ready_cycles_q <= '0;
@@ -302,9 +313,7 @@ module mel_ho_props
      (lock_q && switched_q && (toggles_q == 2'd1) && (epoch_ctl_i.release_idx == old_idx_q))));
 
   a_release_after_fe :
-  assert property (@(posedge clk) disable iff (!rst_n) (!epoch_ctl_i.release_valid || !tsx_before(
-      tick, fe_due
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) (!epoch_ctl_i.release_valid || fe_passed));
 
   a_release_after_horizon :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -409,6 +418,28 @@ module mel_ho_props
   assign in_switch   = (reconfig_state_i == STATE_SPAN) || (reconfig_state_i == STATE_DRAIN);
   assign toggle_lead = toggle_at_i - time_info_i.ts[time_info_i.cur_idx];
 
+  // Horizon age rule of the old epoch, kept over the drain so far
+  tsx_t horizon_age;
+  logic age_rule;
+  logic age_kept;
+  logic age_kept_q;
+
+  assign horizon_age = tick - horizon_i.time_x[old_idx];
+  assign age_rule = !horizon_i.far_past[old_idx] &&
+                    (!horizon_i.valid[old_idx] || (horizon_age <= tsx_t'(HORIZON_AGE_MAX)));
+  assign age_kept = age_kept_q && age_rule;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_kept_q <= 1'b1;
+    end else begin
+      age_kept_q <= (reconfig_state_i != STATE_DRAIN) || age_kept;
+    end
+  end
+
+  a_age_rule_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (!HORIZON_AGE_KEPT || age_kept));
+
   a_inv_time_bus :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((bus_idx == (time_info_i.cur_idx ^ toggle_prev_q)) &&
@@ -476,12 +507,22 @@ module mel_ho_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (!(reconfig_state_i == STATE_DRAIN) ||
      ((toggles_q == 2'd1) && (old_idx == !time_info_i.cur_idx) && (fe_span_i == old_span) &&
-      (last_corrected_i == last_old_i + old_margin) && !last_far_i && !last_far_q &&
+      (last_corrected_i == last_old_i + old_margin) &&
       (fe_due_i == last_old_i + tsx_t'(fe_span_i)) &&
+      (!deadline_valid_q[old_idx] || (deadline_q[old_idx] == fe_due_i)))));
+
+  // We check this only while the old horizon has kept the age rule for the
+  // whole drain. A testbench that stalls the lanes for longer holds that
+  // horizon back, and the drain can then outlast the bound, set the far marks
+  // and wrap the tick counts.
+  a_inv_drain_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(reconfig_state_i == STATE_DRAIN) || !age_kept ||
+     (!last_far_i && !last_far_q &&
       (drain_ticks >= tsx_t'(2)) && (drain_ticks <= tsx_t'(DRAIN_TICKS_MAX)) &&
       (fe_done_i == (drain_ticks >= tsx_t'(fe_span_i))) &&
       (!epoch_ctl_i.release_valid || (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(3))) &&
-      (!deadline_valid_q[old_idx] || (deadline_q[old_idx] == fe_due_i)) &&
+      ((ready_cycles_q == '0) || (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))) &&
       (drain_ticks != tsx_t'(DRAIN_TICKS_MAX) || epoch_ctl_i.release_valid))));
 
   a_inv_bus_turn :
@@ -507,8 +548,7 @@ module mel_ho_props
     ((ready_cycles_q <= 3'd3) && ((ready_cycles_q != 3'd3) || epoch_ctl_i.release_valid) &&
      ((ready_cycles_q < 3'd2) || release_tick_i || epoch_ctl_i.release_valid) &&
      ((ready_cycles_q == '0) || release_due_i || release_tick_i || epoch_ctl_i.release_valid) &&
-     ((ready_cycles_q == '0) || ((reconfig_state_i == STATE_DRAIN) && switched_q &&
-                                 (drain_ticks >= tsx_t'(fe_span_i) + tsx_t'(2))))));
+     ((ready_cycles_q == '0) || ((reconfig_state_i == STATE_DRAIN) && switched_q))));
 
   // The release pipeline runs in the drain, one stage at a time, after the
   // wait and the horizon have passed

@@ -38,7 +38,10 @@ module mel_ho_sim
   logic                   refused_switch;
   logic                   refused_write;
 
-  mel_ho_dut u_dut (
+  // The far spells below break the age rule that the formal harness assumes
+  mel_ho_dut #(
+      .HORIZON_AGE_KEPT(1'b0)
+  ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .cmd_epoch_i     (cmd_epoch),
