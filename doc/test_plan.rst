@@ -168,7 +168,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``free_order_triggerless``, ``free_order_validated``,
   ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
   ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
-  behind stalled lanes ``stall_half_range`` and ``far_record_expiry``.
+  behind stalled lanes ``stall_half_range``, ``far_record_expiry``,
+  ``release_after_far_stall`` and ``release_long_after_fe_wait``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -1007,6 +1008,29 @@ only the other.
        one, dropped at 152,065, must open a record of its own. The first
        VALIDATE after the stall carries that drop, and the second, whose
        window starts 100 ticks after it, must carry no loss word
+   * - ``release_after_far_stall``
+     - The claims of ``stall_half_range`` with every strobe stopped from
+       10,363 to 282,304, and an EPOCH_SWITCH in the stall to epoch 2
+       (``L`` 1,000, ``W`` 200, ``D_fe`` 100) at ``X`` = 20,060. Four
+       VALIDATEs of epoch 2 in the stall (``V`` 22,060 to 24,460) each claim
+       two pixels of one of double columns 1 to 4 and one strip of strip
+       group 0, and their old windows, which start before ``X``, hold the
+       old horizon. A pixel of double column 5 stamped at 281,504, inside
+       the stall, is claimed by a VALIDATE with ``V`` = 282,604. The strobes
+       resume at ``X + 2^18 + 100``, so once the waiting slots have left, the
+       old horizon lies between 2^17 and 2^18 ticks past ``X - 1`` and only
+       the far mark of the last old tick can release epoch 1. LATENCY and
+       WINDOW writes from 286,304 must be carried out, and epoch 3 (``L``
+       500, ``W`` 100) from 290,556 claims a pixel of double column 7. All
+       11 events must carry their hits, no hit may expire, and global
+       counters 0, 10 and 11 must read 11, 0 and 0. The setting
+       ``hang_limit`` is raised above the stall
+   * - ``release_long_after_fe_wait``
+     - The same with the strobes resuming at ``X + 2^17 + 10,000``, so that
+       the release comes more than 2^17 ticks after the end of the old
+       epoch's ``D_fe`` wait. It is a known failure, because the
+       reconfiguration unit's assertion ``a_release_after_fe`` compares
+       that end with ``now`` modulo 2^18 and fails at the release
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted

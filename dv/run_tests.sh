@@ -57,7 +57,7 @@ slice_complete_on_switch slice_complete_after_switch_fine slice_complete_on_ts_r
 slice_complete_on_ts_reset_fine
 free_order_triggerless free_order_validated free_order_strip
 stale_index_switch stale_index_ts_reset stale_index_strip stale_index_late
-stall_half_range far_record_expiry
+stall_half_range far_record_expiry release_after_far_stall release_long_after_fe_wait
 "
 
 size_of() {
@@ -335,6 +335,8 @@ scripted stale_index_strip stale_index_strip 1
 scripted stale_index_late stale_index_late 1
 scripted stall_half_range stall_half_range 1
 scripted far_record_expiry far_record_expiry 1
+scripted release_after_far_stall release_after_far_stall 1
+scripted release_long_after_fe_wait release_long_after_fe_wait 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -173,6 +173,70 @@ def scenario_stall_half_range(stim):
     return 3000
 
 
+FAR_STALL_X = 20060
+
+
+# The four claims of stall_half_range on epoch 1, and a switch at X =
+# 20,060 to epoch 2 (L 1,000, W 200, D_fe 100) while every strobe is
+# stopped. Four epoch-2 VALIDATEs in the stall (V up to X + 4,400) hold the
+# old horizon with their empty old windows, so the release waits for the
+# resume. A LATENCY write 4,000 ticks after the resume must find the shadow
+# free, and the switch to epoch 3 that uses it must be taken.
+def far_stall_release(stim, resume):
+    x = FAR_STALL_X
+    stalled_claims(stim, STALL_FROM, resume, 24)
+
+    # The stall outlasts the watchdog's default
+    stim.settings.append('hang_limit %d' % (resume - STALL_FROM + 20000))
+
+    # Epoch 2 while the lanes are stopped
+    tick = stim.writes(12000, [(LATENCY, 1000), (WINDOW, 200), (DFE, 100)])
+    if switch_lead(stim, max(tick, 19000), 1000) != x:
+        raise ValueError('the switch to epoch 2 moved')
+    for index in range(4):
+        v = x + 2000 + 800 * index
+        start = v - 1200
+        hit(stim, start + 65, 1 + index, 20 + index, 10, start + 50)
+        hit(stim, start + 115, 1 + index, 60 + index, 10, start + 100)
+        strip_hit(stim, start + 165, 0, 4 * index, 8, start + 150)
+        validate_on(stim, v)
+
+    # Late in the stall, and claimed after it
+    hit(stim, resume - 785, 5, 7, 10, resume - 800)
+    validate_on(stim, resume + 300)
+
+    # Shadow free again, and epoch 3 (L 500, W 100)
+    tick = stim.write(resume + 4000, LATENCY, 500)
+    tick = stim.write(tick, WINDOW, 100)
+    later = resume + 6000
+    hit(stim, later + 15, 6, 30, 10, later)
+    validate_on(stim, later + 1100)
+    x3 = switch_lead(stim, later + 2000, 200)
+    hit(stim, x3 + 515, 7, 31, 10, x3 + 500)
+    validate_on(stim, x3 + 500 + 550)
+
+    check_offers(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 11})
+    expect_sources(stim, {0: 24, 1: 2, 2: 2, 3: 2, 4: 2, 5: 1, 6: 1, 7: 1, 64: 4},
+                   claimed=(0, 1, 2, 3, 4, 5, 6, 7, 64))
+    return 3000
+
+
+# Resume at X + 2^18 + 100. When the waiting slots have left, the old
+# horizon lies between 2^17 and 2^18 ticks past X - 1, where the modular
+# compare reads it as behind, and only the far mark of the last old tick
+# lets the release pass. Without the mark the release would wait until the
+# horizon is 2^18 ticks past X - 1, after the LATENCY write.
+def scenario_release_after_far_stall(stim):
+    return far_stall_release(stim, FAR_STALL_X + 2 ** 18 + 100)
+
+
+# Resume at X + 2^17 + 10,000, so the release also comes more than 2^17
+# ticks after the end of the D_fe wait
+def scenario_release_long_after_fe_wait(stim):
+    return far_stall_release(stim, FAR_STALL_X + 2 ** 17 + 10000)
+
+
 LIFETIME_SCENARIOS = {
     'free_order_triggerless': scenario_free_order_triggerless,
     'free_order_validated': scenario_free_order_validated,
@@ -182,4 +246,6 @@ LIFETIME_SCENARIOS = {
     'stale_index_strip': scenario_stale_index_strip,
     'stale_index_late': scenario_stale_index_late,
     'stall_half_range': scenario_stall_half_range,
+    'release_after_far_stall': scenario_release_after_far_stall,
+    'release_long_after_fe_wait': scenario_release_long_after_fe_wait,
 }
