@@ -1,4 +1,4 @@
-// Epoch handover checks bound into every simulation of the top level
+// Epoch handover checks for binding into a simulation of the top level
 bind mel_top mel_ho_props #(
     .HORIZON_AGE_KEPT(1'b0)
 ) u_ho_props (
