@@ -1,7 +1,8 @@
 # Top-level testbench build and test runs
 
 TB_BUILD   := $(BUILD)/tb
-TB_SV      := dv/tb/mel_tb_pkg.sv dv/tb/mel_tb_top.sv
+TB_SV      := dv/tb/mel_tb_pkg.sv dv/tb/mel_tb_top.sv formal/handover/mel_ho_props.sv \
+              formal/handover/mel_ho_bind.sv
 TB_DEPS    := $(TB_SV) dv/tb/mel_lane_rx.svh dv/tb/mel_tb.vlt
 TB_C       := $(wildcard dv/tb/*.c)
 MODEL_C    := $(filter-out %_selftest.c,$(wildcard dv/model/*.c))

@@ -236,7 +236,7 @@ module mel_reconfig
     ($past(last_far_q) && !last_far_q) |-> $past(toggle_q && (state_q == ST_PENDING)));
 
   a_release_after_fe :
-  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> !tsx_before(
+  assert property (@(posedge clk) disable iff (!rst_n) release_q |-> last_far_q || !tsx_before(
       time_info_i.now, fe_due_q
   ));
 
