@@ -71,11 +71,20 @@ module mel_match_buffer_tb
   bit      reset_request;
   int      credit_wait;
   int      tb_errors;
-  string   required      [$];
+  string   required       [        $];
+
+  // Port events counted for the directed checks
+  int      copies_by_slot [NUM_SLOTS];
+  int      markers_by_slot[NUM_SLOTS];
+  int      expired_seen;
 
   function automatic void tb_fail(string msg);
     tb_errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void expect_count(string what, int got, int expected);
+    if (got != expected) tb_fail($sformatf("%s: %0d, expected %0d", what, got, expected));
   endfunction
 
   function automatic void apply_drive(drive_t d);
@@ -123,6 +132,11 @@ module mel_match_buffer_tb
     s.used = int'(used);
     model.push(s);
     last_sample = s;
+    if (s.rst_n && s.cp_valid && s.in.cp_ready) begin
+      if (s.cp_marker) markers_by_slot[s.cp_slot]++;
+      else copies_by_slot[s.cp_slot]++;
+    end
+    if (s.rst_n && s.expired) expired_seen++;
     cycle++;
     if (!rst_n && reset_left > 0) reset_left--;
 
@@ -350,6 +364,155 @@ module mel_match_buffer_tb
     stim.add_validation(stim.now);
     stim.hold_bcast = 0;
     wait_idle(5000);
+  endtask
+
+  // Send the oldest held broadcast and hold the rest again
+  task automatic send_one_broadcast();
+    int earlier;
+    int n;
+    earlier = stim.bcast_count;
+    stim.hold_bcast = 0;
+    n = 0;
+    while (stim.bcast_count == earlier && n < 1000) begin
+      tick();
+      n++;
+    end
+    stim.hold_bcast = 1;
+    if (stim.bcast_count == earlier) tb_fail("held broadcast never sent");
+  endtask
+
+  // Broadcasts held for more than 2^17 ticks. The first window goes once its
+  // hits read as future to an unmarked compare. The last two go back to back
+  // when the same 18-bit ticks come round again. One is a far window about
+  // 197,000 ticks old, the other a near window on the ticks of the first
+  // window's late half and of the hits after it. Sending them together keeps
+  // the horizon far while the near window compares.
+  task automatic test_far();
+    localparam int Latency = 40;
+    localparam int Width = 15;
+    localparam int Dfe = 300;
+    localparam int HalfRange = 1 << (TSX_W - 1);
+    int   fillers;
+    int   first_hits;
+    int   between;
+    int   held;
+    int   stalled;
+    int   late;
+    int   stored;
+    int   expired_base;
+    int   first_slot;
+    int   held_slot;
+    int   alias_slot;
+    tsx_t first_start;
+    tsx_t held_start;
+    tsx_t alias_start;
+    required = '{
+        "far_horizon",
+        "far_entry_matched",
+        "far_match_past_half_range",
+        "far_entry_in_near_window",
+        "far_kill_past_half_range",
+        "vector_with_hits"
+    };
+    first_hits = DEPTH < 8 ? 2 : int'(DEPTH) / 4;
+    fillers = first_hits / 2;
+    between = DEPTH < 16 ? 1 : 3 * int'(DEPTH) / 16;
+    held = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    stalled = int'(DEPTH) / 8;
+    late = int'(DEPTH) / 8;
+    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
+    stim.ready_permille = 1000;
+
+    // The model trails the ports, so let it see the first write before waiting
+    run(Lookahead + 4);
+    wait_idle(5000);
+    run(Lookahead + 4);
+    copies_by_slot = '{default: 0};
+    markers_by_slot = '{default: 0};
+    expired_base = expired_seen;
+    stim.hold_bcast = 1;
+
+    // First window, half of its hits in the places of dead fillers
+    first_start = tsx_add(stim.now, -60);
+    stim.add_window(first_start);
+    for (int i = 0; i < fillers; i++) begin
+      stim.add_write(tsx_add(first_start, -1 - i), 0, stim.random_payload());
+      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+    end
+    run(2 * int'(DEPTH) + 20);
+    for (int i = fillers; i < first_hits; i++)
+      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+
+    // Hits just after the first window
+    for (int i = 0; i < between; i++)
+      stim.add_write(tsx_add(first_start, Width + 1 + i), 0, stim.random_payload());
+    run(int'(DEPTH) + 20);
+    stored = first_hits + between;
+    expect_count("entries before the stall", last_sample.used, stored);
+    expect_count("expired fillers", expired_seen - expired_base, fillers);
+
+    // Second window, on hits written under the far horizon
+    run_until_now(tsx_add(first_start, FAR_AGE + 400));
+    held_start = tsx_add(stim.now, -20);
+    for (int i = 0; i < held; i++)
+      stim.add_write(tsx_add(held_start, Width - i), 0, stim.random_payload());
+    run_until_now(tsx_add(held_start, Latency + Width));
+    stim.add_window(held_start);
+    run(int'(DEPTH) + 20);
+    stored += held;
+    expect_count("entries under the far horizon", last_sample.used, stored);
+
+    // Hits that are still near when the first window goes
+    run_until_now(tsx_add(first_start, 100000));
+    for (int i = 0; i < stalled; i++)
+      stim.add_write(tsx_add(stim.now, -2 * i), 0, stim.random_payload());
+    run(int'(DEPTH) + 20);
+    stored += stalled;
+
+    // Past half the range, so the oldest times read as future to a plain compare
+    run_until_now(tsx_add(first_start, HalfRange + 2000));
+    expect_count("entries past half the range", last_sample.used, stored);
+    expect_count("expired during the stall", expired_seen - expired_base, fillers);
+
+    // First window, far, with the second still held
+    first_slot = stim.slot;
+    held_slot  = (first_slot + 1) % NUM_SLOTS;
+    alias_slot = (first_slot + 2) % NUM_SLOTS;
+    send_one_broadcast();
+    run(HorizonHold + 2 * int'(DEPTH) + 40);
+    expect_count("copies of the first window", copies_by_slot[first_slot], first_hits);
+    expect_count("markers of the first window", markers_by_slot[first_slot], 1);
+    expect_count("entries after the first window", last_sample.used, stored);
+
+    // Near hits on the ticks of the first window one range later
+    alias_start = tsx_add(first_start, 8);
+    run_until_now(tsx_add(alias_start, Width + late + 4));
+    for (int i = 0; i < late; i++) begin
+      stim.add_write(tsx_add(alias_start, (3 * i) % (Width + 1)), 0, stim.random_payload());
+      stim.add_write(tsx_add(alias_start, Width + 1 + i), 0, stim.random_payload());
+    end
+    run_until_now(tsx_add(alias_start, Latency + Width));
+    stim.add_window(alias_start);
+    stored += 2 * late;
+    run(10);
+    expect_count("entries before the last windows", last_sample.used, stored);
+    expect_count("expired before the last windows", expired_seen - expired_base, fillers);
+
+    // Second and near window back to back
+    run_until_now(tsx_add(alias_start, Width + Dfe + 2));
+    stim.hold_bcast = 0;
+    run(HorizonHold + 3 * int'(DEPTH) + 60);
+    expect_count("copies of the second window", copies_by_slot[held_slot], held);
+    expect_count("markers of the second window", markers_by_slot[held_slot], 1);
+    expect_count("copies of the near window", copies_by_slot[alias_slot], late);
+    expect_count("markers of the near window", markers_by_slot[alias_slot], late > 0 ? 1 : 0);
+
+    // Every far entry dies under the near horizon, though most of their times
+    // read as future
+    run(2 * int'(DEPTH) + 40);
+    expect_count("entries after the stall", last_sample.used, 0);
+    expect_count("expired after the stall", expired_seen - expired_base,
+                 fillers + between + stalled + late);
   endtask
 
   task automatic test_release();
@@ -594,6 +757,7 @@ module mel_match_buffer_tb
       "release": test_release();
       "reset": test_reset();
       "random": test_random();
+      "far": test_far();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();

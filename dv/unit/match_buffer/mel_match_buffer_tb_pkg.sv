@@ -151,6 +151,7 @@ package mel_match_buffer_tb_pkg;
   class mb_entry;
     int            id;
     tsx_t          t;
+    longint        tick;
     logic          epoch;
     payload_bits_t payload;
     int            wr_cycle;
@@ -265,6 +266,9 @@ package mel_match_buffer_tb_pkg;
     int       coverage[string];
     bit       verbose;
     int       peak_candidates;
+    longint   elapsed;
+    tsx_t     last_now;
+    bit       have_now;
 
     function new(int depth_value, int payload_width);
       mb_cand c;
@@ -286,6 +290,17 @@ package mel_match_buffer_tb_pkg;
 
     function payload_bits_t payload_mask(payload_bits_t p);
       return p & payload_bits_t'((1 << payload_w) - 1);
+    endfunction
+
+    // Far by its unwrapped age. The core marks an entry up to one scan round
+    // later, and no port shows the difference, because a near window never
+    // holds an entry that old and a near horizon kills it by its time anyway.
+    function bit entry_far(mb_entry e);
+      return elapsed - e.tick >= longint'(ENTRY_FAR_AGE);
+    endfunction
+
+    function bit past_half_range(mb_entry e);
+      return elapsed - e.tick >= longint'(1 << (TSX_W - 1));
     endfunction
 
     // Lookahead into the trace, or null when the cycle is not there
@@ -428,13 +443,14 @@ package mel_match_buffer_tb_pkg;
         mb_entry e;
         e = entries[i];
         if (e.dead_from != Never) continue;
-        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && (age_of(
-                s.in.now, e.t
-            ) >= int'(ENTRY_FAR_AGE) || tsx_before(
+        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && (entry_far(
+                e
+            ) || tsx_before(
                 e.t, s.in.horizon.time_x[e.epoch]
             ))) begin
           e.dead_from = c;
           if (!e.claimed) count_expiry(e, c, "horizon");
+          if (past_half_range(e)) hit_cover("far_kill_past_half_range");
         end
       end
       foreach (cands[k]) begin
@@ -495,14 +511,12 @@ package mel_match_buffer_tb_pkg;
     function void apply_bcast(sample_t s);
       mb_vector v;
       int c;
-      tsx_t c_now;
       if (!s.in.bcast.valid) return;
       c = s.cycle;
       v = new();
       v.id = next_vector_id++;
       v.bcast_cycle = c;
       v.bc = s.in.bcast;
-      c_now = s.in.now;
       if (c - last_bcast_cycle == BcastSpacing) hit_cover("bcast_four_apart");
       last_bcast_cycle = c;
       if (occupancy_low(c) >= depth) hit_cover("bcast_while_full");
@@ -516,8 +530,12 @@ package mel_match_buffer_tb_pkg;
         finish = tsx_add(w.start, int'(w.width));
         if (e.t == tsx_add(w.start, -1) || e.t == tsx_add(finish, 1)) hit_cover("edge_outside");
         if (!tsx_in_window(e.t, w.start, w.width)) continue;
-        if (age_of(c_now, e.t) >= int'(ENTRY_FAR_AGE) && !w.far_past) continue;
-        if (age_of(c_now, e.t) >= int'(ENTRY_FAR_AGE)) hit_cover("far_entry_matched");
+        if (entry_far(e) && !w.far_past) begin
+          hit_cover("far_entry_in_near_window");
+          continue;
+        end
+        if (entry_far(e)) hit_cover("far_entry_matched");
+        if (past_half_range(e)) hit_cover("far_match_past_half_range");
         if (e.released) begin
           hit_cover("released_entry_in_window");
           continue;
@@ -587,13 +605,15 @@ package mel_match_buffer_tb_pkg;
             c.rec[e][free_slot].count = 1;
             c.rec[e][free_slot].seq = c.next_seq++;
             c.rec[e][free_slot].dead_from = Never;
-            if (s.in.horizon.valid[e] && tsx_before(t, s.in.horizon.time_x[e]))
+            if (s.in.horizon.valid[e] && !s.in.horizon.far_past[e] && tsx_before(
+                    t, s.in.horizon.time_x[e]
+                ))
               c.rec[e][free_slot].dead_from = cycle;
           end else begin
             c.rec[e][newest].low  = tsx_min(c.rec[e][newest].low, t);
             c.rec[e][newest].high = tsx_max(c.rec[e][newest].high, t);
             if (c.rec[e][newest].count < LossMax) c.rec[e][newest].count++;
-            if (!(s.in.horizon.valid[e] && tsx_before(
+            if (!(s.in.horizon.valid[e] && !s.in.horizon.far_past[e] && tsx_before(
                     c.rec[e][newest].high, s.in.horizon.time_x[e]
                 )))
               c.rec[e][newest].dead_from = Never;
@@ -695,7 +715,10 @@ package mel_match_buffer_tb_pkg;
         e.epoch = s.in.wr_epoch;
         e.payload = payload_mask(s.in.wr_payload);
         e.wr_cycle = c;
-        if (s.in.horizon.valid[e.epoch] && tsx_before(e.t, s.in.horizon.time_x[e.epoch])) begin
+        e.tick = elapsed - longint'(age_of(s.in.now, e.t));
+        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && tsx_before(
+                e.t, s.in.horizon.time_x[e.epoch]
+            )) begin
           e.dead_from = c;
           count_expiry(e, c, "arrival");
         end
@@ -935,6 +958,9 @@ package mel_match_buffer_tb_pkg;
         have_prev = 0;
         return;
       end
+      if (have_now) elapsed += longint'(tsx_t'(s.in.now - last_now));
+      last_now = s.in.now;
+      have_now = 1;
       if (in_reset) begin
         in_reset = 0;
         first_cycle = s.cycle;
@@ -1012,8 +1038,11 @@ package mel_match_buffer_tb_pkg;
     bit            timed;
   } write_req_t;
 
+  // Window starts are also kept as unwrapped ticks, which still order
+  // correctly once a held window is past half the internal time range
   class mb_window;
     tsx_t start[2];
+    longint start_tick[2];
     int width[2];
     int inst[2];
     bit want[2];
@@ -1025,10 +1054,11 @@ package mel_match_buffer_tb_pkg;
     int         depth;
     int         cycle;
     tsx_t       now;
+    longint     elapsed;
     epoch_t     ep               [2];
     logic       cur;
     bit         switching;
-    tsx_t       switch_x;
+    longint     switch_tick;
     int         release_cycle         = -1000;
     mb_window   pending          [$];
     mb_window   recent           [$];
@@ -1036,7 +1066,7 @@ package mel_match_buffer_tb_pkg;
     int         credits               = MATCH_Q_DEPTH;
     int         last_bcast            = -100;
     int         slot;
-    tsx_t       last_horizon     [2];
+    longint     last_horizon     [2];
     bit         have_horizon     [2];
     int         errors;
     int         coverage[string];
@@ -1057,10 +1087,11 @@ package mel_match_buffer_tb_pkg;
     bit         auto_release          = 1;
 
     function new(int depth_value, longint unsigned seed, tsx_t start_time);
-      rng   = new(seed);
+      rng = new(seed);
       depth = depth_value;
-      now   = start_time;
-      cur   = 0;
+      now = start_time;
+      elapsed = longint'(start_time);
+      cur = 0;
       ep[0] = '{live: 1, inst: 0, latency: 40, window: 10, dfe: 20, base: 0, first_t: 0};
       ep[1] = '{live: 0, inst: 0, latency: 40, window: 10, dfe: 20, base: 0, first_t: 0};
     endfunction
@@ -1097,15 +1128,23 @@ package mel_match_buffer_tb_pkg;
       end
     endfunction
 
+    // Tick of a time near now, on the unwrapped count whose low bits are now
+    function longint tick_of(tsx_t t);
+      return elapsed - longint'(age_of(now, t));
+    endfunction
+
     // Validations
     function mb_window make_window(tsx_t v);
       mb_window w;
+      int lead;
       w = new();
       for (int e = 0; e < 2; e++) begin
-        w.want[e]  = ep[e].live;
-        w.inst[e]  = ep[e].inst;
+        lead = ep[e].latency + ep[e].window;
+        w.want[e] = ep[e].live;
+        w.inst[e] = ep[e].inst;
         w.width[e] = ep[e].window;
-        w.start[e] = tsx_add(v, -(ep[e].latency + ep[e].window));
+        w.start_tick[e] = tick_of(v) - longint'(lead);
+        w.start[e] = tsx_t'(w.start_tick[e]);
       end
       return w;
     endfunction
@@ -1126,7 +1165,7 @@ package mel_match_buffer_tb_pkg;
     function bit complete(mb_window w);
       for (int e = 0; e < 2; e++) begin
         if (!claims(w, e)) continue;
-        if (age_of(now, tsx_add(w.start[e], w.width[e])) <= ep[e].dfe) return 0;
+        if (elapsed - (w.start_tick[e] + longint'(w.width[e])) <= longint'(ep[e].dfe)) return 0;
       end
       return 1;
     endfunction
@@ -1166,7 +1205,7 @@ package mel_match_buffer_tb_pkg;
       oldest = ep[cur].dfe;
       if (switching) begin
         int since;
-        since = age_of(now, switch_x);
+        since = int'(elapsed - switch_tick);
         if (since < ep[!cur].dfe && rng.chance(400)) begin
           e = int'(!cur);
           newest = since + 1;
@@ -1213,7 +1252,7 @@ package mel_match_buffer_tb_pkg;
       ep[n].live = 1;
       ep[n].inst++;
       set_epoch(int'(n), latency, window, dfe, base);
-      switch_x = now;
+      switch_tick = elapsed;
       cur = n;
       switching = 1;
       hit_cover("epoch_switch");
@@ -1240,13 +1279,15 @@ package mel_match_buffer_tb_pkg;
       return !switching && !ep[!cur].live && cycle - release_cycle >= ReleaseGap;
     endfunction
 
-    function tsx_t horizon_of(int e);
-      tsx_t h;
-      h = draining ? now : tsx_add(now, -(jitter_max + ep[e].latency + ep[e].window));
+    function longint horizon_of(int e);
+      longint h;
+      int lead;
+      lead = jitter_max + ep[e].latency + ep[e].window;
+      h = draining ? elapsed : elapsed - longint'(lead);
       foreach (pending[i])
-      if (claims(pending[i], e) && tsx_before(pending[i].start[e], h)) h = pending[i].start[e];
+      if (claims(pending[i], e) && pending[i].start_tick[e] < h) h = pending[i].start_tick[e];
       foreach (recent[i])
-      if (claims(recent[i], e) && tsx_before(recent[i].start[e], h)) h = recent[i].start[e];
+      if (claims(recent[i], e) && recent[i].start_tick[e] < h) h = recent[i].start_tick[e];
       return h;
     endfunction
 
@@ -1254,11 +1295,14 @@ package mel_match_buffer_tb_pkg;
     function drive_t next_cycle(bit active, bit credit_seen);
       drive_t d;
       bit credit_was_empty;
+      longint horizon_tick[2];
+      int release_wait;
       d = '{default: '0};
       d.cp_ready = 1'b0;
       if (!active) return d;
       cycle++;
       now = tsx_add(now, 1);
+      elapsed++;
       d.now = now;
       credit_was_empty = credits == 0;
       if (credit_seen) credits++;
@@ -1298,7 +1342,7 @@ package mel_match_buffer_tb_pkg;
         for (int e = 0; e < 2; e++) begin
           if (claims(w, e)) begin
             d.bcast.win[e].claim = 1;
-            d.bcast.win[e].far_past = age_of(now, w.start[e]) >= int'(FAR_AGE);
+            d.bcast.win[e].far_past = elapsed - w.start_tick[e] >= longint'(FAR_AGE);
             d.bcast.win[e].start = w.start[e];
             d.bcast.win[e].width = WIN_W'(w.width[e]);
             d.bcast.win[e].base = ep[e].base;
@@ -1322,23 +1366,23 @@ package mel_match_buffer_tb_pkg;
 
       // Horizon, never ahead of a window still to be matched
       for (int e = 0; e < 2; e++) begin
+        horizon_tick[e] = elapsed;
         if (!ep[e].live) continue;
+        horizon_tick[e] = horizon_of(e);
         d.horizon.valid[e] = 1;
-        d.horizon.time_x[e] = horizon_of(e);
-        d.horizon.far_past[e] = age_of(now, d.horizon.time_x[e]) >= int'(FAR_AGE);
+        d.horizon.time_x[e] = tsx_t'(horizon_tick[e]);
+        d.horizon.far_past[e] = elapsed - horizon_tick[e] >= longint'(FAR_AGE);
         if (d.horizon.far_past[e]) hit_cover("far_horizon");
-        if (have_horizon[e] && tsx_before(d.horizon.time_x[e], last_horizon[e]))
+        if (have_horizon[e] && horizon_tick[e] < last_horizon[e])
           fail($sformatf("horizon of index %0d moved back", e));
-        last_horizon[e] = d.horizon.time_x[e];
+        last_horizon[e] = horizon_tick[e];
         have_horizon[e] = 1;
       end
 
       // Release of the old index once it cannot be claimed or receive hits
-      if (switching && auto_release && age_of(
-              now, switch_x
-          ) > ep[!cur].dfe + ReleaseGap && tsx_before(
-              tsx_add(switch_x, -1), d.horizon.time_x[!cur]
-          ))
+      release_wait = ep[!cur].dfe + ReleaseGap;
+      if (switching && auto_release && elapsed - switch_tick > longint'(release_wait) &&
+          switch_tick - 1 < horizon_tick[!cur])
         force_release(d, !cur);
 
       // Hit
