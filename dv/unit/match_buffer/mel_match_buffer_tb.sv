@@ -71,17 +71,17 @@ module mel_match_buffer_tb
   bit      reset_request;
   int      credit_wait;
   int      tb_errors;
-  string   required       [        $];
-
-  // Port events counted for the directed checks
-  int      copies_by_slot [NUM_SLOTS];
-  int      markers_by_slot[NUM_SLOTS];
-  int      expired_seen;
+  string   required      [$];
 
   function automatic void tb_fail(string msg);
     tb_errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
+
+  // Port events for the directed counts
+  int copies_by_slot [NUM_SLOTS];
+  int markers_by_slot[NUM_SLOTS];
+  int expired_seen;
 
   function automatic void expect_count(string what, int got, int expected);
     if (got != expected) tb_fail($sformatf("%s: %0d, expected %0d", what, got, expected));

@@ -436,18 +436,22 @@ package mel_match_buffer_tb_pkg;
       if (verbose) $display("EXPIRY entry %0d T_x %0d by %s at %0d", e.id, e.t, cause, cycle);
     endfunction
 
+    // A near horizon of index e lies after t. A far one kills nothing by time.
+    function bit horizon_after(sample_t s, logic e, tsx_t t);
+      return s.in.horizon.valid[e] && !s.in.horizon.far_past[e] &&
+          tsx_before(t, s.in.horizon.time_x[e]);
+    endfunction
+
     function void update_dead(sample_t s);
       int c;
+      bit near_horizon;
       c = s.cycle;
       foreach (entries[i]) begin
         mb_entry e;
         e = entries[i];
         if (e.dead_from != Never) continue;
-        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && (entry_far(
-                e
-            ) || tsx_before(
-                e.t, s.in.horizon.time_x[e.epoch]
-            ))) begin
+        near_horizon = s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch];
+        if ((near_horizon && entry_far(e)) || horizon_after(s, e.epoch, e.t)) begin
           e.dead_from = c;
           if (!e.claimed) count_expiry(e, c, "horizon");
           if (past_half_range(e)) hit_cover("far_kill_past_half_range");
@@ -605,18 +609,12 @@ package mel_match_buffer_tb_pkg;
             c.rec[e][free_slot].count = 1;
             c.rec[e][free_slot].seq = c.next_seq++;
             c.rec[e][free_slot].dead_from = Never;
-            if (s.in.horizon.valid[e] && !s.in.horizon.far_past[e] && tsx_before(
-                    t, s.in.horizon.time_x[e]
-                ))
-              c.rec[e][free_slot].dead_from = cycle;
+            if (horizon_after(s, e, t)) c.rec[e][free_slot].dead_from = cycle;
           end else begin
             c.rec[e][newest].low  = tsx_min(c.rec[e][newest].low, t);
             c.rec[e][newest].high = tsx_max(c.rec[e][newest].high, t);
             if (c.rec[e][newest].count < LossMax) c.rec[e][newest].count++;
-            if (!(s.in.horizon.valid[e] && !s.in.horizon.far_past[e] && tsx_before(
-                    c.rec[e][newest].high, s.in.horizon.time_x[e]
-                )))
-              c.rec[e][newest].dead_from = Never;
+            if (!horizon_after(s, e, c.rec[e][newest].high)) c.rec[e][newest].dead_from = Never;
             hit_cover("drop_merge");
           end
           next_cands.push_back(c);
@@ -716,9 +714,7 @@ package mel_match_buffer_tb_pkg;
         e.payload = payload_mask(s.in.wr_payload);
         e.wr_cycle = c;
         e.tick = elapsed - longint'(age_of(s.in.now, e.t));
-        if (s.in.horizon.valid[e.epoch] && !s.in.horizon.far_past[e.epoch] && tsx_before(
-                e.t, s.in.horizon.time_x[e.epoch]
-            )) begin
+        if (horizon_after(s, e.epoch, e.t)) begin
           e.dead_from = c;
           count_expiry(e, c, "arrival");
         end
