@@ -382,28 +382,33 @@ module mel_match_buffer_tb
   endtask
 
   // Broadcasts held for more than 2^17 ticks. The first window goes once its
-  // hits read as future to an unmarked compare. The last two go back to back
-  // when the same 18-bit ticks come round again. One is a far window about
-  // 197,000 ticks old, the other a near window on the ticks of the first
-  // window's late half and of the hits after it. Sending them together keeps
-  // the horizon far while the near window compares.
+  // hits read as future to an unmarked compare, followed by a window that has
+  // just turned far and holds near hits. The last two go back to back when
+  // the same 18-bit ticks come round again. One is a far window about 195,000
+  // ticks old, the other a near window on the ticks of the first window's
+  // late half and of the hits after it. Sending them together keeps the
+  // horizon far while the near window compares.
   task automatic test_far();
     localparam int Latency = 40;
     localparam int Width = 15;
     localparam int Dfe = 300;
     localparam int HalfRange = 1 << (TSX_W - 1);
+    localparam int FirstAge = HalfRange + 2000;
+    localparam int YoungAge = 65800;
     int   fillers;
     int   first_hits;
     int   between;
+    int   young;
     int   held;
-    int   stalled;
     int   late;
     int   stored;
     int   expired_base;
     int   first_slot;
+    int   young_slot;
     int   held_slot;
     int   alias_slot;
     tsx_t first_start;
+    tsx_t young_start;
     tsx_t held_start;
     tsx_t alias_start;
     required = '{
@@ -414,11 +419,12 @@ module mel_match_buffer_tb
         "far_kill_past_half_range",
         "vector_with_hits"
     };
+    if (DEPTH >= 8) required.push_back("near_entry_in_far_window");
     first_hits = DEPTH < 8 ? 2 : int'(DEPTH) / 4;
     fillers = first_hits / 2;
-    between = DEPTH < 16 ? 1 : 3 * int'(DEPTH) / 16;
+    between = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    young = int'(DEPTH) / 8;
     held = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
-    stalled = int'(DEPTH) / 8;
     late = int'(DEPTH) / 8;
     stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
     stim.ready_permille = 1000;
@@ -451,38 +457,42 @@ module mel_match_buffer_tb
     expect_count("entries before the stall", last_sample.used, stored);
     expect_count("expired fillers", expired_seen - expired_base, fillers);
 
-    // Second window, on hits written under the far horizon
-    run_until_now(tsx_add(first_start, FAR_AGE + 400));
-    held_start = tsx_add(stim.now, -20);
+    // Two windows on hits written under the far horizon. The young window is
+    // sent just after it turns far, while its hits are still near.
+    young_start = tsx_add(first_start, FirstAge - YoungAge);
+    held_start  = tsx_add(young_start, 100);
+    run_until_now(tsx_add(young_start, Width + 5));
+    for (int i = 0; i < young; i++)
+      stim.add_write(tsx_add(young_start, (5 * i) % (Width + 1)), 0, stim.random_payload());
+    run_until_now(tsx_add(young_start, Latency + Width));
+    stim.add_window(young_start);
+    run_until_now(tsx_add(held_start, 20));
     for (int i = 0; i < held; i++)
       stim.add_write(tsx_add(held_start, Width - i), 0, stim.random_payload());
     run_until_now(tsx_add(held_start, Latency + Width));
     stim.add_window(held_start);
     run(int'(DEPTH) + 20);
-    stored += held;
+    stored += young + held;
     expect_count("entries under the far horizon", last_sample.used, stored);
 
-    // Hits that are still near when the first window goes
-    run_until_now(tsx_add(first_start, 100000));
-    for (int i = 0; i < stalled; i++)
-      stim.add_write(tsx_add(stim.now, -2 * i), 0, stim.random_payload());
-    run(int'(DEPTH) + 20);
-    stored += stalled;
-
     // Past half the range, so the oldest times read as future to a plain compare
-    run_until_now(tsx_add(first_start, HalfRange + 2000));
+    run_until_now(tsx_add(first_start, FirstAge));
     expect_count("entries past half the range", last_sample.used, stored);
     expect_count("expired during the stall", expired_seen - expired_base, fillers);
 
-    // First window, far, with the second still held
+    // First and young window, with the held one kept back
     first_slot = stim.slot;
-    held_slot  = (first_slot + 1) % NUM_SLOTS;
-    alias_slot = (first_slot + 2) % NUM_SLOTS;
+    young_slot = (first_slot + 1) % NUM_SLOTS;
+    held_slot  = (first_slot + 2) % NUM_SLOTS;
+    alias_slot = (first_slot + 3) % NUM_SLOTS;
+    send_one_broadcast();
     send_one_broadcast();
     run(HorizonHold + 2 * int'(DEPTH) + 40);
     expect_count("copies of the first window", copies_by_slot[first_slot], first_hits);
     expect_count("markers of the first window", markers_by_slot[first_slot], 1);
-    expect_count("entries after the first window", last_sample.used, stored);
+    expect_count("copies of the young window", copies_by_slot[young_slot], young);
+    expect_count("markers of the young window", markers_by_slot[young_slot], young > 0 ? 1 : 0);
+    expect_count("entries after the first windows", last_sample.used, stored);
 
     // Near hits on the ticks of the first window one range later
     alias_start = tsx_add(first_start, 8);
@@ -498,12 +508,12 @@ module mel_match_buffer_tb
     expect_count("entries before the last windows", last_sample.used, stored);
     expect_count("expired before the last windows", expired_seen - expired_base, fillers);
 
-    // Second and near window back to back
+    // Held and near window back to back
     run_until_now(tsx_add(alias_start, Width + Dfe + 2));
     stim.hold_bcast = 0;
     run(HorizonHold + 3 * int'(DEPTH) + 60);
-    expect_count("copies of the second window", copies_by_slot[held_slot], held);
-    expect_count("markers of the second window", markers_by_slot[held_slot], 1);
+    expect_count("copies of the held window", copies_by_slot[held_slot], held);
+    expect_count("markers of the held window", markers_by_slot[held_slot], 1);
     expect_count("copies of the near window", copies_by_slot[alias_slot], late);
     expect_count("markers of the near window", markers_by_slot[alias_slot], late > 0 ? 1 : 0);
 
@@ -511,8 +521,7 @@ module mel_match_buffer_tb
     // read as future
     run(2 * int'(DEPTH) + 40);
     expect_count("entries after the stall", last_sample.used, 0);
-    expect_count("expired after the stall", expired_seen - expired_base,
-                 fillers + between + stalled + late);
+    expect_count("expired after the stall", expired_seen - expired_base, fillers + between + late);
   endtask
 
   task automatic test_release();

@@ -539,6 +539,7 @@ package mel_match_buffer_tb_pkg;
           continue;
         end
         if (entry_far(e)) hit_cover("far_entry_matched");
+        else if (w.far_past) hit_cover("near_entry_in_far_window");
         if (past_half_range(e)) hit_cover("far_match_past_half_range");
         if (e.released) begin
           hit_cover("released_entry_in_window");
