@@ -517,8 +517,8 @@ module mel_match_buffer_tb
     expect_count("copies of the near window", copies_by_slot[alias_slot], late);
     expect_count("markers of the near window", markers_by_slot[alias_slot], late > 0 ? 1 : 0);
 
-    // Every far entry dies under the near horizon, though most of their times
-    // read as future
+    // Every far entry dies under the near horizon. The young and held hits are
+    // between 2^17 and 2^18 ticks old, so only their far marks can kill them.
     run(2 * int'(DEPTH) + 40);
     expect_count("entries after the stall", last_sample.used, 0);
     expect_count("expired after the stall", expired_seen - expired_base, fillers + between + late);
