@@ -78,6 +78,15 @@ module mel_match_buffer_tb
     $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
+  // Port events for the directed counts
+  int copies_by_slot [NUM_SLOTS];
+  int markers_by_slot[NUM_SLOTS];
+  int expired_seen;
+
+  function automatic void expect_count(string what, int got, int expected);
+    if (got != expected) tb_fail($sformatf("%s: %0d, expected %0d", what, got, expected));
+  endfunction
+
   function automatic void apply_drive(drive_t d);
     now = d.now;
     wr_valid = d.wr_valid;
@@ -123,6 +132,11 @@ module mel_match_buffer_tb
     s.used = int'(used);
     model.push(s);
     last_sample = s;
+    if (s.rst_n && s.cp_valid && s.in.cp_ready) begin
+      if (s.cp_marker) markers_by_slot[s.cp_slot]++;
+      else copies_by_slot[s.cp_slot]++;
+    end
+    if (s.rst_n && s.expired) expired_seen++;
     cycle++;
     if (!rst_n && reset_left > 0) reset_left--;
 
@@ -350,6 +364,164 @@ module mel_match_buffer_tb
     stim.add_validation(stim.now);
     stim.hold_bcast = 0;
     wait_idle(5000);
+  endtask
+
+  // Send the oldest held broadcast and hold the rest again
+  task automatic send_one_broadcast();
+    int earlier;
+    int n;
+    earlier = stim.bcast_count;
+    stim.hold_bcast = 0;
+    n = 0;
+    while (stim.bcast_count == earlier && n < 1000) begin
+      tick();
+      n++;
+    end
+    stim.hold_bcast = 1;
+    if (stim.bcast_count == earlier) tb_fail("held broadcast never sent");
+  endtask
+
+  // Broadcasts held for more than 2^17 ticks. The first window goes once its
+  // hits read as future to an unmarked compare, followed by a window that has
+  // just turned far and holds near hits. The last two go back to back when
+  // the same 18-bit ticks come round again. One is a far window about 195,000
+  // ticks old, the other a near window on the ticks of the first window's
+  // late half and of the hits after it. Sending them together keeps the
+  // horizon far while the near window compares.
+  task automatic test_far();
+    localparam int Latency = 40;
+    localparam int Width = 15;
+    localparam int Dfe = 300;
+    localparam int HalfRange = 1 << (TSX_W - 1);
+    localparam int FirstAge = HalfRange + 2000;
+    localparam int YoungAge = 65800;
+    int   fillers;
+    int   first_hits;
+    int   between;
+    int   young;
+    int   held;
+    int   late;
+    int   stored;
+    int   expired_base;
+    int   first_slot;
+    int   young_slot;
+    int   held_slot;
+    int   alias_slot;
+    tsx_t first_start;
+    tsx_t young_start;
+    tsx_t held_start;
+    tsx_t alias_start;
+    required = '{
+        "far_horizon",
+        "far_entry_matched",
+        "far_match_past_half_range",
+        "far_entry_in_near_window",
+        "far_kill_past_half_range",
+        "vector_with_hits"
+    };
+    if (DEPTH >= 8) required.push_back("near_entry_in_far_window");
+    first_hits = DEPTH < 8 ? 2 : int'(DEPTH) / 4;
+    fillers = first_hits / 2;
+    between = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    young = int'(DEPTH) / 8;
+    held = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    late = int'(DEPTH) / 8;
+    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
+    stim.ready_permille = 1000;
+
+    // The model trails the ports, so let it see the first write before waiting
+    run(Lookahead + 4);
+    wait_idle(5000);
+    run(Lookahead + 4);
+    copies_by_slot = '{default: 0};
+    markers_by_slot = '{default: 0};
+    expired_base = expired_seen;
+    stim.hold_bcast = 1;
+
+    // First window, half of its hits in the places of dead fillers
+    first_start = tsx_add(stim.now, -60);
+    stim.add_window(first_start);
+    for (int i = 0; i < fillers; i++) begin
+      stim.add_write(tsx_add(first_start, -1 - i), 0, stim.random_payload());
+      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+    end
+    run(2 * int'(DEPTH) + 20);
+    for (int i = fillers; i < first_hits; i++)
+      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+
+    // Hits just after the first window
+    for (int i = 0; i < between; i++)
+      stim.add_write(tsx_add(first_start, Width + 1 + i), 0, stim.random_payload());
+    run(int'(DEPTH) + 20);
+    stored = first_hits + between;
+    expect_count("entries before the stall", last_sample.used, stored);
+    expect_count("expired fillers", expired_seen - expired_base, fillers);
+
+    // Two windows on hits written under the far horizon. The young window is
+    // sent just after it turns far, while its hits are still near.
+    young_start = tsx_add(first_start, FirstAge - YoungAge);
+    held_start  = tsx_add(young_start, 100);
+    run_until_now(tsx_add(young_start, Width + 5));
+    for (int i = 0; i < young; i++)
+      stim.add_write(tsx_add(young_start, (5 * i) % (Width + 1)), 0, stim.random_payload());
+    run_until_now(tsx_add(young_start, Latency + Width));
+    stim.add_window(young_start);
+    run_until_now(tsx_add(held_start, 20));
+    for (int i = 0; i < held; i++)
+      stim.add_write(tsx_add(held_start, Width - i), 0, stim.random_payload());
+    run_until_now(tsx_add(held_start, Latency + Width));
+    stim.add_window(held_start);
+    run(int'(DEPTH) + 20);
+    stored += young + held;
+    expect_count("entries under the far horizon", last_sample.used, stored);
+
+    // Past half the range, so the oldest times read as future to a plain compare
+    run_until_now(tsx_add(first_start, FirstAge));
+    expect_count("entries past half the range", last_sample.used, stored);
+    expect_count("expired during the stall", expired_seen - expired_base, fillers);
+
+    // First and young window, with the held one kept back
+    first_slot = stim.slot;
+    young_slot = (first_slot + 1) % NUM_SLOTS;
+    held_slot  = (first_slot + 2) % NUM_SLOTS;
+    alias_slot = (first_slot + 3) % NUM_SLOTS;
+    send_one_broadcast();
+    send_one_broadcast();
+    run(HorizonHold + 2 * int'(DEPTH) + 40);
+    expect_count("copies of the first window", copies_by_slot[first_slot], first_hits);
+    expect_count("markers of the first window", markers_by_slot[first_slot], 1);
+    expect_count("copies of the young window", copies_by_slot[young_slot], young);
+    expect_count("markers of the young window", markers_by_slot[young_slot], young > 0 ? 1 : 0);
+    expect_count("entries after the first windows", last_sample.used, stored);
+
+    // Near hits on the ticks of the first window one range later
+    alias_start = tsx_add(first_start, 8);
+    run_until_now(tsx_add(alias_start, Width + late + 4));
+    for (int i = 0; i < late; i++) begin
+      stim.add_write(tsx_add(alias_start, (3 * i) % (Width + 1)), 0, stim.random_payload());
+      stim.add_write(tsx_add(alias_start, Width + 1 + i), 0, stim.random_payload());
+    end
+    run_until_now(tsx_add(alias_start, Latency + Width));
+    stim.add_window(alias_start);
+    stored += 2 * late;
+    run(10);
+    expect_count("entries before the last windows", last_sample.used, stored);
+    expect_count("expired before the last windows", expired_seen - expired_base, fillers);
+
+    // Held and near window back to back
+    run_until_now(tsx_add(alias_start, Width + Dfe + 2));
+    stim.hold_bcast = 0;
+    run(HorizonHold + 3 * int'(DEPTH) + 60);
+    expect_count("copies of the held window", copies_by_slot[held_slot], held);
+    expect_count("markers of the held window", markers_by_slot[held_slot], 1);
+    expect_count("copies of the near window", copies_by_slot[alias_slot], late);
+    expect_count("markers of the near window", markers_by_slot[alias_slot], late > 0 ? 1 : 0);
+
+    // Every far entry dies under the near horizon. The young and held hits are
+    // between 2^17 and 2^18 ticks old, so only their far marks can kill them.
+    run(2 * int'(DEPTH) + 40);
+    expect_count("entries after the stall", last_sample.used, 0);
+    expect_count("expired after the stall", expired_seen - expired_base, fillers + between + late);
   endtask
 
   task automatic test_release();
@@ -594,6 +766,7 @@ module mel_match_buffer_tb
       "release": test_release();
       "reset": test_reset();
       "random": test_random();
+      "far": test_far();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
