@@ -202,7 +202,7 @@ validation table.
 | Lint, Verilator -Wall and slang, full and 8 + 2 builds | clean | clean | `make lint` |
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
-| Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 29 of 29 (21 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
+| Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 32 of 32 (24 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
 | Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 141 of 141 on the 8 + 2 coverage build (among them the three `free_order_`, four `stale_index_` and two stall tests of the repairs), and 75 checker self-test and model self-test lines, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
@@ -600,8 +600,10 @@ weakness found by a test, a proof or by reading the design.
   handover properties bound into the top-level tests require a drain to
   end within 2^15 + 13 ticks, so a switch during a stall of that length
   would stop such a test.
-- The match-core unit test's far case never passes 2^17 ticks, so it
-  checks only that a far horizon expires nothing.
+- The match-core unit test's far case holds one epoch index and no drop
+  record, and sends no window more than 2^18 ticks after its start, so it
+  does not check far drop records, a release or reset during the stall, or
+  the compare of two far times.
 - A hit of a released epoch index that is accepted from the first tick of
   the epoch that takes the index over is judged by that epoch, because the
   ports cannot tell it from one of the new epoch. Its stamp can lie up to
