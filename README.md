@@ -593,13 +593,15 @@ weakness found by a test, a proof or by reading the design.
   window that its drops do not overlap. The count is never below the true
   loss.
 - The far marks are proved only to be absent inside the age rule of the
-  table and handover proofs. Their behaviour is checked by assertions in
-  `stall_half_range`, `far_record_expiry`, the match-core unit test's far
-  case and the short far spells of the handover simulation. No test or
-  proof makes a release after the last old tick has turned far, and the
-  handover properties bound into the top-level tests require a drain to
-  end within 2^15 + 13 ticks, so a switch during a stall of that length
-  would stop such a test.
+  table and handover proofs. Their behaviour is checked by assertions and
+  the checker in `stall_half_range`, `far_record_expiry`,
+  `release_after_far_stall` and `release_long_after_fe_wait`, by the
+  match-core unit test's far case and by the short far spells of the
+  handover simulation. The handover checks bound into the top-level tests
+  check the drain length and the clear far marks only while the old
+  epoch's horizon keeps the age rule, and `a_release_progress` compares
+  the end of the `D_fe` wait with the tick modulo 2^18, so it cannot fire
+  from 2^17 to 2^18 ticks after that end.
 - The match-core unit test's far case holds one epoch index and no drop
   record, and sends no window more than 2^18 ticks after its start, so it
   does not check far drop records, a release or reset during the stall, or
