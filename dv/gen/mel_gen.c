@@ -104,6 +104,8 @@ typedef struct {
   int fine_accesses;
   int dfe;
   int hot_dcs;
+  long stall;
+  int loss_covered;
 } knobs_t;
 
 /*
@@ -143,9 +145,20 @@ static void reg_write(int addr, int data) {
 
 static void reg_read(int addr) { put_frame(frame(0x500 | addr)); }
 
+/* Line ticks of every VALIDATE frame, for placing a lane stall */
+static long *validate_ticks;
+static int validate_count;
+static int validate_cap;
+
 static int validate_frame(int source, int phase) {
   int value = frame(0x800 | (source << 10) | (phase << 6) | tag);
   tag = (tag + 1) & 63;
+  if (validate_count == validate_cap) {
+    validate_cap = validate_cap ? 2 * validate_cap : 1024;
+    validate_ticks = realloc(validate_ticks, sizeof(long) * (size_t)validate_cap);
+    if (!validate_ticks) abort();
+  }
+  validate_ticks[validate_count++] = line_tick;
   return value;
 }
 
@@ -333,11 +346,145 @@ static int fine_setup(const knobs_t *k) {
   return k->offset_dcs || k->fine_en;
 }
 
+/*
+ * One spell in which every lane strobe stops. It draws from a generator of
+ * its own, so the traffic keeps its draws. The spell starts after the
+ * release of the switch before the traffic and ends well before the
+ * traffic does, so later VALIDATEs still claim hits accepted in it.
+ */
+#define STALL_LEAD 8000
+#define STALL_TAIL 20000
+
+/* The hang watchdog's 200,000 cycles must cover the longest spell */
+#define STALL_MAX ((1L << 17) + (1L << 15))
+
+/* A switch can meet a spell in the reconfig profile, and its drain must stay far below the handover bound of 2^15 ticks */
+#define STALL_SWITCH_MAX (1L << 14)
+
+/*
+ * In the plain profiles four gamma VALIDATEs, 32 ticks apart, follow the
+ * start of the spell and claim a burst of hits in double columns and strip
+ * groups that the 8 + 2 build keeps. The first event fills the lanes, so
+ * the later slots wait out the spell with their hits.
+ */
+#define STALL_CLAIMS 4
+#define STALL_BURST_DCS 2
+#define STALL_BURST_MOST 16
+#define STALL_BURST_STRIPS 4
+#define SMALL_DCS 8
+#define SMALL_SGS 2
+
+typedef struct {
+  long t;
+  int source;
+  int index;
+  int tot;
+} burst_hit_t;
+
+static uint64_t stall_rng_state;
+static long stall_from = -1;
+static long stall_claim_at[STALL_CLAIMS];
+static int stall_claims_sent = STALL_CLAIMS;
+static burst_hit_t burst_pixels[STALL_BURST_DCS * STALL_BURST_MOST];
+static burst_hit_t burst_strips[STALL_BURST_STRIPS];
+static int burst_pixel_count;
+static int burst_strip_count;
+static int burst_pixel_next;
+static int burst_strip_next;
+
+static long stall_draw(long n) { return (long)(xorshift(&stall_rng_state) % (uint64_t)n); }
+
+static long stall_start(const knobs_t *k, long start, long end) {
+  long room = end - start - STALL_LEAD - STALL_TAIL - k->stall;
+  if (room < 0) {
+    fprintf(stderr, "mel_gen: a stall of %ld ticks needs %ld ticks of traffic\n", k->stall,
+            k->stall + STALL_LEAD + STALL_TAIL);
+    exit(2);
+  }
+  return start + STALL_LEAD + stall_draw(room + 1);
+}
+
+static int burst_order(const void *a, const void *b) {
+  long ta = ((const burst_hit_t *)a)->t;
+  long tb = ((const burst_hit_t *)b)->t;
+  return (ta > tb) - (ta < tb);
+}
+
+/*
+ * Frames of the claims on the line's 16-tick grid, and the burst inside
+ * all four windows. The window bound allows each claim four frames of
+ * delay behind other commands.
+ */
+static void stall_plan(const knobs_t *k, long start, long end) {
+  stall_from = stall_start(k, start, end);
+  long grid = line_tick;
+  for (int i = 0; i < STALL_CLAIMS; i++) {
+    long at = stall_from + 48 + 32 * i;
+    stall_claim_at[i] = grid + (at - grid + 15) / 16 * 16;
+  }
+  stall_claims_sent = 0;
+
+  long first_v = stall_claim_at[0] - comp[0] - origin;
+  long last_v = stall_claim_at[STALL_CLAIMS - 1] + 64 - comp[0] - origin;
+  long hi = first_v - k->latency;
+  long lo = last_v - k->latency - k->window;
+  if (lo > hi) lo = hi;
+
+  int first_dc = (int)stall_draw(SMALL_DCS - STALL_BURST_DCS + 1);
+  for (int d = 0; d < STALL_BURST_DCS; d++) {
+    int count = STALL_BURST_MOST / 2 + (int)stall_draw(STALL_BURST_MOST / 2 + 1);
+    int base = (int)stall_draw(PIXELS);
+    for (int i = 0; i < count; i++)
+      burst_pixels[burst_pixel_count++] =
+          (burst_hit_t){lo + stall_draw(hi - lo + 1), first_dc + d, (base + 7 * i) & 0xFF, 4 + (int)stall_draw(60)};
+  }
+  for (int i = 0; i < STALL_BURST_STRIPS; i++)
+    burst_strips[burst_strip_count++] =
+        (burst_hit_t){lo + stall_draw(hi - lo + 1), (int)stall_draw(SMALL_SGS), (int)stall_draw(STRIPS),
+                      1 + (int)stall_draw(255)};
+  qsort(burst_pixels, (size_t)burst_pixel_count, sizeof(burst_hit_t), burst_order);
+  qsort(burst_strips, (size_t)burst_strip_count, sizeof(burst_hit_t), burst_order);
+  printf("# stall burst: %d pixels and %d strips stamped %ld to %ld, claimed by VALIDATEs from tick %ld\n",
+         burst_pixel_count, burst_strip_count, lo, hi, stall_claim_at[0]);
+}
+
+/* The reconfig profile starts its spell up to 128 ticks after the end of a VALIDATE frame, to meet an event on its way out */
+static void stall_after_validate(const knobs_t *k, long start, long end) {
+  stall_from = stall_start(k, start, end);
+  long last = end - STALL_TAIL - k->stall;
+  long offset = 16 + stall_draw(128);
+  for (int i = 0; i < validate_count; i++)
+    if (validate_ticks[i] >= stall_from) {
+      if (validate_ticks[i] + offset <= last) stall_from = validate_ticks[i] + offset;
+      break;
+    }
+}
+
+static void stall_print(const knobs_t *k) {
+  printf("# every lane strobe stops from tick %ld for %ld ticks\n", stall_from, k->stall);
+  printf("CFG strobe_stop %ld\nCFG strobe_resume %ld\n", stall_from, stall_from + k->stall);
+}
+
+static void burst_pixels_until(double until) {
+  for (; burst_pixel_next < burst_pixel_count && burst_pixels[burst_pixel_next].t < until; burst_pixel_next++) {
+    burst_hit_t *b = &burst_pixels[burst_pixel_next];
+    pixel(b->t, b->source, b->index, b->tot, 0);
+  }
+}
+
+static void burst_strips_until(double until) {
+  for (; burst_strip_next < burst_strip_count && burst_strips[burst_strip_next].t < until; burst_strip_next++) {
+    burst_hit_t *b = &burst_strips[burst_strip_next];
+    strip(b->t, b->source, b->index, b->tot, 0);
+  }
+}
+
 static void particles(const knobs_t *k, long start, long end) {
   double cluster_rate = k->pixel_mhz / 2.5 * 3e-3;
   for (double t = start + exponential(1.0 / cluster_rate); cluster_rate > 0 && t < end;
        t += exponential(1.0 / cluster_rate)) {
     hot_hits_until(t);
+    burst_pixels_until(t);
     int dc = below(NUM_DC);
     int size = 1;
     while (uniform() > 1.0 / 2.5 && size < 12) size++;
@@ -351,9 +498,14 @@ static void particles(const knobs_t *k, long start, long end) {
     }
   }
   hot_hits_until(end);
+  burst_pixels_until(end);
   double strip_rate = k->strip_khz * STRIPS * NUM_SG * 3e-6;
-  for (double t = start + exponential(1.0 / strip_rate); strip_rate > 0 && t < end; t += exponential(1.0 / strip_rate))
+  for (double t = start + exponential(1.0 / strip_rate); strip_rate > 0 && t < end;
+       t += exponential(1.0 / strip_rate)) {
+    burst_strips_until(t);
     strip((long)t, below(NUM_SG), below(STRIPS), 1 + below(255), 0);
+  }
+  burst_strips_until(end);
 }
 
 /* One good frame, or a copy with one bit flipped at the error rate */
@@ -446,6 +598,12 @@ static void commands(const knobs_t *k, long start, long end) {
    */
   long hot_reads_at = hot_count ? hot_restart + hot_period - 23 - (4 * hot_count - 1) * 16 : end;
   while (line_tick < end) {
+    if (stall_claims_sent < STALL_CLAIMS && line_tick >= stall_claim_at[stall_claims_sent]) {
+      plan_reject(k, line_tick, tag);
+      put_frame(validate_frame(0, 0));
+      stall_claims_sent++;
+      continue;
+    }
     if (line_tick >= hot_reads_at) {
       if (line_tick != hot_reads_at) {
         fprintf(stderr, "mel_gen: the hot-bank reads missed tick %ld\n", hot_reads_at);
@@ -1099,8 +1257,13 @@ static void profile_reconfig(const knobs_t *k) {
     current = next;
   }
   long end = line_tick - origin + 2000;
+  if (k->stall) end += STALL_LEAD + STALL_TAIL + k->stall;
   reconfig_line(k, end, end, end);
   particles(k, start, end);
+  if (k->stall) {
+    stall_after_validate(k, start + origin, end + origin);
+    stall_print(k);
+  }
 }
 
 /* Self-validation from the strip OR with one prompt bit masked */
@@ -1211,7 +1374,7 @@ static int finish(const knobs_t *k) {
 
 int main(int argc, char **argv) {
   knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
-               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC};
+               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC, 0, 0};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -1244,6 +1407,8 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--fine-accesses")) k.fine_accesses = atoi(value);
     else if (!strcmp(key, "--dfe")) k.dfe = atoi(value);
     else if (!strcmp(key, "--hot-dcs")) k.hot_dcs = atoi(value);
+    else if (!strcmp(key, "--stall")) k.stall = strtol(value, NULL, 0);
+    else if (!strcmp(key, "--loss-covered")) k.loss_covered = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
       return 2;
@@ -1277,6 +1442,16 @@ int main(int argc, char **argv) {
     fprintf(stderr, "mel_gen: D_fe is 0 to 1023 and needs the lossfree, fullload, knobs or self profile\n");
     return 2;
   }
+  int reconfig = !strcmp(k.profile, "reconfig");
+  if (k.stall && (k.stall < 0 || k.stall > (reconfig ? STALL_SWITCH_MAX : STALL_MAX) || (!plain && !reconfig))) {
+    fprintf(stderr, "mel_gen: a stall needs the lossfree, fullload, knobs or reconfig profile and lasts up to %ld ticks, "
+                    "%ld in the reconfig profile\n", STALL_MAX, STALL_SWITCH_MAX);
+    return 2;
+  }
+  if (k.loss_covered && (k.loss_covered != 1 || !plain)) {
+    fprintf(stderr, "mel_gen: --loss-covered is 1 and needs the lossfree, fullload or knobs profile\n");
+    return 2;
+  }
   if (k.reject_delay_max < 0) k.reject_delay_max = k.l2_hold > 0 ? 2 * k.l2_hold : 1024;
   rng_state = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)k.seed * 0x100000001B3ULL);
   if (!rng_state) rng_state = 1;
@@ -1288,6 +1463,8 @@ int main(int argc, char **argv) {
   if (!fine_rng_state) fine_rng_state = 1;
   offset_rng_state = 0x8EBC6AF09C88C6E3ULL ^ ((uint64_t)k.seed * 0x589965CC75374CC3ULL);
   if (!offset_rng_state) offset_rng_state = 1;
+  stall_rng_state = 0xC2B2AE3D27D4EB4FULL ^ ((uint64_t)k.seed * 0x165667B19E3779F9ULL);
+  if (!stall_rng_state) stall_rng_state = 1;
   memset(pixel_busy, 0xFF, sizeof(pixel_busy));
   memset(strip_busy, 0xFF, sizeof(strip_busy));
 
@@ -1309,6 +1486,8 @@ int main(int argc, char **argv) {
   if (k.fine_accesses) printf(" --fine-accesses %d", k.fine_accesses);
   if (k.hot_dcs != NUM_DC) printf(" --hot-dcs %d", k.hot_dcs);
   if (k.dfe >= 0) printf(" --dfe %d", k.dfe);
+  if (k.stall) printf(" --stall %ld", k.stall);
+  if (k.loss_covered) printf(" --loss-covered %d", k.loss_covered);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
     stated_load(&k);
@@ -1318,10 +1497,12 @@ int main(int argc, char **argv) {
     /*
      * Loss below 0.2% at this load, and the latency target on two lanes (2 us
      * is 666.7 cycles). The target holds with L2_HOLD and HOT_LIMIT at 0, so
-     * a run with the hold or hot pixels on only reports its latency.
+     * a run with the hold or hot pixels on only reports its latency. Both
+     * targets assume a strobe every 16 cycles, so a run with a stall only
+     * reports them.
      */
-    printf("CFG loss_limit_ppm 2000\n");
-    if (k.lanes == 2 && k.l2_hold <= 0 && !k.hot_pixels) printf("CFG latency_limit 667\n");
+    if (!k.stall) printf("CFG loss_limit_ppm 2000\n");
+    if (k.lanes == 2 && k.l2_hold <= 0 && !k.hot_pixels && !k.stall) printf("CFG latency_limit 667\n");
   } else if (!strcmp(k.profile, "cmderr")) {
     k.error_rate = 0.02;
     k.slips = 2;
@@ -1331,7 +1512,8 @@ int main(int argc, char **argv) {
     stated_load(&k);
 
     /* Loss across the switches stays below the steady-state 0.2% */
-    printf("CFG exact 0\nCFG loss_limit_ppm 2000\n");
+    printf("CFG exact 0\n");
+    if (!k.stall) printf("CFG loss_limit_ppm 2000\n");
   } else if (!strcmp(k.profile, "monitor_load")) {
     stated_load(&k);
     k.lanes = 2;
@@ -1347,6 +1529,7 @@ int main(int argc, char **argv) {
     k.strip_khz = 2.0;
     k.reads = 0;
   }
+  if (k.loss_covered && strcmp(k.profile, "fullload")) printf("CFG exact 0\n");
   printf("CFG drain 20000\n");
   if (k.min_validations) printf("CFG min_validations %d\n", k.min_validations);
 
@@ -1401,8 +1584,10 @@ int main(int argc, char **argv) {
       }
       hot_pick(&k, start);
     }
+    if (k.stall) stall_plan(&k, start, start + k.ticks);
     particles(&k, start, start + k.ticks);
     commands(&k, start, start + k.ticks);
+    if (k.stall) stall_print(&k);
     if (k.hot_pixels) hot_scan(&k);
     if (k.fine_accesses) fine_accesses();
   } else {
