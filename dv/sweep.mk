@@ -87,3 +87,27 @@ sweep-fine: tb-small tb-gen
 	[ $${#failed[@]} -gt 0 ] && echo "failed: $${failed[*]}"; \
 	echo "sweep-fine: $$runs runs, $$passed passed, $${#failed[@]} failed ($$known of them known)"; \
 	[ $${#failed[@]} -eq 0 ]
+
+# Seed sweep with every lane strobe stopped for long spells, outside CI
+.PHONY: sweep-stall
+
+# Runs as in sweep-fine. A failed run that dv/known_failures.txt lists is
+# reported but does not fail the target.
+sweep-stall: SWEEP_LIST := tests/cases/sweep_stall.txt
+sweep-stall: SWEEP_WORK := $(BUILD)/sweep_stall
+sweep-stall: tb-small tb-gen
+	@mkdir -p $(SWEEP_WORK)
+	@rm -f $(SWEEP_WORK)/*.result
+	@awk -v seeds='$(SEEDS)' -v kinds='$(KINDS)' "$$SWEEP_EXPAND" $(SWEEP_LIST) > $(SWEEP_WORK)/runs.txt
+	@test -s $(SWEEP_WORK)/runs.txt || { echo "sweep-stall: no runs in $(SWEEP_LIST)"; exit 1; }
+	@xargs -P $(JOBS) -L 1 bash -c "$$SWEEP_ONE" sweep < $(SWEEP_WORK)/runs.txt
+	@runs=0; passed=0; known=(); failed=(); \
+	while read -r name rest; do \
+	  runs=$$((runs + 1)); \
+	  if grep -q '^PASS ' $(SWEEP_WORK)/$$name.result 2>/dev/null; then passed=$$((passed + 1)); continue; fi; \
+	  if grep -qE "^$$name([[:space:]]|$$)" dv/known_failures.txt; then known+=("$$name"); else failed+=("$$name"); fi; \
+	done < $(SWEEP_WORK)/runs.txt; \
+	[ $${#known[@]} -gt 0 ] && echo "known failures: $${known[*]}"; \
+	[ $${#failed[@]} -gt 0 ] && echo "new failures: $${failed[*]}"; \
+	echo "sweep-stall: $$runs runs, $$passed passed, $${#known[@]} failed as listed, $${#failed[@]} failed unlisted"; \
+	[ $${#failed[@]} -eq 0 ]
