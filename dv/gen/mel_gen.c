@@ -105,6 +105,7 @@ typedef struct {
   int dfe;
   int hot_dcs;
   long stall;
+  int stall_burst;
   int loss_covered;
 } knobs_t;
 
@@ -364,8 +365,9 @@ static int fine_setup(const knobs_t *k) {
 /*
  * In the plain profiles four gamma VALIDATEs, 32 ticks apart, follow the
  * start of the spell and claim a burst of hits in double columns and strip
- * groups that the 8 + 2 build keeps. The first event fills the lanes, so
- * the later slots wait out the spell with their hits.
+ * groups that the 8 + 2 build keeps, up to stall_burst pixels in each
+ * column. The first event fills the lanes, so the later slots wait out the
+ * spell with their hits.
  */
 #define STALL_CLAIMS 4
 #define STALL_BURST_DCS 2
@@ -432,7 +434,7 @@ static void stall_plan(const knobs_t *k, long start, long end) {
 
   int first_dc = (int)stall_draw(SMALL_DCS - STALL_BURST_DCS + 1);
   for (int d = 0; d < STALL_BURST_DCS; d++) {
-    int count = STALL_BURST_MOST / 2 + (int)stall_draw(STALL_BURST_MOST / 2 + 1);
+    int count = k->stall_burst / 2 + (int)stall_draw(k->stall_burst - k->stall_burst / 2 + 1);
     int base = (int)stall_draw(PIXELS);
     for (int i = 0; i < count; i++)
       burst_pixels[burst_pixel_count++] =
@@ -1374,7 +1376,7 @@ static int finish(const knobs_t *k) {
 
 int main(int argc, char **argv) {
   knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
-               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC, 0, 0};
+               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC, 0, STALL_BURST_MOST, 0};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -1408,6 +1410,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--dfe")) k.dfe = atoi(value);
     else if (!strcmp(key, "--hot-dcs")) k.hot_dcs = atoi(value);
     else if (!strcmp(key, "--stall")) k.stall = strtol(value, NULL, 0);
+    else if (!strcmp(key, "--stall-burst")) k.stall_burst = atoi(value);
     else if (!strcmp(key, "--loss-covered")) k.loss_covered = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
@@ -1446,6 +1449,10 @@ int main(int argc, char **argv) {
   if (k.stall && (k.stall < 0 || k.stall > (reconfig ? STALL_SWITCH_MAX : STALL_MAX) || (!plain && !reconfig))) {
     fprintf(stderr, "mel_gen: a stall needs the lossfree, fullload, knobs or reconfig profile and lasts up to %ld ticks, "
                     "%ld in the reconfig profile\n", STALL_MAX, STALL_SWITCH_MAX);
+    return 2;
+  }
+  if (k.stall_burst < 0 || k.stall_burst > STALL_BURST_MOST || (k.stall_burst != STALL_BURST_MOST && !k.stall)) {
+    fprintf(stderr, "mel_gen: --stall-burst is 0 to %d and needs --stall\n", STALL_BURST_MOST);
     return 2;
   }
   if (k.loss_covered && (k.loss_covered != 1 || !plain)) {
@@ -1487,6 +1494,7 @@ int main(int argc, char **argv) {
   if (k.hot_dcs != NUM_DC) printf(" --hot-dcs %d", k.hot_dcs);
   if (k.dfe >= 0) printf(" --dfe %d", k.dfe);
   if (k.stall) printf(" --stall %ld", k.stall);
+  if (k.stall_burst != STALL_BURST_MOST) printf(" --stall-burst %d", k.stall_burst);
   if (k.loss_covered) printf(" --loss-covered %d", k.loss_covered);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
