@@ -1550,6 +1550,122 @@ release-gap writes that the ports leave open, two strips that the model's
 cluster table treats unlike the block, and one reconfiguration run that
 ends in a triggerless epoch while its last slice is still inside the block.
 
+Lane-stall sweep
+~~~~~~~~~~~~~~~~
+
+The interface specification (Output lanes) lets the testbench stall the
+strobes of any lane for any time, and a slot that waits behind the stalled lanes must still get every
+hit it claims, however old its window start becomes. ``stall_half_range``
+and ``far_record_expiry`` check one such case each. ``make sweep-stall``
+runs random traffic with long stalls on the 8 + 2 build, outside CI, with
+rows in ``tests/cases/sweep_stall.txt`` written as for the fine-time sweep.
+
+With ``--stall N`` the generator stops every lane strobe once, for N ticks
+(settings ``strobe_stop`` and ``strobe_resume``), while hits and VALIDATEs
+go on. The spell draws from a random stream of its own, so the rest of the
+traffic keeps its draws, and every stimulus generated without the option is
+unchanged byte for byte. It starts at least 8,000 ticks into the traffic,
+after the release of any switch that set up the epoch, and ends at least
+20,000 ticks before the traffic does, so VALIDATEs after it claim hits
+accepted during it. In the lossfree, knobs and fullload profiles four gamma
+VALIDATEs, 32 ticks apart, follow the start of the spell. They all claim a
+burst stamped inside their windows: half to all of ``--stall-burst``
+pixels (16 unless given) in each of two double columns among the first
+eight, and four strips in strip groups 0 and 1. The first event fills the
+lanes, so the later slots wait out the spell with their hits. In the
+reconfig profile the spell starts up to 128 ticks after the end of a
+VALIDATE frame and can meet a switch and its release. We keep it to 2^14
+ticks there, because the handover properties bound into the simulation stop
+a drain that outlasts 2^15 + 13 ticks. In the other profiles a spell can
+last up to 2^17 + 2^15 ticks, which keeps it inside the hang watchdog's
+200,000 cycles. A run with a stall does not check the loss or latency
+target, since both assume a strobe every 16 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 44 10 8
+
+   * - Row
+     - Spell (ticks)
+     - Traffic
+     - Compare
+     - Seeds
+   * - ``sweep_stall_short``
+     - 200 to 900
+     - knobs, 6 to 10 MHz, ``W`` 600 to 1,023, 150 to 300 kHz of
+       VALIDATEs, one or two lanes
+     - exact
+     - 1 to 3
+   * - ``sweep_stall_half``
+     - 30,000 to 36,000
+     - knobs, ``L`` 0 to 4,095, 2 MHz, 2 kHz per strip, 25 to 40 kHz,
+       bursts of up to 12 pixels
+     - exact
+     - 1, 2
+   * - ``sweep_stall_wrap``
+     - 66,000 to 100,000
+     - knobs, ``L`` 0 to 4,095, 1 MHz, 1 kHz per strip, 8 to 15 kHz,
+       bursts of up to 12 pixels
+     - exact
+     - 1, 2
+   * - ``sweep_stall_far``
+     - 132,000 to 160,000
+     - knobs, ``L`` 0 to 4,095, 0.5 MHz, 1 kHz per strip, 5 to 10 kHz,
+       bursts of up to 12 pixels
+     - exact
+     - 1, 2, 12
+   * - ``sweep_stall_overflow``
+     - 66,000 to 100,000
+     - knobs, 8 to 12 MHz, ``W`` 1,023, 40 to 60 kHz
+     - loss-covered
+     - 1, 3, 6, 7, 11, 14, 16
+   * - ``sweep_stall_load``
+     - 132,000 to 160,000
+     - fullload
+     - loss-covered
+     - 1
+   * - ``sweep_stall_reconfig``
+     - 200 to 16,000
+     - reconfig, 12 to 20 switches
+     - loss-covered
+     - 1
+
+Rates are those of the full-size traffic, of which the 8 + 2 build keeps
+the first 8 double columns and 2 strip groups. The model does not know
+about the stall, so it expects no loss and no refusal from it, and the
+exact rows keep the load low enough for that. From the start of the burst
+to the end of the spell a double column takes at most 29 hits and the
+table at most 14 VALIDATEs over the first 200 seeds of each exact row,
+against 32 entries and 16 slots. In the other rows the buffers and the table
+overflow during the spell (``--loss-covered 1`` selects the loss-covered
+compare in the knobs profile). Every missing hit must then be covered by a
+loss word of its source, and a validation refused for a full table must
+appear in a run that gives that reason.
+
+The checker reads counters in the loss-covered compare with a slack that
+follows the overflow counts, and nothing else. A hit that only refused
+validations claim is expired in the block, while the model counts it as
+claimed. In a strip group that loses nothing to overflow the expired
+counter then reads higher than the model allows, and the six seeds of
+``sweep_stall_overflow`` other than 1 fail this way. In
+``sweep_stall_overflow_3`` VALIDATEs 24 to 30 are refused, and the strips
+they claim (six of source 64 and four of source 65, the two strip groups)
+are exactly the excess of the two expired counters. These runs are listed in
+``dv/known_failures.txt``.
+
+Unlike ``sweep-fine``, a failed run that ``dv/known_failures.txt`` lists
+is reported without failing the target, and any other failed run fails
+it. A failing seed stays in its row.
+
+On the current RTL the list gives 19 runs, which take 3 to 4.5 minutes on
+two jobs (11 to 42 seconds a run, with the machine's other load). 13 pass and the six listed runs fail as described
+above. Seeds 3 to 20 of every row (126 runs) add no failure other than
+those of the overflow row, whose failing seeds are in the list. With the
+RTL of commit f386474 under the same testbench, the four runs whose spell
+passes 2^17 ticks (``sweep_stall_far_1``, ``_2``, ``_12`` and
+``sweep_stall_load_1``) stop on the assertion ``a_horizon_not_ahead``, and
+every other run ends as on the current RTL.
+
 Reference model readings
 ------------------------
 
