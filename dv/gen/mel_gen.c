@@ -1358,7 +1358,7 @@ static void profile_slices(const knobs_t *k) {
   idle_until(start + k->ticks);
 }
 
-/* The load of the requirements' loss and latency targets */
+/* The load of the specification's loss and latency targets */
 static void stated_load(knobs_t *k) {
   k->pixel_mhz = 20.0;
   k->strip_khz = 50.0;
