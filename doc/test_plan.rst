@@ -1583,8 +1583,8 @@ Lane-stall sweep
 ~~~~~~~~~~~~~~~~
 
 The interface specification (Output lanes) lets the testbench stall the
-strobes of any lane for any time, and a slot that waits behind the stalled lanes must still get every
-hit it claims, however old its window start becomes. ``stall_half_range``
+strobes of any lane for any time, and a slot that waits behind the
+stalled lanes must still get every hit it claims, however old its window start becomes. ``stall_half_range``
 and ``far_record_expiry`` check one such case each. ``make sweep-stall``
 runs random traffic with long stalls on the 8 + 2 build, outside CI, with
 rows in ``tests/cases/sweep_stall.txt`` written as for the fine-time sweep.
@@ -1604,8 +1604,9 @@ eight, and four strips in strip groups 0 and 1. The first event fills the
 lanes, so the later slots wait out the spell with their hits. In the
 reconfig profile the spell starts up to 128 ticks after the end of a
 VALIDATE frame and can meet a switch and its release. We keep it to 2^14
-ticks there, because the handover properties bound into the simulation stop
-a drain that outlasts 2^15 + 13 ticks. In the other profiles a spell can
+ticks there, inside the age rule of 2^15 ticks, and leave a switch during a
+longer stall to ``release_after_far_stall`` and
+``release_long_after_fe_wait``. In the other profiles a spell can
 last up to 2^17 + 2^15 ticks, which keeps it inside the hang watchdog's
 200,000 cycles. A run with a stall does not check the loss or latency
 target, since both assume a strobe every 16 cycles.
