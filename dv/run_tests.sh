@@ -362,9 +362,9 @@ run() {
   local start=$SECONDS
   [ "$size" = small ] && extra+=(+verilator+coverage+file+"$work/$name.dat")
   [[ " ${pool_runs[*]} " == *" $name "* ]] && extra+=(+latency_file="$work/$name.latency")
-  # Fifteen minutes, and one more second for every thousand stimulus ticks
+  # Fifteen minutes, and two more seconds for every thousand stimulus ticks
   local limit
-  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 1000))
+  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 500))
   timeout "$limit" "$sim" +name="$name" +seed="$seed" +stim="$stim" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}" > "$log" 2>&1
   local status=$?

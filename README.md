@@ -210,7 +210,7 @@ mutants-all`.
 | Second-level reject at the stated load, two lanes, `L2_HOLD` at 1,667 ticks (5 us), each VALIDATE rejected with a probability of 30% at a random delay up to twice the hold | every REJECT applied before its slot is ready taken, no hit of a rejected event, loss of the kept events below 0.2%, latency reported with the hold | 59 REJECTs of 222 VALIDATEs, the 33 applied inside the hold all taken (the checker fails on any other outcome), no hit of a rejected event, 0 of 6,037 in-window hits of the kept events lost; latency of the 189 kept events with the hold on: median 1,910, 99th percentile 2,118, maximum 2,161 cycles | `make test-full` (`fullload_reject`, one run of 800,000 ticks on seed 31) |
 | Triggerless mode at the stated hit load, two lanes, slices of 256 and 1,024 ticks | no busy record, every hit sent | 0 of 9,763 and 0 of 9,721 hits lost, no run record (both tests fail on any run record or loss word), slice latency 99th percentile 353 and 908 cycles | `make test-full` (`triggerless_256`, `triggerless_1024`) |
 | Automatic hot-pixel masking at the stated load, two lanes, four injected pixels at 500 kHz each in four double columns, `HOT_LIMIT` 15 and `HOT_INTERVAL` 6 (65,536 cycles) | the four pixels hot within their first interval, no other pixel hot, loss of the remaining hits below 0.2% | the four pixels hot 9,580 to 12,916 cycles after the restart and read back hot before the interval ended, no other hot bit in the 1,024 hot words read after the traffic, counter 16 at 4 and counter 17 at 2,191 (the testbench checks each against the stimulus), 0 of 3,630 in-window hits lost over 117 validations; latency median 246, 99th percentile 406, maximum 422 cycles (no target, since the latency target is measured with `HOT_LIMIT` at 0) | `make test-full` (`fullload_hot`, one run of 400,000 ticks of traffic on seed 41) |
-| Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 1 of 36,435 in-window hits lost (0.0027%, in the run of seed 27) over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled) |
+| Fine time at the stated load, two lanes, `FINE_EN` set, a random fine code on every pixel hit and a random offset in every region of the 64 double columns | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 1 of 36,435 in-window hits lost (0.0027%, in the run of seed 27) over 1,160 validations; latency median 246, 99th percentile 438, maximum 614 cycles, pooled over eight runs | `make load-fine` (`fullload_fine`, eight runs of 500,000 ticks on seeds 21 to 28, pooled; run through its recipe with the test pattern narrowed to `fullload_fine`) |
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 1 of 19,154 in-window hits lost (0.0052%) over 528 events, with the same three checks as `reconfig_1` | `make load-fine` (`reconfig_fine`) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | on the current RTL, the committed list on two jobs: 95 runs, 88 passed, and the 7 that failed are the 7 listed in Known issues (`sweep_dense_16` and `sweep_short_latency_91` pass now, `sweep_reconfig_4` fails on the reconfig profile's loss limit). The list came from 824 runs of seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows on the fine-time RTL | `make sweep-fine` |
