@@ -221,7 +221,7 @@ mutants-all`.
 | Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved again on this RTL in 598 s and 636 s), M233 waived, and M40 undecided in the match core within 19 minutes, which failed the stage; 3,320 s on two jobs. M40 is waived since (Known issues), and `make mutants-ci` alone on a clean clone then passed: 245 rows, 234 killed, 9 proved (M02 and M14 by proofs not run there), 2 waived, 0 errors, 1,091 s on six jobs | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
-| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the RTL of commit f386474 and earlier (rows listed in `dv/mutants/README.rst`). Not run on the current RTL | `make mutants-schemata-check` |
+| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the current RTL: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file). M32, M244 and M246 are not in the selector copy and run in copies of their own | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit f386474: 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the specification's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the specification's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
