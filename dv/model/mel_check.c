@@ -63,6 +63,16 @@ static struct {
   int snapshot_taken;
   long long refused_events;
   long long no_epoch_events;
+
+  /* Slots that the chip refused as full, which the model placed */
+  int *refused_items;
+  int num_refused;
+  int cap_refused;
+  unsigned char *refused_flag;
+  int cap_flags;
+  long long refused_truncated[MEL_NUM_SRC];
+  long long refused_expired[MEL_NUM_SRC];
+
   long long truncation_slack[MEL_NUM_SRC];
   int last_event_item;
   long long size_bins[16];
@@ -126,6 +136,10 @@ void mel_check_on_reset(void) {
   c.snapshot_taken = 0;
   c.refused_events = 0;
   c.no_epoch_events = 0;
+  c.num_refused = 0;
+  if (c.refused_flag) memset(c.refused_flag, 0, (size_t)c.cap_flags);
+  memset(c.refused_truncated, 0, sizeof(c.refused_truncated));
+  memset(c.refused_expired, 0, sizeof(c.refused_expired));
   memset(c.truncation_slack, 0, sizeof(c.truncation_slack));
   c.last_event_item = -1;
   c.num_spans = 0;
@@ -552,6 +566,77 @@ static int check_rejected_run(uint64_t w) {
   return 0;
 }
 
+/*
+ * A VALIDATE refused as full takes no slot and claims nothing, while the
+ * model placed it and keeps its hits claimed. Its truncations never happen
+ * either.
+ */
+static void note_refused(int index) {
+  if (c.num_refused == c.cap_refused) {
+    c.cap_refused = c.cap_refused ? 2 * c.cap_refused : 256;
+    c.refused_items = realloc(c.refused_items, sizeof(int) * (size_t)c.cap_refused);
+    if (!c.refused_items) abort();
+  }
+  c.refused_items[c.num_refused++] = index;
+
+  if (index >= c.cap_flags) {
+    int cap = c.cap_flags ? c.cap_flags : 1024;
+    while (cap <= index) cap *= 2;
+    c.refused_flag = realloc(c.refused_flag, (size_t)cap);
+    if (!c.refused_flag) abort();
+    memset(c.refused_flag + c.cap_flags, 0, (size_t)(cap - c.cap_flags));
+    c.cap_flags = cap;
+  }
+  c.refused_flag[index] = 1;
+
+  const mel_item *it = &mel_exp.items[index];
+  for (int h = MEL_HIT_CAP; h < it->num_hits; h++) c.refused_truncated[it->hits[h].src]++;
+}
+
+static int is_refused(int index) { return index < c.cap_flags && c.refused_flag[index]; }
+
+static int windows_overlap(const mel_item *a, const mel_item *b) {
+  for (int i = 0; i < a->num_claims; i++)
+    for (int j = 0; j < b->num_claims; j++)
+      if (a->claim[i].epoch == b->claim[j].epoch && a->claim[i].start <= b->claim[j].start + b->claim[j].width &&
+          b->claim[j].start <= a->claim[i].start + a->claim[i].width)
+        return 1;
+  return 0;
+}
+
+static int holds_hit(const mel_item *it, const mel_hit_word *hit) {
+  for (int k = 0; k < it->num_hits; k++)
+    if (it->hits[k].src == hit->src && it->hits[k].word == hit->word) return 1;
+  return 0;
+}
+
+/*
+ * Hits per source that the model holds claimed only by refused slots, so
+ * the chip counts them as expired. A hit that two refused slots share
+ * counts once. Slots that may be skipped, or were, hold nothing for certain,
+ * and their own slack does not count a hit that a refused slot shares.
+ */
+static void count_refused_claims(void) {
+  long long *claims = c.refused_expired;
+  memset(claims, 0, sizeof(c.refused_expired));
+  for (int r = 0; r < c.num_refused; r++) {
+    const mel_item *it = &mel_exp.items[c.refused_items[r]];
+    for (int h = 0; h < it->num_hits; h++) {
+      const mel_hit_word *hit = &it->hits[h];
+      int held = 0;
+      for (int q = 0; q < r && !held; q++) held = holds_hit(&mel_exp.items[c.refused_items[q]], hit);
+      for (int j = 0; j < mel_exp.num_items && !held; j++) {
+        const mel_item *other = &mel_exp.items[j];
+        if (other == it || other->type != ITEM_EVENT || !other->num_hits || other->skipped || other->skip_hits ||
+            is_refused(j) || !windows_overlap(it, other))
+          continue;
+        held = holds_hit(other, hit);
+      }
+      if (!held) claims[hit->src]++;
+    }
+  }
+}
+
 static int check_run(uint64_t w) {
   int kind = field(w, 43, 42);
   int flags = field(w, 41, 39);
@@ -591,6 +676,7 @@ static int check_run(uint64_t w) {
       return fail("number %d arrived in a run with reasons %x, an event was expected", number, flags);
     } else {
       c.refused_events++;
+      note_refused(u.item);
       reasons |= RUN_FULL;
     }
     consume_unit();
@@ -928,6 +1014,14 @@ static void slack_note(int index, char *note, size_t size) {
   if (index < GLOBAL_BASE && index % 4 == 2 && mel_exp.skip_slack[index / 4])
     snprintf(note, size, " (%lld of them hits that only rejected slots claimed, expired if skipped, not if drained)",
              mel_exp.skip_slack[index / 4]);
+  if (index < GLOBAL_BASE && index % 4 == 2 && c.refused_expired[index / 4])
+    snprintf(note + strlen(note), size - strlen(note),
+             " (%lld of them hits that only VALIDATEs refused as full claimed in the model)",
+             c.refused_expired[index / 4]);
+  if (index < GLOBAL_BASE && index % 4 == 3 && c.refused_truncated[index / 4])
+    snprintf(note + strlen(note), size - strlen(note),
+             " (%lld of them truncations of VALIDATEs refused as full, which the chip never made)",
+             c.refused_truncated[index / 4]);
   if (index >= GLOBAL_BASE + 13) {
     long long open = mel_exp.num_rejects - mel_model_reject_count(REJECT_TAKEN, 0) -
                      mel_model_reject_count(REJECT_LATE, 0) - mel_model_reject_count(REJECT_UNMATCHED, 0);
@@ -942,7 +1036,7 @@ static void slack_note(int index, char *note, size_t size) {
 
 static int counter_range(int index, long long reported, long long low, long long high) {
   char name[48];
-  char note[160];
+  char note[320];
   if (reported >= low && reported <= high) return 0;
   slack_note(index, note, sizeof(note));
   if (low == high)
@@ -967,6 +1061,8 @@ static int check_source(int src, int final_check) {
     high[k] = model_counter(4 * src + k);
     low[k] = final_check ? c.counter_low[4 * src + k] : 0;
   }
+  high[2] += c.refused_expired[src];
+  low[3] -= c.refused_truncated[src];
   if (c.exact) {
     int bad = 0;
     for (int k = 0; k < 4; k++)
@@ -1008,6 +1104,7 @@ int mel_check_counters(int final_check) {
   int bad = 0;
   if (final_check && !c.snapshot_taken) return fail("counter check at the end without a snapshot");
   long long unanswered = unanswered_drops(final_check);
+  count_refused_claims();
   for (int src = 0; src < MEL_NUM_SRC; src++) bad |= check_source(src, final_check);
 
   /* An old-epoch hit of a release gap counts once in one of the discard counters, whatever the release tick */
@@ -1054,12 +1151,14 @@ void mel_check_counter_bound(void) {
 int mel_check_counter_bound_sums(long long built_by) {
   char name[48];
   if (!c.exact) return 0;
+  count_refused_claims();
   for (int i = 0; i < NUM_COUNTERS; i++) {
     if (i == GLOBAL_BASE || i == GLOBAL_BASE + 1 || i == REFUSED_ACCESS_COUNTER || i == TMR_COUNTER) continue;
-    if (c.counter_sum[i] > counter_bound[i])
+    long long bound = counter_bound[i] + (i < GLOBAL_BASE && i % 4 == 2 ? c.refused_expired[i / 4] : 0);
+    if (c.counter_sum[i] > bound)
       return fail("%s reported %lld in service frames, but the frame was due to be built by tick %lld, "
-                  "when the model counted %lld",
-                  counter_name(i, name, sizeof(name)), c.counter_sum[i], built_by, counter_bound[i]);
+                  "when the model allowed %lld",
+                  counter_name(i, name, sizeof(name)), c.counter_sum[i], built_by, bound);
   }
   return 0;
 }
