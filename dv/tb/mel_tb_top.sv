@@ -76,6 +76,8 @@ module mel_tb_top
   longint                                      hang_limit = 200000;
   longint                                      strobe_stop = -1;
   longint                                      strobe_resume = -1;
+  longint                                      spell_from              [        $];
+  longint                                      spell_until             [        $];
   bit                                          expect_hang = 0;
   int                                          min_validations = 0;
   int                                          loss_limit_ppm = -1;
@@ -651,6 +653,15 @@ module mel_tb_top
           if (tokens.size() != 3 || $sscanf(tokens[2], "%h", value) != 1)
             fail($sformatf("%s line %0d: bad hot-bank read", stim_file, line_number));
           else hot_read_bits[number(tokens[1])] = value & 'hffff;
+        end
+        "STALL": begin
+          if (tokens.size() != 3 || number(tokens[2]) <= number(tokens[1]) ||
+              (spell_until.size() > 0 && number(tokens[1]) < spell_until[$]))
+            fail($sformatf("%s line %0d: bad strobe stall", stim_file, line_number));
+          else begin
+            spell_from.push_back(number(tokens[1]));
+            spell_until.push_back(number(tokens[2]));
+          end
         end
         default:
         fail($sformatf("%s line %0d: unknown record %s", stim_file, line_number, tokens[0]));
@@ -2303,6 +2314,12 @@ module mel_tb_top
     return 1;
   endfunction
 
+  // Strobes held by strobe_stop and strobe_resume, or by the first spell left
+  function automatic bit strobes_stopped(longint n);
+    if (strobe_stop >= 0 && n >= strobe_stop && (strobe_resume < 0 || n < strobe_resume)) return 1;
+    return spell_from.size() > 0 && n >= spell_from[0];
+  endfunction
+
   function automatic void drive_next();
     longint n;
     n = cycle + 1;
@@ -2351,9 +2368,12 @@ module mel_tb_top
       end
     end
 
+    while (spell_until.size() > 0 && n >= spell_until[0]) begin
+      void'(spell_from.pop_front());
+      void'(spell_until.pop_front());
+    end
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_strobe[l] <= n == next_strobe[l] &&
-          (strobe_stop < 0 || n < strobe_stop || (strobe_resume >= 0 && n >= strobe_resume));
+      lane_strobe[l] <= n == next_strobe[l] && !strobes_stopped(n);
       if (n == next_strobe[l]) begin
         next_strobe[l] += longint'(LANE_STROBE_PERIOD);
         if (lanes_stall > 0 && random_below(4) == 0)
