@@ -107,6 +107,7 @@ typedef struct {
   long stall;
   int stall_burst;
   int loss_covered;
+  int stall_spells;
 } knobs_t;
 
 /*
@@ -376,6 +377,13 @@ static int fine_setup(const knobs_t *k) {
 #define SMALL_DCS 8
 #define SMALL_SGS 2
 
+/*
+ * Several spells split the traffic into equal parts. Each part gets one
+ * spell, placed as a single spell is placed in the whole traffic, and the
+ * burst goes with the first spell only.
+ */
+#define STALL_SPELLS_MOST 8
+
 typedef struct {
   long t;
   int source;
@@ -385,6 +393,7 @@ typedef struct {
 
 static uint64_t stall_rng_state;
 static long stall_from = -1;
+static long stall_spell_from[STALL_SPELLS_MOST];
 static long stall_claim_at[STALL_CLAIMS];
 static int stall_claims_sent = STALL_CLAIMS;
 static burst_hit_t burst_pixels[STALL_BURST_DCS * STALL_BURST_MOST];
@@ -399,7 +408,7 @@ static long stall_draw(long n) { return (long)(xorshift(&stall_rng_state) % (uin
 static long stall_start(const knobs_t *k, long start, long end) {
   long room = end - start - STALL_LEAD - STALL_TAIL - k->stall;
   if (room < 0) {
-    fprintf(stderr, "mel_gen: a stall of %ld ticks needs %ld ticks of traffic\n", k->stall,
+    fprintf(stderr, "mel_gen: a stall of %ld ticks needs %ld ticks of traffic for each spell\n", k->stall,
             k->stall + STALL_LEAD + STALL_TAIL);
     exit(2);
   }
@@ -418,7 +427,8 @@ static int burst_order(const void *a, const void *b) {
  * delay behind other commands.
  */
 static void stall_plan(const knobs_t *k, long start, long end) {
-  stall_from = stall_start(k, start, end);
+  long part = (end - start) / k->stall_spells;
+  stall_from = stall_start(k, start, start + part);
   long grid = line_tick;
   for (int i = 0; i < STALL_CLAIMS; i++) {
     long at = stall_from + 48 + 32 * i;
@@ -448,23 +458,40 @@ static void stall_plan(const knobs_t *k, long start, long end) {
   qsort(burst_strips, (size_t)burst_strip_count, sizeof(burst_hit_t), burst_order);
   printf("# stall burst: %d pixels and %d strips stamped %ld to %ld, claimed by VALIDATEs from tick %ld\n",
          burst_pixel_count, burst_strip_count, lo, hi, stall_claim_at[0]);
+
+  stall_spell_from[0] = stall_from;
+  for (int i = 1; i < k->stall_spells; i++)
+    stall_spell_from[i] = stall_start(k, start + i * part, start + (i + 1) * part);
 }
 
-/* The reconfig profile starts its spell up to 128 ticks after the end of a VALIDATE frame, to meet an event on its way out */
+/* The reconfig profile starts each spell up to 128 ticks after the end of a VALIDATE frame, to meet an event on its way out */
 static void stall_after_validate(const knobs_t *k, long start, long end) {
-  stall_from = stall_start(k, start, end);
-  long last = end - STALL_TAIL - k->stall;
-  long offset = 16 + stall_draw(128);
-  for (int i = 0; i < validate_count; i++)
-    if (validate_ticks[i] >= stall_from) {
-      if (validate_ticks[i] + offset <= last) stall_from = validate_ticks[i] + offset;
-      break;
-    }
+  long part = (end - start) / k->stall_spells;
+  for (int i = 0; i < k->stall_spells; i++) {
+    long from = stall_start(k, start + i * part, start + (i + 1) * part);
+    long last = start + (i + 1) * part - STALL_TAIL - k->stall;
+    long offset = 16 + stall_draw(128);
+    for (int v = 0; v < validate_count; v++)
+      if (validate_ticks[v] >= from) {
+        if (validate_ticks[v] + offset <= last) from = validate_ticks[v] + offset;
+        break;
+      }
+    stall_spell_from[i] = from;
+  }
+  stall_from = stall_spell_from[0];
 }
 
 static void stall_print(const knobs_t *k) {
-  printf("# every lane strobe stops from tick %ld for %ld ticks\n", stall_from, k->stall);
-  printf("CFG strobe_stop %ld\nCFG strobe_resume %ld\n", stall_from, stall_from + k->stall);
+  if (k->stall_spells == 1) {
+    printf("# every lane strobe stops from tick %ld for %ld ticks\n", stall_from, k->stall);
+    printf("CFG strobe_stop %ld\nCFG strobe_resume %ld\n", stall_from, stall_from + k->stall);
+    return;
+  }
+  printf("# every lane strobe stops %d times for %ld ticks, from tick", k->stall_spells, k->stall);
+  for (int i = 0; i < k->stall_spells; i++) printf(" %ld", stall_spell_from[i]);
+  printf("\n");
+  for (int i = 0; i < k->stall_spells; i++)
+    printf("STALL %ld %ld\n", stall_spell_from[i], stall_spell_from[i] + k->stall);
 }
 
 static void burst_pixels_until(double until) {
@@ -1259,7 +1286,7 @@ static void profile_reconfig(const knobs_t *k) {
     current = next;
   }
   long end = line_tick - origin + 2000;
-  if (k->stall) end += STALL_LEAD + STALL_TAIL + k->stall;
+  if (k->stall) end += k->stall_spells * (STALL_LEAD + STALL_TAIL + k->stall);
   reconfig_line(k, end, end, end);
   particles(k, start, end);
   if (k->stall) {
@@ -1376,7 +1403,7 @@ static int finish(const knobs_t *k) {
 
 int main(int argc, char **argv) {
   knobs_t k = {"lossfree", 1, 400000, 1.0, 5.0, 10.0, LATENCY_DEFAULT, WINDOW_DEFAULT, 1, 0, 0, 0.0, 0, 0, 4, 200, 512, 0,
-               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC, 0, STALL_BURST_MOST, 0};
+               -1, 0, -1, 0, 500.0, 0, 0, 0, 0, 0, 0, -1, NUM_DC, 0, STALL_BURST_MOST, 0, 1};
   int lanes_given = 0;
   for (int i = 1; i + 1 < argc; i += 2) {
     const char *key = argv[i];
@@ -1411,6 +1438,7 @@ int main(int argc, char **argv) {
     else if (!strcmp(key, "--hot-dcs")) k.hot_dcs = atoi(value);
     else if (!strcmp(key, "--stall")) k.stall = strtol(value, NULL, 0);
     else if (!strcmp(key, "--stall-burst")) k.stall_burst = atoi(value);
+    else if (!strcmp(key, "--stall-spells")) k.stall_spells = atoi(value);
     else if (!strcmp(key, "--loss-covered")) k.loss_covered = atoi(value);
     else {
       fprintf(stderr, "mel_gen: unknown option %s\n", key);
@@ -1455,6 +1483,10 @@ int main(int argc, char **argv) {
     fprintf(stderr, "mel_gen: --stall-burst is 0 to %d and needs --stall\n", STALL_BURST_MOST);
     return 2;
   }
+  if (k.stall_spells < 1 || k.stall_spells > STALL_SPELLS_MOST || (k.stall_spells != 1 && !k.stall)) {
+    fprintf(stderr, "mel_gen: --stall-spells is 1 to %d and needs --stall\n", STALL_SPELLS_MOST);
+    return 2;
+  }
   if (k.loss_covered && (k.loss_covered != 1 || !plain)) {
     fprintf(stderr, "mel_gen: --loss-covered is 1 and needs the lossfree, fullload or knobs profile\n");
     return 2;
@@ -1495,6 +1527,7 @@ int main(int argc, char **argv) {
   if (k.dfe >= 0) printf(" --dfe %d", k.dfe);
   if (k.stall) printf(" --stall %ld", k.stall);
   if (k.stall_burst != STALL_BURST_MOST) printf(" --stall-burst %d", k.stall_burst);
+  if (k.stall_spells != 1) printf(" --stall-spells %d", k.stall_spells);
   if (k.loss_covered) printf(" --loss-covered %d", k.loss_covered);
   printf("\n");
   if (!strcmp(k.profile, "fullload")) {
