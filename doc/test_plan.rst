@@ -44,7 +44,13 @@ drop it. The accepted count is the hits stored in a double column and the
 clusters stored in a strip group, as in the model. In loss-covered mode a
 source's buffer can drop a few hits that the model stored, or keep a few
 that it dropped, so there the accepted, expired and truncated counts may
-differ from the model's only by that difference in overflow. Global counter
+differ from the model's only by that difference in overflow. A validation
+that the block refused as full claims nothing, so a hit that the model gave
+only to refused validations expires in the block. The checker counts such
+hits per source, once each, leaving out any hit that another slot holds for
+certain, and raises the top of the expired range by that count in both
+compares. The truncations of a refused validation lower the bottom of the
+truncated range in the same way. Global counter
 12 is compared with the upsets that the testbench deposited. Only
 ``hang_watchdog`` compares no counter, because it stops the strobes and ends
 when its watchdog fires.
@@ -1611,6 +1617,13 @@ last up to 2^17 + 2^15 ticks, which keeps it inside the hang watchdog's
 200,000 cycles. A run with a stall does not check the loss or latency
 target, since both assume a strobe every 16 cycles.
 
+With ``--stall-spells K`` (1 to 8) the strobes stop K times for N ticks
+each. The generator splits the traffic into K equal parts and places one
+spell in each part as it places a single spell, so each part needs
+N + 28,000 ticks. The burst goes with the first spell. Spells are written as
+``STALL from until`` records, and a run with one spell keeps the two
+settings.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 18 44 10 8
@@ -1659,6 +1672,21 @@ target, since both assume a strobe every 16 cycles.
      - reconfig, 12 to 20 switches
      - loss-covered
      - 1
+   * - ``sweep_stall_spells``
+     - 3 spells of 200 to 900
+     - knobs as ``sweep_stall_short``, over 120,000 ticks
+     - exact
+     - 1, 2
+   * - ``sweep_stall_overflow_spells``
+     - 3 spells of 66,000 to 100,000
+     - knobs as ``sweep_stall_overflow``, over 400,000 ticks
+     - loss-covered
+     - 1, 2
+   * - ``sweep_stall_reconfig_spells``
+     - 3 spells of 200 to 16,000
+     - reconfig, 12 to 20 switches
+     - loss-covered
+     - 1
 
 Rates are those of the full-size traffic, of which the 8 + 2 build keeps
 the first 8 double columns and 2 strip groups. The model does not know
@@ -1672,29 +1700,20 @@ compare in the knobs profile). Every missing hit must then be covered by a
 loss word of its source, and a validation refused for a full table must
 appear in a run that gives that reason.
 
-The checker reads counters in the loss-covered compare with a slack that
-follows the overflow counts, and nothing else. A hit that only refused
-validations claim is expired in the block, while the model counts it as
-claimed. In a strip group that loses nothing to overflow the expired
-counter then reads higher than the model allows, and the six seeds of
-``sweep_stall_overflow`` other than 1 fail this way. In
-``sweep_stall_overflow_3`` VALIDATEs 24 to 30 are refused, and the strips
-they claim (six of source 64 and four of source 65, the two strip groups)
-are exactly the excess of the two expired counters. These runs are listed in
-``dv/known_failures.txt``.
+In ``sweep_stall_overflow_3`` VALIDATEs 24 to 30 are refused, and the
+expired counters of sources 64 and 65 read 60 and 60 against ranges of 54
+to 60 and 56 to 60.
 
 Unlike ``sweep-fine``, a failed run that ``dv/known_failures.txt`` lists
 is reported without failing the target, and any other failed run fails
 it. A failing seed stays in its row.
 
-On the current RTL the list gives 19 runs, which take 3 to 4.5 minutes on
-two jobs (11 to 42 seconds a run, with the machine's other load). 13 pass and the six listed runs fail as described
-above. Seeds 3 to 20 of every row (126 runs) add no failure other than
-those of the overflow row, whose failing seeds are in the list. With the
-RTL of commit f386474 under the same testbench, the four runs whose spell
-passes 2^17 ticks (``sweep_stall_far_1``, ``_2``, ``_12`` and
-``sweep_stall_load_1``) stop on the assertion ``a_horizon_not_ahead``, and
-every other run ends as on the current RTL.
+On the current RTL the list gives 24 runs and all pass, at 11 to 45
+seconds a run on two jobs. Seeds 2 to 20 of the overflow row and 3 to 8 of
+the three spell rows also pass. With the RTL of commit f386474 and the
+single-spell rows of the list, the four runs whose spell passes 2^17 ticks
+(``sweep_stall_far_1``, ``_2``, ``_12`` and ``sweep_stall_load_1``) stop on
+the assertion ``a_horizon_not_ahead``.
 
 Reference model readings
 ------------------------
