@@ -160,6 +160,8 @@ Outside CI, `make measure` runs the stated load on one and four lanes,
 and random offsets (eight pooled runs),
 `make sweep-fine` runs the fine-time seed sweep at 8 + 2 (test plan, Seed
 sweep),
+`make sweep-stall` runs random traffic with long lane stalls at 8 + 2
+(test plan, Lane-stall sweep),
 `make equiv-strip-group` proves the strip group equal to that of `EQUIV_REF`,
 `make mutants-table` runs the whole mutant table with every proof, `make
 mutants-all` plants every row in a copy of its own, `make
@@ -214,6 +216,7 @@ mutants-all`.
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 1 of 19,154 in-window hits lost (0.0052%) over 528 events, with the same three checks as `reconfig_1` | `make load-fine` (`reconfig_fine`) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | on the current RTL, the committed list on two jobs: 95 runs, 88 passed, and the 7 that failed are the 7 listed in Known issues (`sweep_dense_16` and `sweep_short_latency_91` pass now, `sweep_reconfig_4` fails on the reconfig profile's loss limit). The list came from 824 runs of seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows on the fine-time RTL | `make sweep-fine` |
+| Lane-stall seed sweep at 8 + 2, outside CI, spells of 200 to 160,000 ticks with every lane strobe stopped | every run passes the checker | on the current RTL: 24 of 24 runs pass, on two jobs | `make sweep-stall` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 141 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
