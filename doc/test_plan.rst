@@ -1034,9 +1034,9 @@ only the other.
    * - ``release_long_after_fe_wait``
      - The same with the strobes resuming at ``X + 2^17 + 10,000``, so that
        the release comes more than 2^17 ticks after the end of the old
-       epoch's ``D_fe`` wait. It is a known failure, because the
-       reconfiguration unit's assertion ``a_release_after_fe`` compares
-       that end with ``now`` modulo 2^18 and fails at the release
+       epoch's ``D_fe`` wait, where the reconfiguration unit's assertion
+       ``a_release_after_fe`` must take the far mark of the last old tick
+       instead of comparing that end with ``now`` modulo 2^18
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
