@@ -281,8 +281,8 @@ threads and 13 to 15 GB of memory.
 | `mel_event_builder` | 3,914 | +1,568.1 ps | +19.2 ps | +19.2 ps / +25.3 ps | 0 | 4,766 of 4,766 | current | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,364 | +1,274.5 ps | +12.9 ps | +12.9 ps / +22.6 ps | 0 | 7,056 of 7,056 | current | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 16,340 | +1,423.4 ps | +8.5 ps | +8.5 ps / +25.7 ps | 0 | 18,104 of 18,104 | current | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 46,496 | +786.7 ps | +6.1 ps | not reported | 0 | 47,867 of 47,867 | RTL before the match-core repairs, earlier port budget | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 38,041 | +968.5 ps | +7.9 ps | not reported | 0 | 41,028 of 41,028 | RTL of f386474, earlier port budget | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_strip_group` | 56,418 | +783.6 ps | +4.9 ps | +11.0 ps / +16.7 ps | 0 | 57,779 of 57,779 | current | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 41,906 | +940.6 ps | +6.9 ps | +12.8 ps / +24.9 ps | 0 | 44,918 of 44,918 | current | `make pnr-unit UNIT=mel_dc_buffer` |
 | `mel_validation_table` | 43,041 | +742.6 ps | +5.1 ps | not reported | 0 | 47,817 of 47,817 | RTL of f386474, earlier port budget | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
