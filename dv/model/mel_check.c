@@ -595,15 +595,6 @@ static void note_refused(int index) {
 
 static int is_refused(int index) { return index < c.cap_flags && c.refused_flag[index]; }
 
-static int windows_overlap(const mel_item *a, const mel_item *b) {
-  for (int i = 0; i < a->num_claims; i++)
-    for (int j = 0; j < b->num_claims; j++)
-      if (a->claim[i].epoch == b->claim[j].epoch && a->claim[i].start <= b->claim[j].start + b->claim[j].width &&
-          b->claim[j].start <= a->claim[i].start + a->claim[i].width)
-        return 1;
-  return 0;
-}
-
 static int holds_hit(const mel_item *it, const mel_hit_word *hit) {
   for (int k = 0; k < it->num_hits; k++)
     if (it->hits[k].src == hit->src && it->hits[k].word == hit->word) return 1;
@@ -628,7 +619,7 @@ static void count_refused_claims(void) {
       for (int j = 0; j < mel_exp.num_items && !held; j++) {
         const mel_item *other = &mel_exp.items[j];
         if (other == it || other->type != ITEM_EVENT || !other->num_hits || other->skipped || other->skip_hits ||
-            is_refused(j) || !windows_overlap(it, other))
+            is_refused(j) || !mel_model_claims_overlap(it, other))
           continue;
         held = holds_hit(other, hit);
       }

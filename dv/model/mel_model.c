@@ -2230,7 +2230,7 @@ static void truncations(const mel_item *it, int per_source[MEL_NUM_SRC]) {
  * for a drain, and counts them as slack on per-source counter 2. Its
  * truncations are open as well until the stream shows the outcome.
  */
-static int claims_overlap(const mel_item *a, const mel_item *b) {
+int mel_model_claims_overlap(const mel_item *a, const mel_item *b) {
   for (int i = 0; i < a->num_claims; i++)
     for (int j = 0; j < b->num_claims; j++)
       if (a->claim[i].epoch == b->claim[j].epoch && a->claim[i].start <= b->claim[j].start + b->claim[j].width &&
@@ -2252,7 +2252,7 @@ static void open_slot(mel_item *it) {
   for (int j = index - 64 > 0 ? index - 64 : 0; j < mel_exp.num_items && j <= index + 64; j++) {
     const mel_item *other = &mel_exp.items[j];
     if (j != index && other->type == ITEM_EVENT && other->num_hits && !other->skipped && !other->skip_hits &&
-        claims_overlap(it, other))
+        mel_model_claims_overlap(it, other))
       holders[num_holders++] = j;
   }
   for (int h = 0; h < it->num_hits; h++) {
