@@ -87,7 +87,7 @@ pnr-units:
 # Strip group of the working tree against that of EQUIV_REF, at its layout
 # parameters (outside CI). FAULT=1 plants the test fault in the copy of the
 # working tree, and the check must then report unequal.
-EQUIV_REF ?= 0f215d2
+EQUIV_REF ?= c6b1741
 
 .PHONY: equiv-strip-group
 
