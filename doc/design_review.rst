@@ -164,11 +164,7 @@ First review
        is listed as a known issue in the README. Under ``make pnr-unit``
        every unit is laid out whole at 8 + 2, the strip group and the
        validation table included, and every layout meets every check after
-       routing. The seven smaller units were laid out on the current RTL
-       with the current SDC. The DC buffer, the strip group and the
-       validation table were laid out on the RTL of commit f386474 (the
-       strip group on older RTL proved equivalent to it) under the earlier
-       port budget, and have not been laid out again. ``make pnr`` has
+       routing, on the current RTL with the current SDC. ``make pnr`` has
        not been run as one command, and the top was not laid out as a
        whole. The README's Layout section has the figures.
    * - R10
@@ -501,10 +497,9 @@ a check of the layout constraints in OpenSTA.
      - Inputs assume 10 ps and outputs hold 10 ps (a minimum output delay of
        -10 ps), the fastest clock-to-output at BC less the skew allowed
        between units, so both sides of a boundary check one figure.
-     - ``make pnr-unit`` with the new constraints, which has run for the
-       seven smaller units. The DC buffer, the strip group and the
-       validation table have not been laid out with them (Layout in the
-       README).
+     - ``make pnr-unit`` of every unit with the new constraints, whose
+       final checks report the worst input-port and output-port hold paths
+       at BC (Layout in the README).
 
 Second-level reject
 -------------------

@@ -263,14 +263,14 @@ takes the 20 ps hold uncertainty, which costs hold buffers but no margin.
 The final checks report the worst hold path from an input port and to an
 output port at BC, and `syn/pnr_report.sh` fails when either is missing.
 
-The seven units in the first rows were laid out on the current RTL with this
-budget. The DC buffer, the strip group and the validation table changed in
-the match core, the input checks and the table's far marks after their
-layouts, which ran on the RTL of commit f386474 under the earlier budget of
-+50 ps minimum delay on every input and output, and they have not been laid
-out again (Known issues). No ECO or metal change was made to any layout.
-The detailed routing of those three took 23 to 71 minutes on six or seven
-threads and 13 to 15 GB of memory.
+Every unit was laid out on the current RTL with this budget, the DC
+buffer, the strip group and the validation table on the RTL of commit
+c6b1741, since which the RTL has changed only in comments and in one
+assertion that synthesis does not read, and the SDC only in a comment. No ECO or metal change was made to
+any layout. The detailed routing of those three took 24 minutes (DC
+buffer), 26 minutes (validation table) and 99 minutes (strip group) on six
+threads, with peaks of 14.6, 15.6 and 19.4 GB of memory, and each ran
+with no other layout beside it.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Worst hold at BC, input port / output port | Router DRC | Nets routed | RTL and SDC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -283,7 +283,7 @@ threads and 13 to 15 GB of memory.
 | `mel_monitor` | 16,340 | +1,423.4 ps | +8.5 ps | +8.5 ps / +25.7 ps | 0 | 18,104 of 18,104 | current | `make pnr-unit UNIT=mel_monitor` |
 | `mel_strip_group` | 56,418 | +783.6 ps | +4.9 ps | +11.0 ps / +16.7 ps | 0 | 57,779 of 57,779 | current | `make pnr-unit UNIT=mel_strip_group` |
 | `mel_dc_buffer` | 41,906 | +940.6 ps | +6.9 ps | +12.8 ps / +24.9 ps | 0 | 44,918 of 44,918 | current | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 43,041 | +742.6 ps | +5.1 ps | not reported | 0 | 47,817 of 47,817 | RTL of f386474, earlier port budget | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_validation_table` | 44,473 | +671.4 ps | +6.2 ps | +10.1 ps / +18.7 ps | 0 | 49,289 of 49,289 | current | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
@@ -390,20 +390,6 @@ weakness found by a test, a proof or by reading the design.
   registers as `mel_bus_banks` (select, then write, address and data). A
   shared capture module could serve both, but the capture was left as it
   is because the DC buffer had been laid out on it.
-- The DC buffer, the strip group and the validation table have not been
-  laid out on the current RTL, whose match core frees entries out of order
-  and carries far marks, whose input checks cut the start of an epoch at
-  the acceptance tick, and whose table marks far times. Their rows in
-  Layout are from the RTL of commit f386474 (the strip group's from older
-  RTL proved equivalent to it) under the earlier port budget of +50 ps
-  minimum delay, so their hold figures do not show the unit-boundary
-  budget. Each needs the machine to itself for its detailed routing. The
-  repairs add about 2,400 cells to a DC buffer (38,439 to 40,853) and
-  about 7,600 to a strip group (42,336 to 49,894), measured by `make
-  synth-unit` without timing, so the strip group's layout is expected to
-  take longer than before. `make equiv-strip-group` now finds the strip
-  group unequal to that of its reference commit, as it must, because the
-  match core changed.
 - `make pnr` has not been run as one command. Every unit was laid out by
   its own `make pnr-unit` run.
 - The setup slacks of `make synth` are measured before placement (ideal
