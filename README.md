@@ -589,6 +589,15 @@ weakness found by a test, a proof or by reading the design.
   epoch's horizon keeps the age rule, and `a_release_progress` compares
   the end of the `D_fe` wait with the tick modulo 2^18, so it cannot fire
   from 2^17 to 2^18 ticks after that end.
+- A VALIDATE refused for a full table claims nothing, and the checker
+  raises the top of a source's expired range by the hits that only refused
+  validations would have claimed. No checker self-test plants a count just
+  above that top; the lane-stall sweep shows it only with faults planted
+  in a copy of the checker. In the exact compare a refusal can also move
+  the block's horizon ahead of the model's, so hits outside the refused
+  window could expire before the model counts them at a mid-run bound. No
+  run has shown it, and the no-epoch runs of slots placed in the release
+  gap were not examined for the same gap.
 - The match-core unit test's far case holds one epoch index and no drop
   record, and sends no window more than 2^18 ticks after its start, so it
   does not check far drop records, a release or reset during the stall, or
