@@ -572,21 +572,12 @@ static int check_rejected_run(uint64_t w) {
  * either.
  */
 static void note_refused(int index) {
-  if (c.num_refused == c.cap_refused) {
-    c.cap_refused = c.cap_refused ? 2 * c.cap_refused : 256;
-    c.refused_items = realloc(c.refused_items, sizeof(int) * (size_t)c.cap_refused);
-    if (!c.refused_items) abort();
-  }
+  c.refused_items = mel_model_grow(c.refused_items, &c.cap_refused, c.num_refused + 1, sizeof(int));
   c.refused_items[c.num_refused++] = index;
 
-  if (index >= c.cap_flags) {
-    int cap = c.cap_flags ? c.cap_flags : 1024;
-    while (cap <= index) cap *= 2;
-    c.refused_flag = realloc(c.refused_flag, (size_t)cap);
-    if (!c.refused_flag) abort();
-    memset(c.refused_flag + c.cap_flags, 0, (size_t)(cap - c.cap_flags));
-    c.cap_flags = cap;
-  }
+  int old_cap = c.cap_flags;
+  c.refused_flag = mel_model_grow(c.refused_flag, &c.cap_flags, index + 1, 1);
+  memset(c.refused_flag + old_cap, 0, (size_t)(c.cap_flags - old_cap));
   c.refused_flag[index] = 1;
 
   const mel_item *it = &mel_exp.items[index];
@@ -594,12 +585,6 @@ static void note_refused(int index) {
 }
 
 static int is_refused(int index) { return index < c.cap_flags && c.refused_flag[index]; }
-
-static int holds_hit(const mel_item *it, const mel_hit_word *hit) {
-  for (int k = 0; k < it->num_hits; k++)
-    if (it->hits[k].src == hit->src && it->hits[k].word == hit->word) return 1;
-  return 0;
-}
 
 /*
  * Hits per source that the model holds claimed only by refused slots, so
@@ -615,13 +600,13 @@ static void count_refused_claims(void) {
     for (int h = 0; h < it->num_hits; h++) {
       const mel_hit_word *hit = &it->hits[h];
       int held = 0;
-      for (int q = 0; q < r && !held; q++) held = holds_hit(&mel_exp.items[c.refused_items[q]], hit);
+      for (int q = 0; q < r && !held; q++) held = mel_model_holds_hit(&mel_exp.items[c.refused_items[q]], hit);
       for (int j = 0; j < mel_exp.num_items && !held; j++) {
         const mel_item *other = &mel_exp.items[j];
         if (other == it || other->type != ITEM_EVENT || !other->num_hits || other->skipped || other->skip_hits ||
             is_refused(j) || !mel_model_claims_overlap(it, other))
           continue;
-        held = holds_hit(other, hit);
+        held = mel_model_holds_hit(other, hit);
       }
       if (!held) claims[hit->src]++;
     }

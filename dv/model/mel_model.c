@@ -294,7 +294,7 @@ static struct {
 enum { OUTCOME_UNSEEN, OUTCOME_ACCEPTED, OUTCOME_REFUSED };
 
 /* Helpers */
-static void *grow(void *ptr, int *cap, int need, size_t size) {
+void *mel_model_grow(void *ptr, int *cap, int need, size_t size) {
   if (need <= *cap) return ptr;
   int next = *cap ? *cap * 2 : 64;
   while (next < need) next *= 2;
@@ -316,7 +316,7 @@ static int live_at(int id, int64_t tick) {
 static int cur_epoch(void) { return m.epoch_of_idx[m.cur_idx]; }
 
 static void schedule(int64_t tick, int what, int a, int b, int c, int64_t line_tick) {
-  m.actions = grow(m.actions, &m.cap_actions, m.num_actions + 1, sizeof(*m.actions));
+  m.actions = mel_model_grow(m.actions, &m.cap_actions, m.num_actions + 1, sizeof(*m.actions));
   mel_action *act = &m.actions[m.num_actions++];
   act->tick = tick;
   act->what = what;
@@ -327,7 +327,7 @@ static void schedule(int64_t tick, int what, int a, int b, int c, int64_t line_t
 }
 
 static mel_item *new_item(int type) {
-  mel_exp.items = grow(mel_exp.items, &mel_exp.cap_items, mel_exp.num_items + 1, sizeof(mel_item));
+  mel_exp.items = mel_model_grow(mel_exp.items, &mel_exp.cap_items, mel_exp.num_items + 1, sizeof(mel_item));
   mel_item *it = &mel_exp.items[mel_exp.num_items++];
   memset(it, 0, sizeof(*it));
   it->type = type;
@@ -1168,7 +1168,7 @@ static int certain_occupancy(int src, int64_t tick) {
 }
 
 static void push_entry(mel_entries *list, const mel_entry *en) {
-  list->list = grow(list->list, &list->cap, list->num + 1, sizeof(mel_entry));
+  list->list = mel_model_grow(list->list, &list->cap, list->num + 1, sizeof(mel_entry));
   list->list[list->num++] = *en;
 }
 
@@ -1326,7 +1326,7 @@ static int hot_clear_pending(int src, int addr, int64_t *request) {
 }
 
 static void hot_span_open(int src, int addr, int64_t first) {
-  m.hot_spans = grow(m.hot_spans, &m.cap_hot_spans, m.num_hot_spans + 1, sizeof(*m.hot_spans));
+  m.hot_spans = mel_model_grow(m.hot_spans, &m.cap_hot_spans, m.num_hot_spans + 1, sizeof(*m.hot_spans));
   m.hot_spans[m.num_hot_spans].src = src;
   m.hot_spans[m.num_hot_spans].addr = addr;
   m.hot_spans[m.num_hot_spans].first = first;
@@ -1581,7 +1581,7 @@ static void finalize_event(mel_item *it, int64_t tick) {
       mel_entry *en = &list->list[i];
       if (!in_claim(it, en->epoch, en->tx, tick)) continue;
       en->claimed = 1;
-      it->hits = grow(it->hits, &it->hit_cap, it->num_hits + 1, sizeof(mel_hit_word));
+      it->hits = mel_model_grow(it->hits, &it->hit_cap, it->num_hits + 1, sizeof(mel_hit_word));
       it->hits[it->num_hits].src = s;
       it->hits[it->num_hits].word = hit_word(s, en);
       it->num_hits++;
@@ -1596,7 +1596,7 @@ static void finalize_event(mel_item *it, int64_t tick) {
       if (!in_claim(it, d->epoch, d->tx, tick)) continue;
       lo++;
       if (s < 64) {
-        it->maybe = grow(it->maybe, &it->maybe_cap, it->num_maybe + 1, sizeof(uint64_t));
+        it->maybe = mel_model_grow(it->maybe, &it->maybe_cap, it->num_maybe + 1, sizeof(uint64_t));
         it->maybe[it->num_maybe++] = hit_word(s, d);
       }
     }
@@ -1671,7 +1671,7 @@ int mel_model_item_words(const mel_item *it, uint64_t *words, int max_words) {
 
 /* Validation requests */
 static void add_request(const mel_request *r) {
-  m.requests = grow(m.requests, &m.cap_requests, m.num_requests + 1, sizeof(mel_request));
+  m.requests = mel_model_grow(m.requests, &m.cap_requests, m.num_requests + 1, sizeof(mel_request));
   m.requests[m.num_requests] = *r;
   m.requests[m.num_requests].seq = m.seq++;
   m.num_requests++;
@@ -2239,6 +2239,12 @@ int mel_model_claims_overlap(const mel_item *a, const mel_item *b) {
   return 0;
 }
 
+int mel_model_holds_hit(const mel_item *it, const mel_hit_word *hit) {
+  for (int k = 0; k < it->num_hits; k++)
+    if (it->hits[k].src == hit->src && it->hits[k].word == hit->word) return 1;
+  return 0;
+}
+
 static void open_slot(mel_item *it) {
   int index = (int)(it - mel_exp.items);
   int trunc[MEL_NUM_SRC];
@@ -2257,11 +2263,7 @@ static void open_slot(mel_item *it) {
   }
   for (int h = 0; h < it->num_hits; h++) {
     int held = 0;
-    for (int j = 0; j < num_holders && !held; j++) {
-      const mel_item *other = &mel_exp.items[holders[j]];
-      for (int k = 0; k < other->num_hits && !held; k++)
-        held = other->hits[k].src == it->hits[h].src && other->hits[k].word == it->hits[h].word;
-    }
+    for (int j = 0; j < num_holders && !held; j++) held = mel_model_holds_hit(&mel_exp.items[holders[j]], &it->hits[h]);
     if (!held) it->skip_hits[it->hits[h].src]++;
   }
   truncations(it, trunc);
@@ -2304,7 +2306,7 @@ static void finalize_rejected(mel_item *it, int64_t a) {
 }
 
 static void reject_apply(int64_t a, int tag) {
-  mel_exp.rejects = grow(mel_exp.rejects, &mel_exp.cap_rejects, mel_exp.num_rejects + 1, sizeof(mel_reject));
+  mel_exp.rejects = mel_model_grow(mel_exp.rejects, &mel_exp.cap_rejects, mel_exp.num_rejects + 1, sizeof(mel_reject));
   int index = mel_exp.num_rejects++;
   mel_reject *r = &mel_exp.rejects[index];
   memset(r, 0, sizeof(*r));
@@ -2545,14 +2547,14 @@ void mel_model_cmd_bit(long long tick, int bit) {
   if (m.num_bits == 0) m.bits_from = k;
   int64_t index = k - m.bits_from;
   if (index < 0) return;
-  m.bits = grow(m.bits, &m.cap_bits, (int)index + 1, 1);
+  m.bits = mel_model_grow(m.bits, &m.cap_bits, (int)index + 1, 1);
   while (m.num_bits <= index) m.bits[m.num_bits++] = 0;
   m.bits[index] = (int8_t)(bit & 1);
 }
 
 void mel_model_hit(long long tick, int src, int addr_or_strip, int epoch_idx, int t, int tot,
                    int fine) {
-  m.hits = grow(m.hits, &m.cap_hits, m.num_hits + 1, sizeof(*m.hits));
+  m.hits = mel_model_grow(m.hits, &m.cap_hits, m.num_hits + 1, sizeof(*m.hits));
   m.hits[m.num_hits].tick = local_tick(tick);
   m.hits[m.num_hits].src = src;
   m.hits[m.num_hits].addr = addr_or_strip;

@@ -170,6 +170,10 @@ int mel_model_item_words(const mel_item *item, uint64_t *words, int max_words);
 
 /* Whether two items claim a common tick of one epoch */
 int mel_model_claims_overlap(const mel_item *a, const mel_item *b);
+int mel_model_holds_hit(const mel_item *it, const mel_hit_word *hit);
+
+/* Room for need elements, doubling the capacity */
+void *mel_model_grow(void *ptr, int *cap, int need, size_t size);
 void mel_check_on_reset(void);
 const mel_epoch *mel_model_epoch_by_num(int num);
 int mel_check_last_event_item(void);
