@@ -70,13 +70,18 @@ echo "$$result ($$((SECONDS - start))s) mel_gen --profile $$profile --seed $$see
 endef
 export SWEEP_ONE
 
+# Expand the list and run it, each run's result in its own file
+define SWEEP_LAUNCH
+@mkdir -p $(SWEEP_WORK)
+@rm -f $(SWEEP_WORK)/*.result
+@awk -v seeds='$(SEEDS)' -v kinds='$(KINDS)' "$$SWEEP_EXPAND" $(SWEEP_LIST) > $(SWEEP_WORK)/runs.txt
+@test -s $(SWEEP_WORK)/runs.txt || { echo "$@: no runs in $(SWEEP_LIST)"; exit 1; }
+@xargs -P $(JOBS) -L 1 bash -c "$$SWEEP_ONE" sweep < $(SWEEP_WORK)/runs.txt
+endef
+
 # A known failure is listed and still fails the sweep
 sweep-fine: tb-small tb-gen
-	@mkdir -p $(SWEEP_WORK)
-	@rm -f $(SWEEP_WORK)/*.result
-	@awk -v seeds='$(SEEDS)' -v kinds='$(KINDS)' "$$SWEEP_EXPAND" $(SWEEP_LIST) > $(SWEEP_WORK)/runs.txt
-	@test -s $(SWEEP_WORK)/runs.txt || { echo "sweep-fine: no runs in $(SWEEP_LIST)"; exit 1; }
-	@xargs -P $(JOBS) -L 1 bash -c "$$SWEEP_ONE" sweep < $(SWEEP_WORK)/runs.txt
+	$(SWEEP_LAUNCH)
 	@runs=0; passed=0; known=0; failed=(); \
 	while read -r name rest; do \
 	  runs=$$((runs + 1)); \
@@ -96,11 +101,7 @@ sweep-fine: tb-small tb-gen
 sweep-stall: SWEEP_LIST := tests/cases/sweep_stall.txt
 sweep-stall: SWEEP_WORK := $(BUILD)/sweep_stall
 sweep-stall: tb-small tb-gen
-	@mkdir -p $(SWEEP_WORK)
-	@rm -f $(SWEEP_WORK)/*.result
-	@awk -v seeds='$(SEEDS)' -v kinds='$(KINDS)' "$$SWEEP_EXPAND" $(SWEEP_LIST) > $(SWEEP_WORK)/runs.txt
-	@test -s $(SWEEP_WORK)/runs.txt || { echo "sweep-stall: no runs in $(SWEEP_LIST)"; exit 1; }
-	@xargs -P $(JOBS) -L 1 bash -c "$$SWEEP_ONE" sweep < $(SWEEP_WORK)/runs.txt
+	$(SWEEP_LAUNCH)
 	@runs=0; passed=0; known=(); failed=(); \
 	while read -r name rest; do \
 	  runs=$$((runs + 1)); \
