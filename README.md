@@ -220,8 +220,8 @@ mutants-all`.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 143 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 519 s on two jobs in the eight-core `.ci/run` of the current RTL. The table's own cover task runs only in `make formal-cover` | `make formal` |
-| Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved with `dv/mutants/prove.sh` in 598 s and 636 s on a table that differs from the current one only in comments), M233 and M40 waived (Known issues), 0 errors; 1,425 s on two jobs | `make mutants-ci` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 569 s on two jobs in the eight-core `.ci/run` of the current RTL. The table's own cover task runs only in `make formal-cover` | `make formal` |
+| Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved with `dv/mutants/prove.sh` in 598 s and 636 s on a table that differs from the current one only in comments), M233 and M40 waived (Known issues), 0 errors; 1,640 s on two jobs | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the current RTL: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file). M32, M244 and M246 are not in the selector copy and run in copies of their own | `make mutants-schemata-check` |
@@ -235,7 +235,7 @@ mutants-all`.
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit f386474: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit f386474: known | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the project's CI budget on two cores | not run on the current RTL. On the RTL of commit f386474: 68 minutes (4,085 s). The mutant stage has grown by 19 rows since, and the match core's larger proofs (`formal-match`) take about twice as long, so the figure is expected to rise | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 32 minutes (1,943 s), every stage passed: test 1,940 s on four jobs, mutants 1,425 s, coverage 818 s and formal 519 s on two jobs each, unit-test 462 s, elab 148 s and lint 84 s, 231 tests passed and 0 failed. The machine ran nothing else | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 36 minutes (2,163 s), every stage passed: test 2,160 s on four jobs, mutants 1,640 s, coverage 893 s and formal 569 s on two jobs each, unit-test 529 s, elab 152 s and lint 94 s, 231 tests passed and 0 failed. The machine ran nothing else | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -615,6 +615,6 @@ weakness found by a test, a proof or by reading the design.
   entries and stopped undecided after about 25 minutes at 64 entries and in
   the DC buffer, because no invariant states that the matrix is a strict
   order.
-- The eight-core `.ci/run` of the current RTL took 32 minutes, against the
+- The eight-core `.ci/run` of the current RTL took 36 minutes, against the
   aim of about 30. The two-core `.ci/run` has not been run on the current
   RTL, so no two-core figure is shown for it.
