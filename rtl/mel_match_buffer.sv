@@ -177,16 +177,40 @@ module mel_match_buffer
     end
   end
 
+  // Entries held when a window start was marked far
+  // Every hit that a window can claim is stored long before its start turns
+  // far, and turns far itself later than the start. So when the table marks a
+  // start far we note, per slot, the entries of that index that are stored
+  // and not far, and a far window claims only those. Their times then lie
+  // within 2^17 ticks of each other, so the modular compare stays exact
+  // however long the slot waits. A new entry is no candidate of any mark.
+  entry_vec_t far_candidate_q[NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (write_place[i]) begin
+          far_candidate_q[s][i] <= 1'b0;
+        end else if (bcast_q.far_mark[s][entry_epoch_q[i]]) begin
+          far_candidate_q[s][i] <= entry_valid_q[i] && !entry_far_q[i];
+        end
+      end
+    end
+  end
+
   // Parallel compare
   // An entry killed by the release in this cycle is already treated as dead,
   // so it is either copied or counted as expired, never both.
   entry_vec_t match_now;
+  entry_vec_t far_candidate;
+
+  assign far_candidate = far_candidate_q[bcast_q.slot];
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       match_now[i] = bcast_q.valid && entry_valid_q[i] && !entry_dead_q[i] && !release_kill[i] &&
           bcast_q.win[entry_epoch_q[i]].claim &&
-          (!entry_far_q[i] || bcast_q.win[entry_epoch_q[i]].far_past) &&
+          (bcast_q.win[entry_epoch_q[i]].far_past ? far_candidate[i] : !entry_far_q[i]) &&
           tsx_in_window(entry_time_q[i], bcast_q.win[entry_epoch_q[i]].start,
                         bcast_q.win[entry_epoch_q[i]].width);
     end
@@ -860,6 +884,10 @@ module mel_match_buffer
     a_far_no_match :
     assert property (@(posedge clk) disable iff (!rst_n)
       match_now[i] && entry_far_q[i] |-> bcast_q.win[entry_epoch_q[i]].far_past);
+
+    a_far_match_candidate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      match_now[i] && bcast_q.win[entry_epoch_q[i]].far_past |-> far_candidate[i]);
   end
 
   // Copier

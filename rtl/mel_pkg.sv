@@ -436,10 +436,13 @@ package mel_pkg;
     ts_t                          base;
   } epoch_win_t;
 
+  // A broadcast also carries, in any cycle, the window starts that the table
+  // marks far in that cycle, one bit per slot and epoch index
   typedef struct packed {
     logic                         valid;
     logic [SLOT_W-1:0]            slot;
     epoch_win_t [1:0]             win;
+    logic [NUM_SLOTS-1:0][1:0]    far_mark;
   } bcast_t;
 
   // Windows of one slot, a claim, start and width per epoch index
@@ -577,6 +580,14 @@ package mel_pkg;
   // ---------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------
+
+  // Epochs alternate between the two indices and are numbered in order, so
+  // each new epoch on an index adds two to its number and flips this bit.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic epoch_turn(logic [EPOCH_NUM_W-1:0] num);
+    return num[1];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // a is strictly before b on the 18-bit internal timeline
   function automatic logic tsx_before(tsx_t a, tsx_t b);

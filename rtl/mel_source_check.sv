@@ -4,7 +4,7 @@
 // lookup in the bank of its epoch index with its age at the handshake, then
 // the liveness, mask, hot and late checks in that order and the extension of
 // T to the internal timeline. A hit is live when its index was live at its
-// acceptance tick and still is in the check stage. Each hit leaves with
+// acceptance tick and still holds the same epoch in the check stage. Each hit leaves with
 // exactly one outcome. The parent supplies the hot bit in the check stage,
 // and with CLOSE_TICK set we also carry the cluster close tick
 // T_x + D_fe + CLUSTER_CLOSE. With FINE_TIME set (pixels) the region offset
@@ -56,8 +56,12 @@ module mel_source_check
     output tsx_t                                          close_o
 );
 
-  // Live bits of the tick on the time bus
+  // Live bits and epoch turns of the tick on the time bus
   logic [1:0] bus_live_q;
+  logic [1:0] bus_turn_q;
+  logic [1:0] lead_turn;
+
+  assign lead_turn = {epoch_turn(time_info_i.epoch_num[1]), epoch_turn(time_info_i.epoch_num[0])};
 
   // time_info leads the time bus by one tick, so last cycle's live bits are
   // those of the tick shown now. Out of reset only index 0 is live, as in the
@@ -65,8 +69,10 @@ module mel_source_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_live_q <= 2'b01;
+      bus_turn_q <= '0;
     end else begin
       bus_live_q <= src_cfg_i.live;
+      bus_turn_q <= lead_turn;
     end
   end
 
@@ -75,6 +81,7 @@ module mel_source_check
   logic [INDEX_W-1:0] in_index_q;
   logic               in_epoch_q;
   logic               in_accept_live_q;
+  logic               in_accept_turn_q;
   ts_t                in_t_q;
   logic [  TOT_W-1:0] in_tot_q;
   tsx_t               in_lead_now_q;
@@ -93,6 +100,7 @@ module mel_source_check
       in_index_q       <= hit_index_i;
       in_epoch_q       <= hit_epoch_i;
       in_accept_live_q <= bus_live_q[hit_epoch_i];
+      in_accept_turn_q <= bus_turn_q[hit_epoch_i];
       in_t_q           <= hit_t_i;
       in_tot_q         <= hit_tot_i;
       in_lead_now_q    <= time_info_i.now;
@@ -116,6 +124,7 @@ module mel_source_check
   logic [  TOT_W-1:0] check_tot_q;
   logic               check_epoch_q;
   logic               check_accept_live_q;
+  logic               check_accept_turn_q;
   ts_t                check_age_q;
   logic [  DFE_W-1:0] check_dfe_q;
   logic               check_masked_q;
@@ -134,6 +143,7 @@ module mel_source_check
       check_tot_q         <= in_tot_q;
       check_epoch_q       <= in_epoch_q;
       check_accept_live_q <= in_accept_live_q;
+      check_accept_turn_q <= in_accept_turn_q;
       check_age_q         <= in_age;
       check_dfe_q         <= in_dfe;
       check_masked_q      <= in_mask_bits[in_index_q];
@@ -150,8 +160,11 @@ module mel_source_check
   // A new index is already live here for hits accepted up to three ticks
   // before the epoch starts, so we also need it live at the acceptance tick
   // to keep stale hits of the released epoch out. The current bit is the
-  // release cut.
-  assign check_live = check_accept_live_q && src_cfg_i.live[check_epoch_q];
+  // release cut. A released index can be live again here with a new epoch
+  // while its old one still shows at the acceptance tick, so the epoch turn
+  // must match as well.
+  assign check_live = check_accept_live_q && src_cfg_i.live[check_epoch_q] &&
+      (check_accept_turn_q == lead_turn[check_epoch_q]);
   assign check_kept = check_valid_q && check_live && !check_masked_q && !check_hot_i;
   assign check_late = check_age_q > TS_W'(check_dfe_q);
 
@@ -294,23 +307,30 @@ module mel_source_check
   tsx_t              out_raw_t_x_q;
   tsx_t              out_check_dfe_q;
 
-  // Live bits of the last cycles, newest first. The oldest one is of the
-  // acceptance tick of the hit in the output stage.
-  logic [STAGES:0][1:0] live_history_q;
-  logic                 out_live_at_accept;
-  logic                 out_live_at_check;
-  logic                 check_live_at_accept;
+  // Live bits and full epoch numbers of the last cycles, newest first. The
+  // oldest ones are of the acceptance tick of the hit in the output stage.
+  typedef logic [1:0][EPOCH_NUM_W-1:0] epoch_nums_t;
+
+  logic        [STAGES:0][1:0] live_history_q;
+  epoch_nums_t [STAGES:0]      num_history_q;
+  logic                        out_live_at_accept;
+  logic                        out_live_at_check;
+  logic                        out_same_epoch;
+  logic                        check_live_at_accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_history_q <= {(STAGES + 1) {2'b01}};
+      num_history_q  <= '0;
     end else begin
       live_history_q <= {live_history_q[STAGES-1:0], src_cfg_i.live};
+      num_history_q  <= {num_history_q[STAGES-1:0], time_info_i.epoch_num};
     end
   end
 
   assign out_live_at_accept   = live_history_q[STAGES][out_epoch_q];
   assign out_live_at_check    = live_history_q[0][out_epoch_q];
+  assign out_same_epoch       = num_history_q[STAGES][out_epoch_q] == num_history_q[0][out_epoch_q];
   assign check_live_at_accept = live_history_q[STAGES-1][check_epoch_q];
 
   assign outcome     = {out_pass_q, out_late_q, out_hot_q, out_masked_q, out_no_epoch_q};
@@ -350,10 +370,11 @@ module mel_source_check
   a_outcome_needs_hit :
   assert property (@(posedge clk) disable iff (!rst_n) (outcome != '0) |-> accept_seen);
 
-  // Start cut at the acceptance tick, release cut in the check stage
+  // Start cut at the acceptance tick, release cut in the check stage, and one
+  // epoch on the index between the two
   a_no_epoch_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid_q |-> out_no_epoch_q == !(out_live_at_accept && out_live_at_check));
+    out_valid_q |-> out_no_epoch_q == !(out_live_at_accept && out_live_at_check && out_same_epoch));
 
   a_pass_live_at_accept :
   assert property (@(posedge clk) disable iff (!rst_n) out_pass_q |-> out_live_at_accept);

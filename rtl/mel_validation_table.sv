@@ -505,6 +505,7 @@ module mel_validation_table
   // ticks old. The mark is set while the age still reads true, and it stays
   // until the slot is taken again.
   logic [NUM_SLOTS-1:0][1:0] slot_far_q;
+  logic [NUM_SLOTS-1:0][1:0] far_mark_q;
 
   function automatic logic far_age(tsx_t now, tsx_t t);
     tsx_t age;
@@ -512,17 +513,22 @@ module mel_validation_table
     return !age[TSX_W-1] && (age >= tsx_t'(FAR_AGE));
   endfunction
 
+  // The sources see each new mark in the tick in which it is set, together
+  // with the broadcast bus, so a far broadcast never overtakes its own mark.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_far_q <= '0;
+      far_mark_q <= '0;
     end else begin
       for (int i = 0; i < NUM_SLOTS; i++) begin
         for (int e = 0; e < 2; e++) begin
+          far_mark_q[i][e] <= 1'b0;
           if (do_alloc && (tail_idx == SLOT_W'(i))) begin
             slot_far_q[i][e] <= 1'b0;
           end else if (slot_used[i] && !slot_run_only[i] && slot_info[i].win.claim[e] &&
                        far_age(tinfo_q.now, slot_info[i].win.start[e])) begin
             slot_far_q[i][e] <= 1'b1;
+            far_mark_q[i][e] <= !slot_far_q[i][e];
           end
         end
       end
@@ -531,6 +537,7 @@ module mel_validation_table
 
   logic              skip_valid;
   logic [SLOT_W-1:0] skip_slot;
+  bcast_t            slot_bcast;
 
   mel_vt_broadcast #(
       .NUM_SRC      (NUM_SRC),
@@ -552,11 +559,19 @@ module mel_validation_table
       .hold_i      (slot_hold),
       .far_i       (slot_far_q),
       .credit_i    (credit_i),
-      .bcast_o     (bcast_o),
+      .bcast_o     (slot_bcast),
       .skip_valid_o(skip_valid),
       .skip_slot_o (skip_slot),
       .slot_ready_o(slot_ready_o)
   );
+
+  always_comb begin
+    bcast_o          = slot_bcast;
+    bcast_o.far_mark = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      bcast_o.far_mark[i] = far_mark_q[i];
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Second-level reject
@@ -869,6 +884,10 @@ module mel_validation_table
       assert property (@(posedge clk) disable iff (!rst_n)
         ($past(slot_far_q[i][e]) && !slot_far_q[i][e]) |->
         $past(do_alloc && (tail_idx == SLOT_W'(i))));
+
+      a_far_mark_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        far_mark_q[i][e] == (slot_far_q[i][e] && !$past(slot_far_q[i][e])));
 
       a_far_mark_in_time :
       assert property (@(posedge clk) disable iff (!rst_n)
