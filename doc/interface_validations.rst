@@ -253,21 +253,26 @@ a slot as far from the tick after it is ``FAR_AGE`` (65,536) ticks old, and
 the mark stays until the slot is used again. A slot with a far window is
 complete. The broadcast carries the far mark of each window. A source takes
 a hit as far from ``ENTRY_FAR_AGE`` (66,560) ticks after its time, and a far
-hit matches only a window that is marked far. A window start turns far
-1,024 ticks before any hit of its window does, so every hit that a slot
-claimed when it was placed is still claimed when it is broadcast.
+hit matches only a window that is marked far.
+
+In the tick in which the table marks a window start far, it also sends the
+new mark to every source, and each source notes which hits of that epoch
+index it holds that are not far. A far window claims only the hits noted at
+its own mark that lie in the window. Every hit that a window can claim is in
+its buffer ``D_fe + M_IN + m`` ticks after the window's end, and a window
+start turns far 1,024 ticks before any hit of its window does, so every hit
+that a slot claimed when it was placed is still claimed when it is
+broadcast. The noted hits lie within 2^17 ticks of the window start, so the
+compare stays exact however long the slot waits. A far window never claims
+a hit accepted after its mark, nor one that was already far at the mark.
 
 For example, with ``L`` = 4,095, ``W`` = 1,023 and ``D_fe`` = 20, a VALIDATE
 with ``V_x`` = 10,403 claims 5,285 to 6,308. If its slot is still waiting at
 tick 70,821, when the window start is 65,536 ticks old, the start is marked
 far from tick 70,822, and the slot is broadcast with that mark whenever the
-lanes let it. A hit at 6,000 turns far at 72,560 and is still claimed.
-
-Two stored times that are both far are compared modulo 2^18. A slot that is
-broadcast more than about 2^18 ticks (786 us) after its window start can
-therefore also claim a hit that is still buffered and was stamped a
-multiple of 2^18 ticks after a tick of its window. The reference model does
-not expect such a hit, and this limit of the design stays.
+lanes let it. A hit at 6,000 turns far at 72,560 and is still claimed. A hit
+at 268,144 lies in the window modulo 2^18, but it is accepted after the mark,
+so this slot never claims it.
 
 **Claims of a released epoch.** The old epoch that a slot claims can be
 released in tick ``r`` while the slot still waits (see Registers, masks and

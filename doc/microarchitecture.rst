@@ -317,7 +317,11 @@ never goes from complete back to incomplete, including the slots behind the
 pointer that are only looked at later. Until a mark is set nothing changes,
 so the fire decision keeps its ticks in normal operation. The broadcast
 register takes the marks from the slot at the fire, like the claim, and
-sends them as ``win[e].far_past``.
+sends them as ``win[e].far_past``. Each mark is also sent once, in the
+cycle in which it is set, as a bit of ``bcast.far_mark``. That field is
+valid in every cycle and reaches the sources a cycle ahead of any broadcast
+that carries the mark, so the sources note their far candidates first (see
+Match core).
 
 The other stored times of the table need no mark, because no stall holds
 them:
@@ -402,6 +406,13 @@ These assertions cover the far marks:
      - ``mel_validation_table``
      - a claimed window start of a slot in use is marked by the time it is
        ``FAR_AGE + 1`` ticks old
+   * - ``a_far_mark_sent``
+     - ``mel_validation_table``
+     - ``bcast.far_mark`` shows a mark exactly in the cycle in which it is
+       set
+   * - ``a_far_match_candidate``
+     - ``mel_match_buffer``
+     - a far window matches only far candidates of its slot
    * - ``a_far_slot_complete``
      - ``mel_vt_broadcast``
      - a slot with a far window is complete
@@ -508,6 +519,16 @@ then when the entry is far or its ``T_x`` lies before
 ``horizon.time_x[e]``. A far entry matches only a window whose
 ``far_past`` is set. One scan round takes ``DEPTH`` cycles, so a place is
 given up at most ``DEPTH`` cycles after ``horizon_q`` passes its entry.
+
+A window with ``far_past`` set is compared only with the far candidates of
+its slot (``far_candidate_q``, one bit per slot and place). In the cycle in
+which ``bcast.far_mark`` shows the mark of slot ``s`` and index ``e``, every
+place of index ``e`` takes as its bit of slot ``s`` whether it holds an
+entry that is not far, and a write to a place clears its bit for every slot.
+The candidates' times lie within 2^17 ticks of the window start, so the
+modular compare is exact for them however long the slot waits. The bits are
+read only for a far window, whose mark always comes first, so they have no
+reset.
 
 Drop records are checked every cycle against the same tick count. A record
 is open once its earliest time turns far and far once its latest time
@@ -1196,6 +1217,17 @@ cycle ``r + 2``, while STATUS must show the release from a read in
    * - ``r + 2``
      - ``time_info`` shows the old index dead, which the checks of hits
        accepted in ``r`` see.
+
+The check of a hit accepted in ``a`` also needs its index live at ``a``
+itself, from the live bits registered beside the time bus, because a new
+index is live in ``time_info`` up to three ticks before its epoch starts.
+From ``r + 1`` on, a switch or a timestamp reset can hand the released
+index to a new epoch whose live bit is already up in cycle ``a + 2`` for a
+hit accepted in ``r + 1`` or ``r + 2``. Both samples then read live for two
+different epochs, so the check also compares bit 1 of the index's epoch
+number at the two samples (``epoch_turn``). Epochs alternate between the
+two indices and are numbered in order, so that bit flips with every new
+epoch on an index, and no index starts two epochs within three ticks.
 
 A far old horizon has passed nothing, so the release waits while it is
 far. The last old tick can itself age far during such a wait. The unit sets

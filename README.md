@@ -570,11 +570,6 @@ weakness found by a test, a proof or by reading the design.
   a frame that yields or leaves up to that many blocks off the deferral
   rule can pass. The build cycle is pinned only where a test reads
   MON_DATA_LO around it (`mon_service_clear`, `service_interval_change`).
-- Two stored times that are both far are compared modulo 2^18, so a slot
-  that is broadcast more than about 2^18 ticks (786 us) after its window
-  start could also claim a hit that is still buffered and was stamped a
-  multiple of 2^18 ticks after a tick of its window. No test stalls the
-  lanes that long, and the reference model does not expect such a hit.
 - While the lanes are stopped, a drop record whose earliest time has
   turned far reaches back without limit, so it can add its count to a far
   window that its drops do not overlap. The count is never below the true
