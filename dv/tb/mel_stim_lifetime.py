@@ -1,6 +1,7 @@
 # Lifetimes of buffer entries, epoch indices and slots that wait behind stalled lanes
 
-from mel_stim import DFE, LATENCY, MODE, SLICE_LEN, WINDOW, switch_lead, validate_on
+from mel_stim import (DECODE_DELAY, DFE, FRAME, LATENCY, MODE, SLICE_LEN, WINDOW, switch_lead,
+                      validate_on)
 from mel_stim_fine import (COUNTER_EVENTS, COUNTER_LATE, COUNTER_NO_EPOCH, expect_globals, expect_sources,
                            ts_reset)
 from mel_stim_hot_epoch import check_offers
@@ -140,6 +141,86 @@ def scenario_stale_index_late(stim):
     return stale_case(stim, dfe_c=320, late=1)
 
 
+# Stale hits just after a release. Epoch 0 switches at 692 to epoch A (off,
+# D_fe 4, index 1), which switches at 6,751 to epoch B (validated, L 0, W
+# 1,023, index 0). The D_fe wait releases A at r = 6,771, and the release
+# copies B's bank into the shadow, so epoch C on index 1 starts with B's
+# values. Pixels and strips of index 1 are stamped at the end of A and
+# accepted from r to r + 2, each before C starts, so each is a no-epoch
+# discard and in no event.
+RELEASE_R = 6771
+
+
+def release_setup(stim, dfe_b):
+    tick = stim.sync(0)
+    tick = stim.writes(tick, [(MODE, MODE_OFF), (DFE, 4)])
+    stim.switch(tick, 692)
+    tick = stim.writes(6192, [(MODE, MODE_VALIDATED), (LATENCY, 0), (WINDOW, 1023), (DFE, dfe_b)])
+    stim.switch(tick, 6751)
+
+
+# Request frames that reach the reconfiguration unit at r + 1
+def ts_reset_after_release(stim):
+    start = RELEASE_R + 1 - (FRAME - 1 + DECODE_DELAY)
+    x = ts_reset(stim, start)
+    if x != RELEASE_R + 4:
+        raise ValueError('the TS_RESET moved, C starts at %d' % x)
+    return x
+
+
+def switch_after_release(stim, lead):
+    start = RELEASE_R + 1 - (3 * FRAME - 1 + DECODE_DELAY)
+    x = switch_lead(stim, start, lead)
+    if x != RELEASE_R + 1 + lead:
+        raise ValueError('the EPOCH_SWITCH moved, C starts at %d' % x)
+    return x
+
+
+# The pixel of double column 1 accepted at r is a no-epoch discard on any
+# reading of the release
+def release_case(stim, stale, x, expected_hits=0, stored=None):
+    hit(stim, RELEASE_R, 1, 140, 9, 6749)
+    for kind, after, source, index, tot, stamp in stale:
+        if kind == 'P':
+            hit(stim, RELEASE_R + after, source, index, tot, stamp)
+        else:
+            strip_hit(stim, RELEASE_R + after, source, index, tot, stamp)
+    check_offers(stim)
+    validate_on(stim, x + 80)
+    expect_globals(stim, {COUNTER_EVENTS: 1, COUNTER_NO_EPOCH: 1 + len(stale) - expected_hits})
+    expect_sources(stim, stored or {0: 0, 1: 0, 64: 0})
+    return 3000
+
+
+# A TS_RESET at r + 1 starts C at 6,775. The pixel at r + 1 and the strip at
+# r + 2 were stamped at 6,750, 25 ticks before C. A source that judges them
+# by C sends both in the event with T 65,511, and the event of V = 80 in C's
+# timeline must have no hit.
+def scenario_stale_index_release_ts_reset(stim):
+    release_setup(stim, 1023)
+    x = ts_reset_after_release(stim)
+    return release_case(stim, [('P', 1, 0, 77, 9, 6750), ('S', 2, 0, 9, 33, 6750)], x)
+
+
+# An EPOCH_SWITCH at r + 1 to X_C = 6,872 on the same timeline. The pixel of
+# double column 2 accepted at X_C is judged by C and is the only hit of the
+# event.
+def scenario_stale_index_release_switch(stim):
+    release_setup(stim, 1023)
+    x = switch_after_release(stim, 100)
+    stale = [('P', 1, 0, 77, 9, 6750), ('S', 2, 0, 9, 33, 6750), ('P', x - RELEASE_R, 2, 30, 9, 6750)]
+    return release_case(stim, stale, x, expected_hits=1, stored={0: 0, 1: 0, 2: 1, 64: 0})
+
+
+# C takes D_fe 20 from B, below the age of the strip at r + 1 (27 ticks)
+# and of the pixel at r + 2 (23 ticks). Both must still count as no-epoch
+# discards and not as late.
+def scenario_stale_index_release_late(stim):
+    release_setup(stim, 20)
+    x = ts_reset_after_release(stim)
+    return release_case(stim, [('S', 1, 0, 9, 33, 6745), ('P', 2, 0, 77, 9, 6750)], x)
+
+
 # Four gamma VALIDATEs (V 10,403 to 10,499) of an epoch with L 4,095, W
 # 1,023 and D_fe 20 claim the same 24 hits of double column 0, while every
 # strobe stops from 10,363 to 140,040. The third and fourth slots wait for
@@ -245,6 +326,9 @@ LIFETIME_SCENARIOS = {
     'stale_index_ts_reset': scenario_stale_index_ts_reset,
     'stale_index_strip': scenario_stale_index_strip,
     'stale_index_late': scenario_stale_index_late,
+    'stale_index_release_ts_reset': scenario_stale_index_release_ts_reset,
+    'stale_index_release_switch': scenario_stale_index_release_switch,
+    'stale_index_release_late': scenario_stale_index_release_late,
     'stall_half_range': scenario_stall_half_range,
     'release_after_far_stall': scenario_release_after_far_stall,
     'release_long_after_fe_wait': scenario_release_long_after_fe_wait,
