@@ -173,7 +173,9 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
 - tests of how long entries and epoch indices stay in use
   ``free_order_triggerless``, ``free_order_validated``,
   ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
-  ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
+  ``stale_index_strip``, ``stale_index_late``,
+  ``stale_index_release_ts_reset``, ``stale_index_release_switch`` and
+  ``stale_index_release_late``, and of slots that wait
   behind stalled lanes ``stall_half_range``, ``far_record_expiry``,
   ``release_after_far_stall`` and ``release_long_after_fe_wait``.
 
@@ -991,6 +993,21 @@ only the other.
      - The switch case with ``D_fe`` 320 in C, below the hits' age of 573
        to 577 ticks. The four hits before ``X_C`` must still be no-epoch
        discards and not late, and only the one on ``X_C`` is late
+   * - ``stale_index_release_ts_reset``
+     - Epoch A (off, ``D_fe`` 4, index 1) is released at ``r`` = 6,771 and a
+       TS_RESET at ``r + 1`` starts C on index 1 at 6,775 with the values of
+       B (validated, ``L`` 0, ``W`` 1,023, ``D_fe`` 1,023). Hits of A
+       accepted at ``r`` (pixel), ``r + 1`` (pixel) and ``r + 2`` (strip)
+       must be no-epoch discards (global counter 5 reads 3, counter 3 reads
+       0), and the VALIDATE at ``V`` = 80 in C gets an empty event
+   * - ``stale_index_release_switch``
+     - The same hits with an EPOCH_SWITCH at ``r + 1`` that starts C at
+       6,872 on the same timeline. A fourth hit of A accepted at 6,872 is
+       judged by C and is the only hit of the event
+   * - ``stale_index_release_late``
+     - The TS_RESET case with ``D_fe`` 20 in C, below the age of the strip
+       at ``r + 1`` and the pixel at ``r + 2``. Both must count as no-epoch
+       discards and not as late
    * - ``stall_half_range``
      - Four gamma VALIDATEs (``V`` 10,403 to 10,499) of a validated epoch
        with ``L`` 4,095, ``W`` 1,023 and ``D_fe`` 20 claim the same 24 hits
