@@ -58,6 +58,7 @@ slice_complete_on_ts_reset_fine
 free_order_triggerless free_order_validated free_order_strip
 stale_index_switch stale_index_ts_reset stale_index_strip stale_index_late
 stall_half_range far_record_expiry release_after_far_stall release_long_after_fe_wait
+far_window_late_hit far_window_far_hit
 "
 
 size_of() {
@@ -337,6 +338,8 @@ scripted stall_half_range stall_half_range 1
 scripted far_record_expiry far_record_expiry 1
 scripted release_after_far_stall release_after_far_stall 1
 scripted release_long_after_fe_wait release_long_after_fe_wait 1
+scripted far_window_late_hit far_window_late_hit 1
+scripted far_window_far_hit far_window_far_hit 1
 
 # Reset alone: a quiet line, a reset, and a register read right after it
 if wanted reset_alone; then

@@ -237,6 +237,55 @@ def scenario_release_long_after_fe_wait(stim):
     return far_stall_release(stim, FAR_STALL_X + 2 ** 17 + 10000)
 
 
+ENTRY_FAR_AGE = 65536 + 1024
+
+
+# The claims of stall_half_range with the strobes stopped until resume. A
+# pixel of double column 1 and a strip of group 0, both stamped at stamp,
+# are claimed only by a VALIDATE 500 ticks inside its window. The run goes
+# on for the drain after the resume, even when the last command comes
+# earlier.
+def far_window_case(stim, resume, stamp):
+    stalled_claims(stim, STALL_FROM, resume, 24)
+    stim.settings.append('hang_limit %d' % (resume - STALL_FROM + 20000))
+    stim.end = max(stim.end, resume)
+    hit(stim, stamp + 2, 1, 200, 77, stamp)
+    strip_hit(stim, stamp + 3, 0, 12, 55, stamp)
+    validate_on(stim, stamp + 4095 + 500)
+
+
+# The strobes stop from 10,363 to 268,630. The late pixel and strip are
+# stamped at 268,041, which is tick 5,897 of the waiting windows (5,349 to
+# 6,372 and 5,381 to 6,404) modulo 2^18, and are only about 600 ticks old,
+# so not yet far, when those slots leave. They must go to the VALIDATE at
+# 272,636 alone.
+def scenario_far_window_late_hit(stim):
+    far_window_case(stim, 268630, 5897 + 2 ** 18)
+    check_offers(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 5})
+    expect_sources(stim, {0: 24, 1: 1, 64: 1}, claimed=(0, 1, 64))
+    return 3000
+
+
+# Here the late pixel and strip are stamped at 267,544, 2^18 + 19 ticks
+# after the start of the fourth window, and the strobes resume 500 ticks
+# after they turn far themselves. Both stored times are then far, so the
+# modular compare alone would put them in the third and fourth events. The
+# VALIDATE at 272,139 waits behind those slots too, and its start turns far
+# 1,547 ticks before the late hits, so its event must carry them. A pixel
+# of double column 2 at 5,500 lies in all four early windows and, modulo
+# 2^18, in the window of that VALIDATE, where it was already far when the
+# start was marked.
+def scenario_far_window_far_hit(stim):
+    stamp = 5381 + 2 ** 18 + 19
+    far_window_case(stim, stamp + ENTRY_FAR_AGE + 500, stamp)
+    hit(stim, 5501, 2, 50, 15, 5500)
+    check_offers(stim)
+    expect_globals(stim, {COUNTER_EVENTS: 5})
+    expect_sources(stim, {0: 24, 1: 1, 2: 1, 64: 1}, claimed=(0, 1, 2, 64))
+    return 3000
+
+
 LIFETIME_SCENARIOS = {
     'free_order_triggerless': scenario_free_order_triggerless,
     'free_order_validated': scenario_free_order_validated,
@@ -248,4 +297,6 @@ LIFETIME_SCENARIOS = {
     'stall_half_range': scenario_stall_half_range,
     'release_after_far_stall': scenario_release_after_far_stall,
     'release_long_after_fe_wait': scenario_release_long_after_fe_wait,
+    'far_window_late_hit': scenario_far_window_late_hit,
+    'far_window_far_hit': scenario_far_window_far_hit,
 }
