@@ -175,7 +175,8 @@ by ``mel_stim.py --dc 8 --sg 2``. The tests on the coverage build are:
   ``free_order_strip``, ``stale_index_switch``, ``stale_index_ts_reset``,
   ``stale_index_strip`` and ``stale_index_late``, and of slots that wait
   behind stalled lanes ``stall_half_range``, ``far_record_expiry``,
-  ``release_after_far_stall`` and ``release_long_after_fe_wait``.
+  ``release_after_far_stall``, ``release_long_after_fe_wait``,
+  ``far_window_late_hit`` and ``far_window_far_hit``.
 
 The list is ``SMALL_TESTS`` in ``dv/run_tests.sh``. A test added to the
 runner runs at full size unless it is put on that list. ``make test`` runs
@@ -1037,6 +1038,18 @@ only the other.
        epoch's ``D_fe`` wait, where the reconfiguration unit's assertion
        ``a_release_after_fe`` must take the far mark of the last old tick
        instead of comparing that end with ``now`` modulo 2^18
+   * - ``far_window_late_hit``
+     - The claims of ``stall_half_range`` with the strobes stopped until
+       268,630. A pixel and a strip stamped 2^18 ticks after a tick of the
+       two waiting windows, and not yet far when those slots leave, must go
+       only to the later VALIDATE whose window holds them
+   * - ``far_window_far_hit``
+     - The same with the strobes stopped until 334,604 and the late pair
+       stamped 2^18 + 19 ticks after the fourth window start, so it has
+       turned far before those slots leave. It must go only to a later
+       VALIDATE that waits behind them, and a pixel at 5,500, already far
+       when the start of that VALIDATE is marked far, only to the first
+       four events
 
 The checker is itself checked by ``make checker-test``, which ``make test``
 and ``make test-full`` run before their top-level tests. It plays scripted
