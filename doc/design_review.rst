@@ -463,13 +463,18 @@ a check of the layout constraints in OpenSTA.
        liveness check read the live bits two cycles after the handshake
        from a bus that leads the time bus by one tick.
      - Wrong epoch
-     - A hit is live only if its index was live at its acceptance tick and
-       still is in the check stage, so the start of an epoch is cut at the
-       acceptance tick and the release cut stays where it was.
+     - A hit is live only if its index was live at its acceptance tick,
+       still is in the check stage, and holds the same epoch at both, so the
+       start of an epoch is cut at the acceptance tick, the release cut
+       stays where it was, and an epoch that a timestamp reset starts on a
+       released index never takes a stale hit accepted after the release.
      - ``stale_index_switch``, ``stale_index_ts_reset``,
        ``stale_index_strip`` and ``stale_index_late`` (each fails on the RTL
-       before the fix), the hot-pixel unit test's start cuts, and the input
-       checks' assertions on the no-epoch outcome.
+       before the fix), ``stale_index_release_ts_reset`` and
+       ``stale_index_release_late`` (each fails on the RTL with the two live
+       samples alone), ``stale_index_release_switch``, the hot-pixel unit
+       test's start cuts, and the input checks' assertions on the no-epoch
+       outcome.
    * - C11
      - Four slots claim 24 hits while every lane strobe stops for about
        130,000 ticks. Once the third slot's window start was 2^17 ticks old
@@ -481,9 +486,14 @@ a check of the layout constraints in OpenSTA.
        ``FAR_AGE`` and ``ENTRY_FAR_AGE`` ticks of age. A far candidate makes
        the horizon far, a far horizon expires nothing by time and holds the
        release, far windows count as complete and past their hold end, and
-       a far hit matches only a far window (Validations and events, Slots
-       that wait long).
-     - ``stall_half_range`` (fails on the RTL before the fix), the far-mark
+       a far hit matches only a far window. The table sends each new far
+       mark to the sources, and a far window claims only the hits that its
+       source held and that were not far at the mark, so it never claims a
+       hit stamped a multiple of 2^18 ticks away (Validations and events,
+       Slots that wait long).
+     - ``stall_half_range`` (fails on the RTL before the fix),
+       ``far_window_late_hit`` and ``far_window_far_hit`` (each fails on the
+       RTL whose far windows compared every entry modulo 2^18), the far-mark
        assertions of the table, the horizon, the release and the match core,
        and the match-core unit test's far case.
    * - C12
