@@ -524,6 +524,73 @@ module mel_match_buffer_tb
     expect_count("expired after the stall", expired_seen - expired_base, fillers + between + late);
   endtask
 
+  // Two windows on the same 18-bit ticks, one range apart, both held until
+  // the younger one is marked far. The older window then finds the younger
+  // hits in its range although they came after its mark, and the younger
+  // window finds the older hits, which were already far at its mark. Each
+  // window must claim only its own hits.
+  task automatic test_far_alias();
+    localparam int Latency = 40;
+    localparam int Width = 15;
+    localparam int Dfe = 300;
+    int   count;
+    int   old_slot;
+    int   new_slot;
+    int   expired_base;
+    tsx_t start;
+    required = '{
+        "far_mark",
+        "far_skip_written_after_mark",
+        "far_skip_far_at_mark",
+        "far_entry_matched",
+        "far_horizon",
+        "vector_with_hits"
+    };
+    count = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
+    stim.ready_permille = 1000;
+    run(Lookahead + 4);
+    wait_idle(5000);
+    run(Lookahead + 4);
+    copies_by_slot = '{default: 0};
+    markers_by_slot = '{default: 0};
+    expired_base = expired_seen;
+    stim.hold_bcast = 1;
+
+    // Older window and its hits
+    start = tsx_add(stim.now, -60);
+    old_slot = stim.slot;
+    new_slot = (old_slot + 1) % NUM_SLOTS;
+    stim.add_window(start);
+    for (int i = 0; i < count; i++)
+      stim.add_write(tsx_add(start, (3 * i) % (Width + 1)), 0, stim.random_payload());
+    run(2 * int'(DEPTH) + 20);
+    expect_count("entries of the older window", last_sample.used, count);
+
+    // Younger hits on the same ticks 2^18 later, then their window
+    run(1000);
+    run_until_now(tsx_add(start, Width + 5));
+    for (int i = 0; i < count; i++)
+      stim.add_write(tsx_add(start, (5 * i + 1) % (Width + 1)), 0, stim.random_payload());
+    run_until_now(tsx_add(start, Latency + Width));
+    stim.add_window(start);
+    run(int'(DEPTH) + 20);
+    expect_count("entries before the younger mark", last_sample.used, 2 * count);
+
+    // Past the younger window's mark, then both go back to back
+    run(int'(FAR_AGE) - Latency - Width + 50);
+    expect_count("entries at the younger mark", last_sample.used, 2 * count);
+    stim.hold_bcast = 0;
+    run(HorizonHold + 3 * int'(DEPTH) + 60);
+    expect_count("copies of the older window", copies_by_slot[old_slot], count);
+    expect_count("markers of the older window", markers_by_slot[old_slot], 1);
+    expect_count("copies of the younger window", copies_by_slot[new_slot], count);
+    expect_count("markers of the younger window", markers_by_slot[new_slot], 1);
+    run(2 * int'(DEPTH) + 40);
+    expect_count("entries after the windows", last_sample.used, 0);
+    expect_count("expired after the windows", expired_seen - expired_base, 0);
+  endtask
+
   task automatic test_release();
     tsx_t   first_t;
     tsx_t   start;
@@ -767,6 +834,7 @@ module mel_match_buffer_tb
       "reset": test_reset();
       "random": test_random();
       "far": test_far();
+      "far_alias": test_far_alias();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();

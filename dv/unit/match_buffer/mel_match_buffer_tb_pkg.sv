@@ -31,6 +31,16 @@ package mel_match_buffer_tb_pkg;
   localparam int Never = 32'h3fff_ffff;
   localparam int LossMax = (1 << LOSS_CNT_W) - 1;
 
+  // What a far mark found in an entry's place. The core sets an entry's far
+  // bit up to one scan round after ENTRY_FAR_AGE, so an entry that is that
+  // old at the mark may be taken either way.
+  typedef enum byte {
+    MarkNone,
+    MarkCandidate,
+    MarkFar,
+    MarkOpen
+  } mark_state_e;
+
   // ---------------------------------------------------------------------
   // Port values of one cycle
   // ---------------------------------------------------------------------
@@ -160,6 +170,7 @@ package mel_match_buffer_tb_pkg;
     int            dead_from     = Never;
     int            open_holders;
     int            last_done     = -1;
+    mark_state_e   mark_state    [NUM_SLOTS];
   endclass
 
   class mb_vector;
@@ -269,6 +280,7 @@ package mel_match_buffer_tb_pkg;
     longint   elapsed;
     tsx_t     last_now;
     bit       have_now;
+    bit       mark_seen        [NUM_SLOTS] [2];
 
     function new(int depth_value, int payload_width);
       mb_cand c;
@@ -428,6 +440,7 @@ package mel_match_buffer_tb_pkg;
       have_last_drop = '{0, 0};
       released_range = '{0, 0};
       last_bcast_cycle = -100;
+      mark_seen = '{default: 0};
     endfunction
 
     // Horizon and release
@@ -524,6 +537,11 @@ package mel_match_buffer_tb_pkg;
       if (c - last_bcast_cycle == BcastSpacing) hit_cover("bcast_four_apart");
       last_bcast_cycle = c;
       if (occupancy_low(c) >= depth) hit_cover("bcast_while_full");
+      for (int e = 0; e < 2; e++) begin
+        if (v.bc.win[e].claim && v.bc.win[e].far_past && !mark_seen[v.bc.slot][e])
+          fail(c, $sformatf("testbench: far window of slot %0d index %0d before any far mark",
+                            v.bc.slot, e));
+      end
       foreach (entries[i]) begin
         mb_entry e;
         epoch_win_t w;
@@ -537,6 +555,26 @@ package mel_match_buffer_tb_pkg;
         if (entry_far(e) && !w.far_past) begin
           hit_cover("far_entry_in_near_window");
           continue;
+        end
+
+        // A far window claims only what its mark found held and near
+        if (w.far_past && e.dead_from == Never) begin
+          case (e.mark_state[v.bc.slot])
+            MarkCandidate: ;
+            MarkOpen: begin
+              fail(c, $sformatf(
+                   "testbench: entry %0d turned far at the mark of slot %0d", e.id, v.bc.slot));
+              continue;
+            end
+            MarkFar: begin
+              hit_cover("far_skip_far_at_mark");
+              continue;
+            end
+            default: begin
+              hit_cover("far_skip_written_after_mark");
+              continue;
+            end
+          endcase
         end
         if (entry_far(e)) hit_cover("far_entry_matched");
         else if (w.far_past) hit_cover("near_entry_in_far_window");
@@ -570,6 +608,29 @@ package mel_match_buffer_tb_pkg;
       foreach (cands[k]) cands[k].loss.push_back(cands[k].loss_for(v.bc));
       vectors.push_back(v);
       bcasts++;
+    endfunction
+
+    // Far marks of this cycle. The core takes them one cycle later, from
+    // the places written up to this cycle, so a broadcast of the same cycle
+    // still sees the earlier marks.
+    function void apply_marks(sample_t s);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        for (int e = 0; e < 2; e++) begin
+          if (!s.in.bcast.far_mark[slot][e]) continue;
+          if (mark_seen[slot][e]) hit_cover("far_mark_again");
+          mark_seen[slot][e] = 1;
+          hit_cover("far_mark");
+          foreach (entries[i]) begin
+            longint age;
+            if (entries[i].epoch != 1'(e)) continue;
+            age = elapsed - entries[i].tick;
+            if (age < longint'(ENTRY_FAR_AGE)) entries[i].mark_state[slot] = MarkCandidate;
+            else if (age > longint'(ENTRY_FAR_AGE) + longint'(scan_limit()) + 2)
+              entries[i].mark_state[slot] = MarkFar;
+            else entries[i].mark_state[slot] = MarkOpen;
+          end
+        end
+      end
     endfunction
 
     // Drop into the records of every candidate state
@@ -968,6 +1029,7 @@ package mel_match_buffer_tb_pkg;
       apply_release(s);
       apply_bcast(s);
       apply_write(s);
+      apply_marks(s);
       same_cycle_loss(s);
       check_ne(s);
       apply_copy(s);
@@ -1043,6 +1105,7 @@ package mel_match_buffer_tb_pkg;
     int width[2];
     int inst[2];
     bit want[2];
+    bit marked[2];
     int bcast_cycle = -1;
   endclass
 
@@ -1326,6 +1389,18 @@ package mel_match_buffer_tb_pkg;
         end
       end
 
+      // Far marks, as the table sends them when a window start is FAR_AGE
+      // ticks old. A pending window takes its slot at its broadcast, so its
+      // place in the queue names it.
+      foreach (pending[i]) begin
+        for (int e = 0; e < 2; e++) begin
+          if (claims(pending[i], e) && elapsed - pending[i].start_tick[e] == longint'(FAR_AGE)) begin
+            d.bcast.far_mark[(slot + i) % NUM_SLOTS][e] = 1'b1;
+            pending[i].marked[e] = 1;
+          end
+        end
+      end
+
       // Broadcast, strictly in order, credit and spacing permitting
       if (!hold_bcast && pending.size() != 0 && credits > 0 &&
           cycle - last_bcast >= BcastSpacing && complete(
@@ -1339,7 +1414,10 @@ package mel_match_buffer_tb_pkg;
         for (int e = 0; e < 2; e++) begin
           if (claims(w, e)) begin
             d.bcast.win[e].claim = 1;
-            d.bcast.win[e].far_past = elapsed - w.start_tick[e] >= longint'(FAR_AGE);
+            // The table marks a start far one cycle before a broadcast can show it
+            d.bcast.win[e].far_past = elapsed - w.start_tick[e] > longint'(FAR_AGE);
+            if (d.bcast.win[e].far_past && !w.marked[e])
+              fail($sformatf("far window of index %0d without its far mark", e));
             d.bcast.win[e].start = w.start[e];
             d.bcast.win[e].width = WIN_W'(w.width[e]);
             d.bcast.win[e].base = ep[e].base;
