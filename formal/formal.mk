@@ -10,7 +10,8 @@ FORMAL_VT_RTL := rtl/mel_pkg.sv rtl/prim/mel_delay_line.sv rtl/prim/mel_prio_enc
                  rtl/mel_validation_table.sv
 FORMAL_MB_RTL := rtl/mel_pkg.sv rtl/prim/mel_prio_enc.sv rtl/mel_match_buffer.sv
 FORMAL_MB_DEFS := +define+CHECK_INVARIANTS +define+CHECK_QUEUE +define+CHECK_HOLD \
-                  +define+CHECK_PENDING +define+CHECK_COPY +define+CHECK_EXPIRE
+                  +define+CHECK_PENDING +define+CHECK_COPY +define+CHECK_EXPIRE \
+                  +define+CHECK_FAR
 FORMAL_HO_RTL := rtl/mel_pkg.sv rtl/prim/mel_fifo.sv rtl/prim/mel_tmr_reg.sv \
                  rtl/mel_timebase.sv rtl/mel_reconfig.sv rtl/mel_hot_timer.sv rtl/mel_config.sv
 
@@ -23,7 +24,7 @@ FORMAL_HZ_TASKS := hz_base hz_slicer hz_bound hz_steps hz_slot0 hz_slot1 hz_slot
 
 # Every task is its own target, so make -j runs them side by side. The
 # longest go first.
-FORMAL_VT_TASKS := numbers reject_cover reject order credit $(FORMAL_HZ_TASKS)
+FORMAL_VT_TASKS := numbers reject_cover reject order credit far $(FORMAL_HZ_TASKS)
 FORMAL_VT_RUNS  := $(addprefix formal-vt-,$(FORMAL_VT_TASKS))
 FORMAL_HO_RUNS  := formal-ho-prove formal-ho-cover
 FORMAL_MB_RUNS  := formal-mb-prove formal-mb-reach

@@ -16,7 +16,7 @@ timeout 600
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D CHECK_INVARIANTS -D CHECK_QUEUE -D CHECK_HOLD -D CHECK_PENDING -D CHECK_COPY -D CHECK_EXPIRE --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
+prove: read_slang -D SYNTHESIS -D CHECK_INVARIANTS -D CHECK_QUEUE -D CHECK_HOLD -D CHECK_PENDING -D CHECK_COPY -D CHECK_EXPIRE -D CHECK_FAR --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
 reach: read_slang -D SYNTHESIS -D COVER_REACH --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
 prep -top mel_match_buffer_formal
 

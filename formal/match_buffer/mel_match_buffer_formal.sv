@@ -395,6 +395,45 @@ module mel_match_buffer_formal
     end
   end
 
+  // Far candidates of a watched slot
+  // A far mark of the slot and an index notes which places of that index
+  // hold an entry that is not far, and a write to a place takes it out. The
+  // slot is an arbitrary constant like the watched entry. The core keeps no
+  // reset on its candidate bits, so we compare ours only on valid places.
+  logic [SLOT_W-1:0] far_slot_q;
+  logic [ DEPTH-1:0] far_marked_q;
+  logic [ DEPTH-1:0] far_at_mark_q;
+  logic [ DEPTH-1:0] far_window;
+
+  always_ff @(posedge clk) begin
+    far_slot_q <= far_slot_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_marked_q  <= '0;
+      far_at_mark_q <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (dut.write_place[i]) begin
+          far_marked_q[i]  <= 1'b0;
+          far_at_mark_q[i] <= 1'b0;
+        end else if (dut.bcast_q.far_mark[far_slot_q][dut.entry_epoch_q[i]]) begin
+          far_marked_q[i]  <= dut.entry_valid_q[i];
+          far_at_mark_q[i] <= dut.entry_far_q[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      far_window[i] = dut.bcast_q.valid && (dut.bcast_q.slot == far_slot_q) &&
+          dut.bcast_q.win[dut.entry_epoch_q[i]].claim &&
+          dut.bcast_q.win[dut.entry_epoch_q[i]].far_past;
+    end
+  end
+
   // Induction invariants
   // The shadow ranks of the valid entries are distinct and agree with the
   // core's age matrix, payloads follow the shadow sequence numbers, and every
@@ -581,6 +620,16 @@ module mel_match_buffer_formal
               (tsx_t'(pending_start - dut.horizon_q.time_x[pending_epoch]) < tsx_t'(2 ** 16)));
 `endif
 
+`ifdef CHECK_FAR
+      // a far window claims only entries that its mark found stored and not
+      // far, with no write to their place since
+      for (int i = 0; i < DEPTH; i++) begin
+        assert (!(far_window[i] && dut.match_now[i]) || (far_marked_q[i] && !far_at_mark_q[i]));
+        assert (!dut.entry_valid_q[i] ||
+                (dut.far_candidate_q[far_slot_q][i] == (far_marked_q[i] && !far_at_mark_q[i])));
+      end
+`endif
+
 `ifdef CHECK_EXPIRE
       // every unclaimed entry that dies is reported exactly once
       assert (unreported_q + signed'({4'b0, dead_unclaimed}) == signed'(owed));
@@ -623,6 +672,16 @@ module mel_match_buffer_formal
   end
 
 `ifdef COVER_REACH
+  logic [DEPTH-1:0] far_in_window;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      far_in_window[i] = far_window[i] && dut.entry_valid_q[i] && !dut.entry_dead_q[i] &&
+          tsx_in_window(dut.entry_time_q[i], dut.bcast_q.win[dut.entry_epoch_q[i]].start,
+                        dut.bcast_q.win[dut.entry_epoch_q[i]].width);
+    end
+  end
+
   // Reach from reset
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -643,6 +702,12 @@ module mel_match_buffer_formal
       cover (dut.scan_kill && dut.entry_far_q[dut.scan_q] && !dut.scan_before);
       cover (dut.match_now != '0 && (dut.match_now & dut.entry_far_q) != '0);
       cover (dut.overlap != '0 && (dut.st2_open_q & dut.overlap) != '0);
+
+      // far windows of the watched slot, claiming a candidate and passing
+      // over an entry written after the mark and one far at the mark
+      cover ((far_in_window & dut.match_now) != '0);
+      cover ((far_in_window & ~far_marked_q & ~dut.match_now) != '0);
+      cover ((far_in_window & far_marked_q & far_at_mark_q & ~dut.match_now) != '0);
 
       // pending window, at its inclusive start and with the buffer full
       cover (pending_stored_q && pending_compare && dut.horizon_q.valid[pending_epoch] &&

@@ -48,6 +48,8 @@ module mel_mb_sim
   int unsigned markers;
   int unsigned expiries;
   int unsigned drops;
+  int unsigned far_claims;
+  logic [31:0] far_draw;
   tsx_t        now;
 
   initial begin
@@ -67,6 +69,8 @@ module mel_mb_sim
     markers       = 0;
     expiries      = 0;
     drops         = 0;
+    far_claims    = 0;
+    far_draw      = 32'h5eed_0001;
   end
 
   always @(posedge clk) begin
@@ -76,11 +80,12 @@ module mel_mb_sim
       markers  <= markers + 32'(u_formal.marker_out);
       expiries <= expiries + 32'(u_formal.expired);
       drops    <= drops + 32'(u_formal.overflow);
+      far_claims <= far_claims + 32'((u_formal.far_window & u_formal.dut.match_now) != '0);
     end
     if (cycle == CYCLES) begin
       $display(
-          "mel_mb_sim: %0d cycles, %0d copies, %0d markers, %0d expiries, %0d drops, pending entry %0s",
-          CYCLES, copies, markers, expiries, drops,
+          "mel_mb_sim: %0d cycles, %0d copies, %0d markers, %0d expiries, %0d drops, %0d far claims of the watched slot, pending entry %0s",
+          CYCLES, copies, markers, expiries, drops, far_claims,
           u_formal.pending_stored_q ? (u_formal.pending_compared_q ? "matched" : "stored") : "not written");
       $finish;
     end
@@ -129,12 +134,23 @@ module mel_mb_sim
       wr_t     <= pending_start + tsx_t'($urandom_range(0, 32'(u_formal.pending_width)));
     end
 
+    // Far marks in any cycle, half of them for the watched slot. They draw
+    // from their own register, so the other stimulus stays as it was.
+    far_draw <= {far_draw[30:0], far_draw[31] ^ far_draw[21] ^ far_draw[1] ^ far_draw[0]};
+    if (far_draw[3:0] == '0) begin
+      bcast.far_mark[far_draw[4] ? u_formal.far_slot_q : SLOT_W'(far_draw[8:5])][far_draw[9]] <= 1'b1;
+    end
+
     // Broadcasts only with a free credit, the pending one after a while
     if (rst_n && credits_next != '0 && $urandom_range(0, 3) == 0) begin
       bcast.valid <= 1'b1;
       bcast.slot  <= SLOT_W'($urandom);
+      if (far_draw[10]) begin
+        bcast.slot <= u_formal.far_slot_q;
+      end
       for (int e = 0; e < 2; e++) begin
         bcast.win[e].claim <= 1'($urandom);
+        bcast.win[e].far_past <= (far_draw[12 + 2 * e +: 2] == '0);
         bcast.win[e].start <= now - tsx_t'($urandom_range(0, 40));
         if (pending_open && 1'(e) == pending_epoch) begin
           bcast.win[e].start <= pending_start + tsx_t'($urandom_range(0, 40));
@@ -145,6 +161,7 @@ module mel_mb_sim
       if (pending_open && cycle > CYCLES / 4 && $urandom_range(0, 49) == 0) begin
         pending_bcast                  <= 1'b1;
         bcast.win[pending_epoch].claim <= 1'b1;
+        bcast.win[pending_epoch].far_past <= 1'b0;
         bcast.win[pending_epoch].start <= pending_start;
         bcast.win[pending_epoch].width <= u_formal.pending_width;
       end

@@ -63,5 +63,7 @@ bind mel_validation_table mel_vt_props #(
     .skip_slot_i       (skip_slot),
     .hz_valid_i        (hz_valid),
     .record_i          (u_reject.record_q),
+    .slot_far_i        (slot_far_q),
+    .place_valid_i     (do_alloc),
     .glb_evt_i         (glb_evt_o)
 );

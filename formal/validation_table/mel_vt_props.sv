@@ -89,6 +89,9 @@ module mel_vt_props
     input logic       [    SLOT_W-1:0]               skip_slot_i,
     input logic       [ NUM_SLOTS-1:0][         1:0] hz_valid_i,
     input logic       [  NUM_TAGS-1:0][         1:0] record_i,
+    // Far window starts of the slots, and the placement of a validation
+    input logic       [ NUM_SLOTS-1:0][         1:0] slot_far_i,
+    input logic                                      place_valid_i,
     // Only the outcome pulses are used
     /* verilator lint_off UNUSEDSIGNAL */
     input glb_evt_t                                  glb_evt_i
@@ -432,6 +435,56 @@ module mel_vt_props
       (!bcast_i.valid || ((bcast_i.win[e].claim == claim_prev_q[bcast_slot][e]) &&
        (!bcast_i.win[e].claim || ((bcast_i.win[e].start == start_q[bcast_slot][e]) &&
                                   (bcast_i.win[e].width == width_q[bcast_slot][e]))))));
+  end
+
+  // Far marks
+  // A mark goes out once per slot use and index, in the cycle the table
+  // marks that window start far, and a far window is broadcast only in a
+  // later cycle, so every source has taken the mark before the compare.
+  logic [NUM_SLOTS-1:0][1:0] far_marked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_marked_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        for (int e = 0; e < 2; e++) begin
+          if (place_valid_i && (alloc_slot_i == SLOT_W'(i))) begin
+            far_marked_q[i][e] <= 1'b0;
+          end else if (bcast_i.far_mark[i][e]) begin
+            far_marked_q[i][e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_far_mark
+    for (genvar e = 0; e < 2; e++) begin : g_epoch
+      a_far_mark_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!(bcast_i.far_mark[i][e] && far_marked_q[i][e])));
+
+      a_far_mark_rise :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (bcast_i.far_mark[i][e] == (slot_far_i[i][e] && !far_marked_q[i][e])));
+
+      a_inv_far_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (!far_marked_q[i][e] || slot_far_i[i][e]));
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_far_window
+    a_inv_far_bcast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(bcast_i.valid && bcast_i.win[e].claim && bcast_i.win[e].far_past) ||
+       slot_far_i[bcast_slot][e]));
+
+    a_far_bcast_marked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!(bcast_i.valid && bcast_i.win[e].claim && bcast_i.win[e].far_past) ||
+       far_marked_q[bcast_slot][e]));
   end
 
   // Match-queue credit on every source

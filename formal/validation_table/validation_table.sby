@@ -1,6 +1,7 @@
 # Validation table at four slots: induction proofs, a bounded run and the reach of the runs
 [tasks]
 credit prove free
+far prove layered cut
 order prove free cut
 numbers prove layered cut
 reject prove layered cut
@@ -21,6 +22,7 @@ reject_cover banks
 [options]
 prove: mode prove
 credit: depth 3
+far: depth 6
 order: depth 6
 numbers: depth 3
 reject: depth 3
@@ -32,6 +34,7 @@ cover: depth 34
 reject_cover: mode cover
 reject_cover: depth 24
 credit: timeout 120
+far: timeout 300
 order: timeout 300
 numbers: timeout 900
 reject: timeout 600
@@ -49,6 +52,7 @@ reject_cover: smtbmc bitwuzla
 
 [script]
 free: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
+far: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 reject: read_slang -D SYNTHESIS --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 numbers: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET -D MEL_VT_RUN_BOUND --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
 banks: read_slang -D SYNTHESIS -D MEL_VT_BANK_SET --top mel_vt_formal mel_pkg.sv mel_delay_line.sv mel_prio_enc.sv mel_timebase.sv mel_vt_horizon.sv mel_vt_slots.sv mel_vt_broadcast.sv mel_vt_self.sv mel_vt_slicer.sv mel_vt_reject.sv mel_reconfig.sv mel_validation_table.sv mel_vt_props.sv mel_vt_bind.sv mel_vt_formal.sv
@@ -64,6 +68,7 @@ reject: select -set keep mel_vt_formal/dut.u_vt_props.a_reject_outcome mel_vt_fo
 numbers: select -set keep mel_vt_formal/dut.u_vt_props.a_run_only_has_run mel_vt_formal/dut.u_vt_props.a_enter_number mel_vt_formal/dut.u_vt_props.a_event_number mel_vt_formal/dut.u_vt_props.g_run* mel_vt_formal/dut.u_vt_props.a_inv_offer mel_vt_formal/dut.u_vt_props.a_inv_numbers mel_vt_formal/a_inv_* mel_vt_formal/a_val_spacing_legal %%
 horizon: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* %%
 hz: select -set keep mel_vt_formal/dut.u_vt_props.*a_horizon_* mel_vt_formal/a_hz_* mel_vt_formal/*a_hz_* mel_vt_formal/a_inv_val_pipe mel_vt_formal/a_inv_val_pending mel_vt_formal/a_inv_self_spacing %%
+far: select -set keep mel_vt_formal/dut.u_vt_props.g_far_mark* mel_vt_formal/dut.u_vt_props.g_far_window* %%
 credit: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/dut.u_bcast.stage_d_q
 cut: cutpoint mel_vt_formal/dut.u_bcast.complete_d_q mel_vt_formal/horizon mel_vt_formal/dut.val_start_q mel_vt_formal/dut.self_start mel_vt_formal/dut.slice_start mel_vt_formal/dut.slice_valid
 prove: chformal -assert -remove mel_vt_formal/* @keep %d
