@@ -19,10 +19,10 @@ smtbmc yices
 prove: read_slang -D SYNTHESIS -D CHECK_INVARIANTS -D CHECK_QUEUE -D CHECK_HOLD -D CHECK_PENDING -D CHECK_COPY -D CHECK_EXPIRE -D CHECK_FAR --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
 reach: read_slang -D SYNTHESIS -D COVER_REACH --top mel_match_buffer_formal mel_pkg.sv mel_prio_enc.sv mel_match_buffer.sv mel_match_buffer_formal.sv
 prep -top mel_match_buffer_formal
-# Map the memories to flops for the cover run. The far-candidate array (16
-# slots of four places) otherwise goes to the solver as an SMT array with 128
-# write ports per step, and the search stalls after step 7.
-reach: memory_map
+# Map the memories to flops. The far-candidate array (16 slots of four
+# places) otherwise goes to the solver as an SMT array with 128 write ports
+# per step, and the cover search stalls after step 7.
+memory_map
 
 [files]
 ../../rtl/mel_pkg.sv
