@@ -108,7 +108,11 @@ free_order_triggerless:free_order_triggerless free_order_validated:free_order_va
 free_order_strip:free_order_strip stale_index_switch:stale_index_switch
 stale_index_ts_reset:stale_index_ts_reset stale_index_strip:stale_index_strip
 stale_index_late:stale_index_late stall_half_range:stall_half_range
-far_record_expiry:far_record_expiry"
+far_record_expiry:far_record_expiry
+stale_index_release_ts_reset:stale_index_release_ts_reset
+stale_index_release_late:stale_index_release_late
+stale_index_release_switch:stale_index_release_switch
+far_window_late_hit:far_window_late_hit far_window_far_hit:far_window_far_hit"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
