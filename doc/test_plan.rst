@@ -1971,20 +1971,26 @@ checker error, so a passing test has zero of each.
 Unit tests of the match core
 ----------------------------
 
-The unit testbench runs seven tests (edges, full, credit, release, reset,
-far and random) at 4 and 32 entries with the pixel payload and at 64 entries
-with the strip payload. The random test runs on two seeds, so ``make
-unit-test`` makes 24 runs. Each test names the cover points it must
-reach, and it fails when one is not reached: hits on both window edges and
-one tick outside each, windows across the 2^18 and 2^16 wraps, broadcasts
-four cycles apart and at the credit limit, a full buffer during a match,
-out-of-order and merged drops, an edge hit written in the cycle before its
-broadcast, release with entries and drop records left, and a reset in
-mid-traffic with a write in the first cycle after it. The far test holds
-broadcasts for about 262,000 ticks, so stored hits, far windows and a far
-horizon pass 2^17 ticks of age, and at each step it checks the stored
-count, the copies and markers of each window and the expired pulses against
-counts of its own.
+The unit testbench runs nine tests (edges, full, credit, release, reset,
+far, far_alias, far_reuse and random) at 4 and 32 entries with the pixel
+payload and at 64 entries with the strip payload. The random test runs on
+two seeds, so ``make unit-test`` makes 30 runs. Each test names the cover
+points it must reach, and it fails when one is not reached: hits on both
+window edges and one tick outside each, windows across the 2^18 and 2^16
+wraps, broadcasts four cycles apart and at the credit limit, a full buffer
+during a match, out-of-order and merged drops, an edge hit written in the
+cycle before its broadcast, release with entries and drop records left, and
+a reset in mid-traffic with a write in the first cycle after it. The far
+test holds broadcasts for about 262,000 ticks, so stored hits, far windows
+and a far horizon pass 2^17 ticks of age, and at each step it checks the
+stored count, the copies and markers of each window and the expired pulses
+against counts of its own. The far_alias test holds two windows on the same
+18-bit ticks, one range apart, until the younger one is marked far, and each
+must claim only its own hits. In the far_reuse test the copier is stalled
+behind an older window, so places that a far window noted at its mark are
+freed only after the mark. New hits on the far window's ticks one range
+later then take those places, and the far window must leave them to a
+younger window.
 
 Unit test of the hot-pixel stage
 --------------------------------
@@ -2000,7 +2006,7 @@ cycles each run on their own seeds. Every run fails when one of its listed
 corner cases is not reached. A third testbench drives the fine codes and
 region offsets of one double-column buffer in one directed and two random
 runs, and checks every pixel word and every mask and offset readback
-against a reference of its own, so ``make unit-test`` makes 32 runs in all.
+against a reference of its own, so ``make unit-test`` makes 38 runs in all.
 
 Formal proofs
 -------------

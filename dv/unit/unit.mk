@@ -25,11 +25,11 @@ UNIT_MB_BINS := $(foreach c,$(UNIT_MB_CONFIGS),$(UNIT_BUILD)/mb_$(c)/Vmel_match_
 # Tests as config:test:seed:cycles
 UNIT_TESTS := \
   d4:edges:11:0 d4:full:12:0 d4:credit:13:0 d4:release:14:0 d4:reset:15:0 d4:far:16:0 d4:far_alias:17:0 \
-  d4:random:101:24000 d4:random:102:24000 \
+  d4:far_reuse:18:0 d4:random:101:24000 d4:random:102:24000 \
   d32:edges:21:0 d32:full:22:0 d32:credit:23:0 d32:release:24:0 d32:reset:25:0 d32:far:26:0 d32:far_alias:27:0 \
-  d32:random:201:24000 d32:random:202:24000 \
+  d32:far_reuse:28:0 d32:random:201:24000 d32:random:202:24000 \
   d64:edges:31:0 d64:full:32:0 d64:credit:33:0 d64:release:34:0 d64:reset:35:0 d64:far:36:0 d64:far_alias:37:0 \
-  d64:random:301:24000 d64:random:302:24000
+  d64:far_reuse:38:0 d64:random:301:24000 d64:random:302:24000
 
 # Hot-pixel input stage of the double-column buffer
 UNIT_HOT_DIR := dv/unit/hot_pixels

@@ -591,6 +591,98 @@ module mel_match_buffer_tb
     expect_count("expired after the windows", expired_seen - expired_base, 0);
   endtask
 
+  // A window held past its far mark finds places that it noted at the mark
+  // freed and written again with hits on its ticks one range later. Those
+  // places held hits of an older window, which the stalled copier kept past
+  // the mark. The far window must claim only its own hits, and a younger
+  // window on the same ticks takes the new ones.
+  task automatic test_far_reuse();
+    localparam int Latency = 40;
+    localparam int Width = 15;
+    localparam int Dfe = 300;
+    int   count;
+    int   reused;
+    int   older_slot;
+    int   far_slot;
+    int   young_slot;
+    int   expired_base;
+    tsx_t older_start;
+    tsx_t start;
+    required = '{
+        "far_mark",
+        "far_skip_written_after_mark",
+        "far_entry_matched",
+        "far_match_past_half_range",
+        "far_horizon",
+        "vector_with_hits"
+    };
+    count  = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
+    reused = int'(DEPTH) - count;
+    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
+    stim.ready_permille = 1000;
+    run(Lookahead + 4);
+    wait_idle(5000);
+    run(Lookahead + 4);
+    copies_by_slot = '{default: 0};
+    markers_by_slot = '{default: 0};
+    expired_base = expired_seen;
+    stim.hold_bcast = 1;
+
+    // Older window just before the far one, and every place filled
+    older_start = tsx_add(stim.now, -60);
+    start = tsx_add(older_start, 40);
+    older_slot = stim.slot;
+    far_slot = (older_slot + 1) % NUM_SLOTS;
+    young_slot = (older_slot + 2) % NUM_SLOTS;
+    stim.add_window(older_start);
+    stim.add_window(start);
+    for (int i = 0; i < reused; i++)
+      stim.add_write(tsx_add(older_start, i % (Width + 1)), 0, stim.random_payload());
+    for (int i = 0; i < count; i++)
+      stim.add_write(tsx_add(start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+    run(2 * int'(DEPTH) + 20);
+    expect_count("entries of both windows", last_sample.used, int'(DEPTH));
+
+    // The older window goes with the copier stalled, so its hits die under
+    // the far window's start but keep their places past its mark. Only the
+    // first of them is freed, because the copier's output register already
+    // holds its copy.
+    run_until_now(tsx_add(older_start, Width + Dfe + 2));
+    stim.stall = 1;
+    send_one_broadcast();
+    run(HorizonHold + 2 * int'(DEPTH) + 40);
+    expect_count("copies of the stalled window", copies_by_slot[older_slot], 0);
+    expect_count("entries behind the stalled copier", last_sample.used, int'(DEPTH) - 1);
+    run_until_now(tsx_add(start, int'(FAR_AGE) + 10));
+    expect_count("entries at the far mark", last_sample.used, int'(DEPTH) - 1);
+    stim.stall = 0;
+    run(HorizonHold + 2 * int'(DEPTH) + 40);
+    expect_count("copies of the older window", copies_by_slot[older_slot], reused);
+    expect_count("markers of the older window", markers_by_slot[older_slot], 1);
+    expect_count("entries after the older window", last_sample.used, count);
+
+    // New hits on the far window's ticks one range later take the freed places
+    run_until_now(tsx_add(start, Width + 5));
+    for (int i = 0; i < reused; i++)
+      stim.add_write(tsx_add(start, (5 * i + 1) % (Width + 1)), 0, stim.random_payload());
+    run_until_now(tsx_add(start, Latency + Width));
+    stim.add_window(start);
+    run(2 * int'(DEPTH) + 20);
+    expect_count("entries before the last windows", last_sample.used, int'(DEPTH));
+
+    // Far and young window back to back
+    run_until_now(tsx_add(start, Width + Dfe + 2));
+    stim.hold_bcast = 0;
+    run(HorizonHold + 3 * int'(DEPTH) + 60);
+    expect_count("copies of the far window", copies_by_slot[far_slot], count);
+    expect_count("markers of the far window", markers_by_slot[far_slot], 1);
+    expect_count("copies of the young window", copies_by_slot[young_slot], reused);
+    expect_count("markers of the young window", markers_by_slot[young_slot], 1);
+    run(2 * int'(DEPTH) + 40);
+    expect_count("entries after the windows", last_sample.used, 0);
+    expect_count("expired after the windows", expired_seen - expired_base, 0);
+  endtask
+
   task automatic test_release();
     tsx_t   first_t;
     tsx_t   start;
@@ -835,6 +927,7 @@ module mel_match_buffer_tb
       "random": test_random();
       "far": test_far();
       "far_alias": test_far_alias();
+      "far_reuse": test_far_reuse();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
