@@ -251,6 +251,14 @@ copy() {
   if [ $schemata -eq 1 ] && [ -n "$id" ] && [ "$id" != schemata ]; then
     (cd "$table_copy" && git -C "$OLDPWD" ls-files | cat - <(echo rtl/mel_mutant_pkg.sv) |
       xargs cp --parents -t "$fresh")
+    # A row that the copy could not guard takes its file from the tree,
+    # because the guard of another row may have rewritten its line (M252
+    # stands on the second line of the statement that M236 joins)
+    if awk -F'\t' -v id="$id" '$1 == id && $2 != "guarded" && $2 != "separate" { found = 1 }
+        END { exit !found }' "$table_copy/schemata.plan"; then
+      file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+      cp "$file" "$fresh/$file"
+    fi
   else
     git ls-files -z | xargs -0 cp --parents -t "$fresh"
   fi
