@@ -236,7 +236,7 @@ build_stamp() {
 
 BINARIES="build/tb/mutant/Vmel_tb_top build/unit/mb_d4/Vmel_match_buffer_tb
 build/unit/mb_d32/Vmel_match_buffer_tb build/unit/mb_d64/Vmel_match_buffer_tb
-build/unit/hot/Vmel_dc_buffer_hot_tb"
+build/unit/hot/Vmel_dc_buffer_hot_tb build/unit/fine/Vmel_dc_buffer_fine_tb"
 
 # copy <dir> [id]: a fresh copy of the tree with the row planted, or with
 # every row behind the selector when id is "schemata". The simulations of the
@@ -307,7 +307,8 @@ build() {
     *) for config in d4 d32 d64; do
          [ -f "$dir/build/unit/mb_$config/Vmel_match_buffer_tb" ] || missing=1
        done
-       [ -f "$dir/build/unit/hot/Vmel_dc_buffer_hot_tb" ] || missing=1 ;;
+       [ -f "$dir/build/unit/hot/Vmel_dc_buffer_hot_tb" ] || missing=1
+       [ -f "$dir/build/unit/fine/Vmel_dc_buffer_fine_tb" ] || missing=1 ;;
   esac
   # A build stopped by a signal from outside is no build error, so it gets
   # one more try
