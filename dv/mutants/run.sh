@@ -108,7 +108,11 @@ free_order_triggerless:free_order_triggerless free_order_validated:free_order_va
 free_order_strip:free_order_strip stale_index_switch:stale_index_switch
 stale_index_ts_reset:stale_index_ts_reset stale_index_strip:stale_index_strip
 stale_index_late:stale_index_late stall_half_range:stall_half_range
-far_record_expiry:far_record_expiry"
+far_record_expiry:far_record_expiry
+stale_index_release_ts_reset:stale_index_release_ts_reset
+stale_index_release_late:stale_index_release_late
+stale_index_release_switch:stale_index_release_switch
+far_window_late_hit:far_window_late_hit far_window_far_hit:far_window_far_hit"
 SUITE=$(for entry in $TOP_TESTS $TOP_SEEDED $TOP_SCRIPTED; do echo "${entry%%:*}"; done)
 SUITE=$(echo $SUITE)
 
@@ -232,7 +236,7 @@ build_stamp() {
 
 BINARIES="build/tb/mutant/Vmel_tb_top build/unit/mb_d4/Vmel_match_buffer_tb
 build/unit/mb_d32/Vmel_match_buffer_tb build/unit/mb_d64/Vmel_match_buffer_tb
-build/unit/hot/Vmel_dc_buffer_hot_tb"
+build/unit/hot/Vmel_dc_buffer_hot_tb build/unit/fine/Vmel_dc_buffer_fine_tb"
 
 # copy <dir> [id]: a fresh copy of the tree with the row planted, or with
 # every row behind the selector when id is "schemata". The simulations of the
@@ -247,6 +251,14 @@ copy() {
   if [ $schemata -eq 1 ] && [ -n "$id" ] && [ "$id" != schemata ]; then
     (cd "$table_copy" && git -C "$OLDPWD" ls-files | cat - <(echo rtl/mel_mutant_pkg.sv) |
       xargs cp --parents -t "$fresh")
+    # A row that the copy could not guard takes its file from the tree,
+    # because the guard of another row may have rewritten its line (M252
+    # stands on the second line of the statement that M236 joins)
+    if awk -F'\t' -v id="$id" '$1 == id && $2 != "guarded" && $2 != "separate" { found = 1 }
+        END { exit !found }' "$table_copy/schemata.plan"; then
+      file=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+      cp "$file" "$fresh/$file"
+    fi
   else
     git ls-files -z | xargs -0 cp --parents -t "$fresh"
   fi
@@ -295,7 +307,8 @@ build() {
     *) for config in d4 d32 d64; do
          [ -f "$dir/build/unit/mb_$config/Vmel_match_buffer_tb" ] || missing=1
        done
-       [ -f "$dir/build/unit/hot/Vmel_dc_buffer_hot_tb" ] || missing=1 ;;
+       [ -f "$dir/build/unit/hot/Vmel_dc_buffer_hot_tb" ] || missing=1
+       [ -f "$dir/build/unit/fine/Vmel_dc_buffer_fine_tb" ] || missing=1 ;;
   esac
   # A build stopped by a signal from outside is no build error, so it gets
   # one more try
