@@ -51,8 +51,9 @@ The RTL is SystemVerilog for ASAP7 at 333 MHz, one clock, which is also the
   claim any more gives up its place wherever it sits, and matches leave in
   acceptance order.
 - Stored times that wait behind stalled lanes for 2^16 ticks or more
-  (2^16 + 2^10 for a buffered hit) are marked far, so a waiting slot keeps the hits it
-  claims while the lanes stop (Known issues gives the limit).
+  (2^16 + 2^10 for a buffered hit) are marked far, and a far window claims
+  only the hits its source held when its start was marked, so a waiting
+  slot keeps exactly the hits it claims however long the lanes stop.
 - Sixteen validations in flight, strict slot-order broadcast with per-source
   credits, and busy, lost and no-epoch run records so that no validation
   number disappears.
@@ -574,12 +575,15 @@ weakness found by a test, a proof or by reading the design.
   turned far reaches back without limit, so it can add its count to a far
   window that its drops do not overlap. The count is never below the true
   loss.
-- The far marks are proved only to be absent inside the age rule of the
-  table and handover proofs. Their behaviour is checked by assertions and
-  the checker in `stall_half_range`, `far_record_expiry`,
-  `release_after_far_stall` and `release_long_after_fe_wait`, by the
-  match-core unit test's far case and by the short far spells of the
-  handover simulation. The handover checks bound into the top-level tests
+- Inside the age rule of the table and handover proofs the far marks are
+  proved only to be absent. The table's `far` task proves that a mark goes
+  to the sources once per slot use and index, in the cycle in which it is
+  set, and the match-core proof checks the far-candidate rule on one
+  watched slot. The far marks working together are checked by assertions
+  and the checker in `stall_half_range`, `far_record_expiry`,
+  `release_after_far_stall`, `release_long_after_fe_wait`,
+  `far_window_late_hit` and `far_window_far_hit`, by the match-core unit
+  test's far cases and by the short far spells of the handover simulation. The handover checks bound into the top-level tests
   check the drain length and the clear far marks only while the old
   epoch's horizon keeps the age rule, and `a_release_progress` compares
   the end of the `D_fe` wait with the tick modulo 2^18, so it cannot fire
@@ -593,10 +597,9 @@ weakness found by a test, a proof or by reading the design.
   window could expire before the model counts them at a mid-run bound. No
   run has shown it, and the no-epoch runs of slots placed in the release
   gap were not examined for the same gap.
-- The match-core unit test's far case holds one epoch index and no drop
-  record, and sends no window more than 2^18 ticks after its start, so it
-  does not check far drop records, a release or reset during the stall, or
-  the compare of two far times.
+- The match-core unit test's far cases hold one epoch index and no drop
+  record, so they do not check far drop records or a release or reset
+  during the stall.
 - A hit of a released epoch index that is accepted from the first tick of
   the epoch that takes the index over is judged by that epoch, because the
   ports cannot tell it from one of the new epoch. Its stamp can lie up to
