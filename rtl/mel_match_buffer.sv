@@ -186,15 +186,21 @@ module mel_match_buffer
   // however long the slot waits. A new entry is no candidate of any mark.
   entry_vec_t far_candidate_q[NUM_SLOTS];
 
+  entry_vec_t far_marked[NUM_SLOTS];
+  entry_vec_t far_noted[NUM_SLOTS];
+
+  // Whole vectors per slot, which keeps the simulation of 72 sources fast
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      far_marked[s] = (entry_epoch_q & {DEPTH{bcast_q.far_mark[s][1]}}) |
+          (~entry_epoch_q & {DEPTH{bcast_q.far_mark[s][0]}});
+      far_noted[s] = entry_valid_q & ~entry_far_q & far_marked[s];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (write_place[i]) begin
-          far_candidate_q[s][i] <= 1'b0;
-        end else if (bcast_q.far_mark[s][entry_epoch_q[i]]) begin
-          far_candidate_q[s][i] <= entry_valid_q[i] && !entry_far_q[i];
-        end
-      end
+      far_candidate_q[s] <= (far_candidate_q[s] & ~far_marked[s] | far_noted[s]) & ~write_place;
     end
   end
 
