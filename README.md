@@ -264,14 +264,22 @@ takes the 20 ps hold uncertainty, which costs hold buffers but no margin.
 The final checks report the worst hold path from an input port and to an
 output port at BC, and `syn/pnr_report.sh` fails when either is missing.
 
-Every unit was laid out on the current RTL with this budget, the DC
-buffer, the strip group and the validation table on the RTL of commit
-c6b1741, since which the RTL has changed only in comments and in one
-assertion that synthesis does not read, and the SDC only in a comment. No ECO or metal change was made to
-any layout. The detailed routing of those three took 24 minutes (DC
-buffer), 26 minutes (validation table) and 99 minutes (strip group) on six
-threads, with peaks of 14.6, 15.6 and 19.4 GB of memory, and each ran
-with no other layout beside it.
+Every unit was laid out on the current RTL with this budget. The DC
+buffer, the strip group and the validation table ran on the RTL of commit
+75e1294. Since then only the text of the match core's far-candidate update
+changed, and `make equiv-match-buffer` proves that core equal to the one of
+75e1294 at the depth of the DC buffer and of the strip group (3 s and 12 s
+with ABC `dprove`, and unequal with `FAULT=1`), while `make
+equiv-strip-group` proves the whole strip group equal (119 s). The other
+seven units were laid out on earlier RTL whose logic has not changed since,
+because the package gained only a broadcast field and a function that they
+do not use. No ECO or metal change was made to any layout, so no ECO
+script or patch exists. The detailed routing of the three took 57 minutes
+(DC buffer), 51 minutes (validation table) and 89 minutes (strip group) on
+six threads, with peaks of 16.0, 15.2 and 20.9 GB of memory. Each ran with
+no other layout beside it, but with simulations and synthesis on the other
+cores. The far candidates (16 bits per buffer place) take the DC buffer
+from 41,906 to 46,983 cells and the strip group from 56,418 to 65,189.
 
 | Unit | Cells | Setup WNS at WC | Hold WNS at BC | Worst hold at BC, input port / output port | Router DRC | Nets routed | RTL and SDC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -282,9 +290,9 @@ with no other layout beside it.
 | `mel_event_builder` | 3,914 | +1,568.1 ps | +19.2 ps | +19.2 ps / +25.3 ps | 0 | 4,766 of 4,766 | current | `make pnr-unit UNIT=mel_event_builder` |
 | `mel_output_framer` | 6,364 | +1,274.5 ps | +12.9 ps | +12.9 ps / +22.6 ps | 0 | 7,056 of 7,056 | current | `make pnr-unit UNIT=mel_output_framer` |
 | `mel_monitor` | 16,340 | +1,423.4 ps | +8.5 ps | +8.5 ps / +25.7 ps | 0 | 18,104 of 18,104 | current | `make pnr-unit UNIT=mel_monitor` |
-| `mel_strip_group` | 56,418 | +783.6 ps | +4.9 ps | +11.0 ps / +16.7 ps | 0 | 57,779 of 57,779 | current | `make pnr-unit UNIT=mel_strip_group` |
-| `mel_dc_buffer` | 41,906 | +940.6 ps | +6.9 ps | +12.8 ps / +24.9 ps | 0 | 44,918 of 44,918 | current | `make pnr-unit UNIT=mel_dc_buffer` |
-| `mel_validation_table` | 44,473 | +671.4 ps | +6.2 ps | +10.1 ps / +18.7 ps | 0 | 49,289 of 49,289 | current | `make pnr-unit UNIT=mel_validation_table` |
+| `mel_strip_group` | 65,189 | +773.4 ps | +6.9 ps | +7.0 ps / +23.1 ps | 0 | 66,595 of 66,595 | current | `make pnr-unit UNIT=mel_strip_group` |
+| `mel_dc_buffer` | 46,983 | +970.2 ps | +6.0 ps | +6.0 ps / +31.3 ps | 0 | 50,043 of 50,043 | current | `make pnr-unit UNIT=mel_dc_buffer` |
+| `mel_validation_table` | 43,003 | +612.8 ps | +6.1 ps | +12.8 ps / +20.9 ps | 0 | 47,853 of 47,853 | current | `make pnr-unit UNIT=mel_validation_table` |
 
 ## Releases
 
