@@ -187,24 +187,24 @@ the mutant builds.
 ## Measured results
 
 Figures measured by the make targets named in each row, on fixed seeds.
-Cycle counts are 3 ns clock cycles. The current RTL frees buffer entries
-out of order, cuts the start of an epoch at the acceptance tick and marks
-far times. The rows of `make lint`, `make elab`, `make slip-check`, `make
-unit-test`, `make test-full`, `make checker-test`, `make coverage`, `make
-formal` and `make mutants-ci` come from the eight-core `.ci/run` of the
-current RTL, and `make measure`, `make load-fine` (`fullload_fine` and
-`reconfig_fine`), `make sweep-stall` and the layouts ran on it too. Rows
-that name commit f386474 were measured on the RTL before these repairs and
-were not run again: `make synth`, `make gls`, `make gls-test` and `make
-mutants-all`.
+Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
+`make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
+`make coverage`, `make formal` and `make mutants-ci` come from the
+eight-core `.ci/run` of the current RTL. `make synth`, `make gls`, `make
+gls-test`, `make sweep-stall` and the three new layouts ran on the RTL of
+commit 75e1294, whose logic the current RTL keeps (Layout). `make measure`
+and `make load-fine` were not run to the end on it (Known issues), so
+their rows come from the RTL before the far candidates and the epoch turn,
+and `make mutants-all` and `make mutants-schemata-check` were not run on it
+either.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Lint, Verilator -Wall and slang, full and 8 + 2 builds | clean | clean | `make lint` |
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
-| Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 32 of 32 (24 of the match core, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 143 of 143 on the 8 + 2 coverage build (among them the three `free_order_`, four `stale_index_` and four stall tests of the repairs), every top-level test with the handover checks bound in, and 75 checker self-test and model self-test lines, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
+| Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 38 of 38 (30 of the match core, among them `far_alias` and `far_reuse`, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 148 of 148 on the 8 + 2 coverage build (among them the three `free_order_`, seven `stale_index_`, four stall and two `far_window_` tests of the repairs), every top-level test with the handover checks bound in, and 75 checker self-test and model self-test lines, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
 | Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 1 of 33,971 in-window hits lost (0.0029%, one overflow, covered by its loss word) | `make measure` (`measure_lanes_1`) |
@@ -217,26 +217,26 @@ mutants-all`.
 | Reconfiguration with fine time, 200 switches and 5 timestamp resets under the stated load, random offsets changed before every switch and `FINE_EN` drawn for every epoch | no wrong-epoch hit, no lost validation, loss at the steady level (below 0.2% of in-window hits) | 0 wrong-epoch hits, 0 lost validations, 1 of 19,154 in-window hits lost (0.0052%) over 528 events, with the same three checks as `reconfig_1` | `make load-fine` (`reconfig_fine`) |
 | Triggerless mode with fine time, slices of 256 ticks, three switches that flip `FINE_EN` and move offsets, one of them a timestamp reset | no busy record, every hit sent once | 0 of 9,763 hits lost, no run record, compared word for word | `make test-full` (`triggerless_fine_256`) |
 | Fine-time seed sweep at 8 + 2, outside CI | no stated target (the sweep fails on any failure, listed ones included) | on the current RTL, the committed list on two jobs: 95 runs, 88 passed, and the 7 that failed are the 7 listed in Known issues (`sweep_dense_16` and `sweep_short_latency_91` pass now, `sweep_reconfig_4` fails on the reconfig profile's loss limit). The list came from 824 runs of seeds 13 to 99, 140 to 150 and 241 to 245 over eight rows on the fine-time RTL | `make sweep-fine` |
-| Lane-stall seed sweep at 8 + 2, outside CI, spells of 200 to 160,000 ticks with every lane strobe stopped | every run passes the checker | on the current RTL: 24 of 24 runs pass, on two jobs | `make sweep-stall` |
+| Lane-stall seed sweep at 8 + 2, outside CI, spells of 200 to 160,000 ticks with every lane strobe stopped | every run passes the checker | on the RTL of commit 75e1294: 24 of 24 runs pass, on two jobs (889 s) | `make sweep-stall` |
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
-| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 143 tests of the coverage build | `make coverage` |
+| RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 148 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
 | SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 569 s on two jobs in the eight-core `.ci/run` of the current RTL. The table's own cover task runs only in `make formal-cover` | `make formal` |
-| Mutants, whole table in CI (245 rows, every row but M32, M244 and M246 against its named test behind a run-time selector, those three in copies of their own, proved rows by their proofs) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 245 rows, 234 killed (M229 to M249 on the lines of the repairs among them), 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14, proved with `dv/mutants/prove.sh` in 598 s and 636 s on a table that differs from the current one only in comments), M233 and M40 waived (Known issues), 0 errors; 1,640 s on two jobs | `make mutants-ci` |
+| Mutants, whole table in CI (249 rows, hand-written rows M250 to M253 for the far candidates, the far mark and the epoch turn among them) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 249 rows, 238 killed, 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), M233 and M40 waived (Known issues), 0 errors; 3,426 s on two jobs | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the current RTL: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file). M32, M244 and M246 are not in the selector copy and run in copies of their own | `make mutants-schemata-check` |
-| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit f386474: 467,515 cells and 65,203 flops (the full size, composed unit by unit, 2,957,712 cells) | `make synth` |
+| Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | on the RTL of commit 75e1294, whose logic the current RTL keeps (`make equiv-match-buffer`): 559,559 cells and 80,532 flops (the full size, composed unit by unit, 3,545,140 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the specification's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the specification's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer and one strip group, hierarchy kept, before and after the out-of-order free and the far marks | no stated budget | DC buffer 38,439 before and 40,853 after (match core 19,948 to 22,366), strip group 42,336 before and 49,894 after (match core 34,039 to 41,833), with an age matrix of 496 and 2,016 bits | `make synth-unit UNIT=mel_dc_buffer`, `make synth-unit UNIT=mel_strip_group` |
-| Configuration copies in the netlist | three per bit | on the RTL of commit f386474: 642 flops for 214 bits | `make synth` |
-| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | on the RTL of commit f386474: worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size, with the port delays taken from a flop of the unit | `make synth` |
-| Top-level tests on the 2 + 1 netlist (184,761 cells) | all pass | on the RTL of commit f386474: 5 of 5 (`lossfree_1`, `reconfig_switch_reset` with 21 switches and a timestamp reset, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
-| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit f386474: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
-| Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit f386474: known | `make gls` |
+| Configuration copies in the netlist | three per bit | on the RTL of commit 75e1294: 642 flops for 214 bits | `make synth` |
+| Setup slack before placement, slow corner, every unit of the 8 + 2 build and the four full-size units | no negative slack | on the RTL of commit 75e1294: worst +948.8 ps (`mel_validation_table` at 8 + 2), +1,016.8 ps for the table at full size | `make synth` |
+| Top-level tests on the 2 + 1 netlist (217,257 cells) | all pass | on the RTL of commit 75e1294: 5 of 5 (`lossfree_1`, `reconfig_switch_reset`, `lane_changes`, `tmr_flip`, `tmr_scrub`) | `make gls-test` |
+| Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | on the RTL of commit 75e1294: 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
+| Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | on the RTL of commit 75e1294: known for 400 cycles after reset | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the project's CI budget on two cores | not run on the current RTL. On the RTL of commit f386474: 68 minutes (4,085 s). The mutant stage has grown by 19 rows since, and the match core's larger proofs (`formal-match`) take about twice as long, so the figure is expected to rise | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 36 minutes (2,163 s), every stage passed: test 2,160 s on four jobs, mutants 1,640 s, coverage 893 s and formal 569 s on two jobs each, unit-test 529 s, elab 152 s and lint 94 s, 231 tests passed and 0 failed. The machine ran nothing else | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on the current RTL: 87 minutes (5,236 s), every stage passed (mutants 3,426 s on two jobs), 242 tests passed and 0 failed. Synthesis and gate-level runs of this change had ended before it; nothing else ran beside it | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -315,9 +315,11 @@ proof.
 Each line is a missed target, a check that is not met or not built, or a
 weakness found by a test, a proof or by reading the design.
 
-- On the RTL of commit f386474, before the repairs of the match core,
-  the input checks and the table, the 8 + 2 build synthesized to 467,515
-  cells and 65,203 flops (`make synth`, not run again on the current RTL), about 4.7 times the budget of 75,000 to 100,000 cells. The match
+- On the RTL of commit 75e1294 the 8 + 2 build synthesized to 559,559
+  cells and 80,532 flops (`make synth`), about 5.6 times the budget of
+  75,000 to 100,000 cells. The far candidates, 16 bits per buffer place,
+  take one DC buffer from 41,101 to 45,523 cells and one strip group from
+  50,206 to 59,180 (`make synth-unit`), about 355,000 cells at full size. The match
   core is most of it, because every stored bit needs a hold multiplexer on
   ASAP7 and the parallel compare, queued match vectors and copier pipeline
   add about 1.8 times the planned storage.
@@ -621,6 +623,15 @@ weakness found by a test, a proof or by reading the design.
   entries and stopped undecided after about 25 minutes at 64 entries and in
   the DC buffer, because no invariant states that the matrix is a strict
   order.
-- The eight-core `.ci/run` of the current RTL took 36 minutes, against the
-  aim of about 30. The two-core `.ci/run` has not been run on the current
-  RTL, so no two-core figure is shown for it.
+- The eight-core `.ci/run` of the current RTL took 87 minutes, against the
+  aim of about 30 and within the CI limit of 120. Its mutant stage took
+  3,426 s against 1,640 s before, and the stages were not timed apart
+  again. The two-core `.ci/run` has not been run on the current RTL, and
+  at this eight-core time it would likely miss its 75-minute budget.
+- `make measure` on the RTL of commit 75e1294 stopped both runs at the
+  runner's wall-clock limit (7,900 s), because the far-candidate update of
+  that RTL doubled the simulation time. The current RTL updates the same
+  bits as whole vectors and simulates about 12 % slower than before the
+  change (`lossfree_1` on the 8 + 2 build, 42 s against 38 s), but `make
+  measure` and `make load-fine` were not run on it, so their figures are
+  those of the RTL before the change.
