@@ -43,10 +43,9 @@ if [ $fault -eq 1 ]; then
   cmp -s "$target" rtl/mel_match_buffer.sv && { echo "equiv: the test fault found no line to change"; exit 3; }
 fi
 
-# DC buffer: 32 entries of address, ToT and fine code. Strip group: 64
-# entries of two strip indices and ToT.
+# The wrapper takes the depth and payload width of each from the package
 status=0
-for build in "dc 32 20" "sg 64 18"; do
+for build in "dc 0" "sg 1"; do
   set -- $build
   name=$1
   dir=$work/$name
@@ -54,7 +53,7 @@ for build in "dc 32 20" "sg 64 18"; do
   for side in reference current; do
     sources="$work/$side/rtl/mel_pkg.sv $work/$side/rtl/prim/mel_prio_enc.sv $work/$side/rtl/mel_match_buffer.sv"
     cat > "$dir/$side.ys" << YS
-read_slang -D SYNTHESIS --ignore-assertions -G DEPTH=$2 -G PAYLOAD_W=$3 --top mel_match_buffer_flat $sources $root/syn/equiv/mel_match_buffer_flat.sv
+read_slang -D SYNTHESIS --ignore-assertions -G STRIPS=$2 --top mel_match_buffer_flat $sources $root/syn/equiv/mel_match_buffer_flat.sv
 $(miter_side_script mel_match_buffer_flat $side $dir/$side.ports)
 write_rtlil $dir/$side.il
 YS

@@ -1,12 +1,14 @@
 // Match core with a vector payload for the equivalence check
 //
 // The core only stores and returns its payload, so a vector of the width of
-// the DC buffer's or the strip group's payload stands for either.
+// the DC buffer's or the strip group's payload stands for either. STRIPS
+// picks the strip group's depth and payload from the package.
 module mel_match_buffer_flat
   import mel_pkg::*;
 #(
-    parameter int unsigned DEPTH = DC_DEPTH,
-    parameter int unsigned PAYLOAD_W = PIX_ADDR_W + TOT_W + FINE_W,
+    parameter bit STRIPS = 1'b0,
+    localparam int unsigned DEPTH = STRIPS ? SG_DEPTH : DC_DEPTH,
+    localparam int unsigned PAYLOAD_W = STRIPS ? 2 * STRIP_IDX_W + TOT_W : PIX_ADDR_W + TOT_W + FINE_W,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                       clk,

@@ -193,10 +193,10 @@ Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 eight-core `.ci/run` of the current RTL. `make synth`, `make gls`, `make
 gls-test`, `make sweep-stall` and the three new layouts ran on the RTL of
 commit 75e1294, whose logic the current RTL keeps (Layout). `make measure`
-and `make load-fine` were not run to the end on it (Known issues), so
-their rows come from the RTL before the far candidates and the epoch turn,
-and `make mutants-all` and `make mutants-schemata-check` were not run on it
-either.
+stopped at its wall-clock limit on that RTL and `make load-fine` was not
+run (Known issues), so their rows come from the RTL before the far
+candidates and the epoch turn, and `make mutants-all` and `make
+mutants-schemata-check` were not run on it either.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
