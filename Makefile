@@ -84,20 +84,21 @@ pnr-recheck:
 pnr-units:
 	@echo $(PNR_UNITS)
 
-# Strip group of the working tree against that of EQUIV_REF, at its layout
-# parameters (outside CI). FAULT=1 plants the test fault in the copy of the
-# working tree, and the check must then report unequal.
+# Strip group and match core of the working tree against those of EQUIV_REF
+# (outside CI), the strip group at its layout parameters and the match core
+# at the DC buffer's and the strip group's depth. FAULT=1 plants the test
+# fault in the copy of the working tree, and the check must then report
+# unequal.
 EQUIV_REF ?= 75e1294
+EQUIV = syn/equiv/equiv.sh $(if $(filter 1,$(FAULT)),--fault)
 
 .PHONY: equiv-strip-group equiv-match-buffer
 
 equiv-strip-group:
-	syn/equiv/equiv.sh $(if $(filter 1,$(FAULT)),--fault) $(EQUIV_REF) $(BUILD)/equiv
+	$(EQUIV) --unit strip-group $(EQUIV_REF) $(BUILD)/equiv
 
-# Match core of the working tree against that of EQUIV_REF, at the DC
-# buffer's and the strip group's depth (outside CI), with FAULT=1 as above
 equiv-match-buffer:
-	syn/equiv/equiv_match_buffer.sh $(if $(filter 1,$(FAULT)),--fault) $(EQUIV_REF) $(BUILD)/equiv_match_buffer
+	$(EQUIV) --unit match-buffer $(EQUIV_REF) $(BUILD)/equiv_match_buffer
 
 include dv/unit/unit.mk
 include formal/formal.mk
