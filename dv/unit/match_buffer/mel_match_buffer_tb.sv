@@ -82,9 +82,25 @@ module mel_match_buffer_tb
   int copies_by_slot [NUM_SLOTS];
   int markers_by_slot[NUM_SLOTS];
   int expired_seen;
+  int expired_base;
 
   function automatic void expect_count(string what, int got, int expected);
     if (got != expected) tb_fail($sformatf("%s: %0d, expected %0d", what, got, expected));
+  endfunction
+
+  function automatic void expect_entries(string when, int expected);
+    expect_count({"entries ", when}, last_sample.used, expected);
+  endfunction
+
+  function automatic void expect_expired(string when, int expected);
+    expect_count({"expired ", when}, expired_seen - expired_base, expected);
+  endfunction
+
+  // Copies and marker of one window. Without drops, a window that claims no
+  // hit sends no marker.
+  function automatic void expect_window(string name, int slot, int copies);
+    expect_count({"copies of the ", name, " window"}, copies_by_slot[slot], copies);
+    expect_count({"markers of the ", name, " window"}, markers_by_slot[slot], copies > 0 ? 1 : 0);
   endfunction
 
   function automatic void apply_drive(drive_t d);
@@ -381,6 +397,55 @@ module mel_match_buffer_tb
     if (stim.bcast_count == earlier) tb_fail("held broadcast never sent");
   endtask
 
+  // Timing of the far cases
+  localparam int FarLatency = 40;
+  localparam int FarWidth = 15;
+  localparam int FarDfe = 300;
+
+  // Epoch 0 at the far timing, counts cleared and every broadcast held
+  task automatic start_far_case();
+    stim.set_epoch(0, FarLatency, FarWidth, FarDfe, ts_t'(stim.rng.next()));
+    stim.ready_permille = 1000;
+
+    // The model trails the ports, so let it see the first write before waiting
+    run(Lookahead + 4);
+    wait_idle(5000);
+    run(Lookahead + 4);
+    copies_by_slot = '{default: 0};
+    markers_by_slot = '{default: 0};
+    expired_base = expired_seen;
+    stim.hold_bcast = 1;
+  endtask
+
+  // Hits i = from to to - 1 of a window, each at (step * i + shift) modulo the
+  // window length
+  function automatic void write_window_hits(tsx_t start, int from, int to, int step, int shift);
+    for (int i = from; i < to; i++)
+      stim.add_write(tsx_add(start, (step * i + shift) % (FarWidth + 1)), 0, stim.random_payload());
+  endfunction
+
+  // Validation on the tick that closes the window
+  task automatic validate_window(tsx_t start);
+    run_until_now(tsx_add(start, FarLatency + FarWidth));
+    stim.add_window(start);
+  endtask
+
+  // Until the latest hit that the window can claim has arrived
+  task automatic run_until_complete(tsx_t start);
+    run_until_now(tsx_add(start, FarWidth + FarDfe + 2));
+  endtask
+
+  task automatic send_held_broadcasts();
+    stim.hold_bcast = 0;
+    run(HorizonHold + 3 * int'(DEPTH) + 60);
+  endtask
+
+  task automatic expect_drained(string when, int expired_count);
+    run(2 * int'(DEPTH) + 40);
+    expect_entries(when, 0);
+    expect_expired(when, expired_count);
+  endtask
+
   // Broadcasts held for more than 2^17 ticks. The first window goes once its
   // hits read as future to an unmarked compare, followed by a window that has
   // just turned far and holds near hits. The last two go back to back when
@@ -389,9 +454,6 @@ module mel_match_buffer_tb
   // late half and of the hits after it. Sending them together keeps the
   // horizon far while the near window compares.
   task automatic test_far();
-    localparam int Latency = 40;
-    localparam int Width = 15;
-    localparam int Dfe = 300;
     localparam int HalfRange = 1 << (TSX_W - 1);
     localparam int FirstAge = HalfRange + 2000;
     localparam int YoungAge = 65800;
@@ -402,7 +464,6 @@ module mel_match_buffer_tb
     int   held;
     int   late;
     int   stored;
-    int   expired_base;
     int   first_slot;
     int   young_slot;
     int   held_slot;
@@ -426,59 +487,45 @@ module mel_match_buffer_tb
     young = int'(DEPTH) / 8;
     held = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
     late = int'(DEPTH) / 8;
-    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
-    stim.ready_permille = 1000;
-
-    // The model trails the ports, so let it see the first write before waiting
-    run(Lookahead + 4);
-    wait_idle(5000);
-    run(Lookahead + 4);
-    copies_by_slot = '{default: 0};
-    markers_by_slot = '{default: 0};
-    expired_base = expired_seen;
-    stim.hold_bcast = 1;
+    start_far_case();
 
     // First window, half of its hits in the places of dead fillers
     first_start = tsx_add(stim.now, -60);
     stim.add_window(first_start);
     for (int i = 0; i < fillers; i++) begin
       stim.add_write(tsx_add(first_start, -1 - i), 0, stim.random_payload());
-      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+      stim.add_write(tsx_add(first_start, (7 * i) % (FarWidth + 1)), 0, stim.random_payload());
     end
     run(2 * int'(DEPTH) + 20);
-    for (int i = fillers; i < first_hits; i++)
-      stim.add_write(tsx_add(first_start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+    write_window_hits(first_start, fillers, first_hits, 7, 0);
 
     // Hits just after the first window
     for (int i = 0; i < between; i++)
-      stim.add_write(tsx_add(first_start, Width + 1 + i), 0, stim.random_payload());
+      stim.add_write(tsx_add(first_start, FarWidth + 1 + i), 0, stim.random_payload());
     run(int'(DEPTH) + 20);
     stored = first_hits + between;
-    expect_count("entries before the stall", last_sample.used, stored);
-    expect_count("expired fillers", expired_seen - expired_base, fillers);
+    expect_entries("before the stall", stored);
+    expect_expired("fillers", fillers);
 
     // Two windows on hits written under the far horizon. The young window is
     // sent just after it turns far, while its hits are still near.
     young_start = tsx_add(first_start, FirstAge - YoungAge);
     held_start  = tsx_add(young_start, 100);
-    run_until_now(tsx_add(young_start, Width + 5));
-    for (int i = 0; i < young; i++)
-      stim.add_write(tsx_add(young_start, (5 * i) % (Width + 1)), 0, stim.random_payload());
-    run_until_now(tsx_add(young_start, Latency + Width));
-    stim.add_window(young_start);
+    run_until_now(tsx_add(young_start, FarWidth + 5));
+    write_window_hits(young_start, 0, young, 5, 0);
+    validate_window(young_start);
     run_until_now(tsx_add(held_start, 20));
     for (int i = 0; i < held; i++)
-      stim.add_write(tsx_add(held_start, Width - i), 0, stim.random_payload());
-    run_until_now(tsx_add(held_start, Latency + Width));
-    stim.add_window(held_start);
+      stim.add_write(tsx_add(held_start, FarWidth - i), 0, stim.random_payload());
+    validate_window(held_start);
     run(int'(DEPTH) + 20);
     stored += young + held;
-    expect_count("entries under the far horizon", last_sample.used, stored);
+    expect_entries("under the far horizon", stored);
 
     // Past half the range, so the oldest times read as future to a plain compare
     run_until_now(tsx_add(first_start, FirstAge));
-    expect_count("entries past half the range", last_sample.used, stored);
-    expect_count("expired during the stall", expired_seen - expired_base, fillers);
+    expect_entries("past half the range", stored);
+    expect_expired("during the stall", fillers);
 
     // First and young window, with the held one kept back
     first_slot = stim.slot;
@@ -488,40 +535,32 @@ module mel_match_buffer_tb
     send_one_broadcast();
     send_one_broadcast();
     run(HorizonHold + 2 * int'(DEPTH) + 40);
-    expect_count("copies of the first window", copies_by_slot[first_slot], first_hits);
-    expect_count("markers of the first window", markers_by_slot[first_slot], 1);
-    expect_count("copies of the young window", copies_by_slot[young_slot], young);
-    expect_count("markers of the young window", markers_by_slot[young_slot], young > 0 ? 1 : 0);
-    expect_count("entries after the first windows", last_sample.used, stored);
+    expect_window("first", first_slot, first_hits);
+    expect_window("young", young_slot, young);
+    expect_entries("after the first windows", stored);
 
     // Near hits on the ticks of the first window one range later
     alias_start = tsx_add(first_start, 8);
-    run_until_now(tsx_add(alias_start, Width + late + 4));
+    run_until_now(tsx_add(alias_start, FarWidth + late + 4));
     for (int i = 0; i < late; i++) begin
-      stim.add_write(tsx_add(alias_start, (3 * i) % (Width + 1)), 0, stim.random_payload());
-      stim.add_write(tsx_add(alias_start, Width + 1 + i), 0, stim.random_payload());
+      stim.add_write(tsx_add(alias_start, (3 * i) % (FarWidth + 1)), 0, stim.random_payload());
+      stim.add_write(tsx_add(alias_start, FarWidth + 1 + i), 0, stim.random_payload());
     end
-    run_until_now(tsx_add(alias_start, Latency + Width));
-    stim.add_window(alias_start);
+    validate_window(alias_start);
     stored += 2 * late;
     run(10);
-    expect_count("entries before the last windows", last_sample.used, stored);
-    expect_count("expired before the last windows", expired_seen - expired_base, fillers);
+    expect_entries("before the last windows", stored);
+    expect_expired("before the last windows", fillers);
 
     // Held and near window back to back
-    run_until_now(tsx_add(alias_start, Width + Dfe + 2));
-    stim.hold_bcast = 0;
-    run(HorizonHold + 3 * int'(DEPTH) + 60);
-    expect_count("copies of the held window", copies_by_slot[held_slot], held);
-    expect_count("markers of the held window", markers_by_slot[held_slot], 1);
-    expect_count("copies of the near window", copies_by_slot[alias_slot], late);
-    expect_count("markers of the near window", markers_by_slot[alias_slot], late > 0 ? 1 : 0);
+    run_until_complete(alias_start);
+    send_held_broadcasts();
+    expect_window("held", held_slot, held);
+    expect_window("near", alias_slot, late);
 
     // Every far entry dies under the near horizon. The young and held hits are
     // between 2^17 and 2^18 ticks old, so only their far marks can kill them.
-    run(2 * int'(DEPTH) + 40);
-    expect_count("entries after the stall", last_sample.used, 0);
-    expect_count("expired after the stall", expired_seen - expired_base, fillers + between + late);
+    expect_drained("after the stall", fillers + between + late);
   endtask
 
   // Two windows on the same 18-bit ticks, one range apart, both held until
@@ -530,13 +569,9 @@ module mel_match_buffer_tb
   // window finds the older hits, which were already far at its mark. Each
   // window must claim only its own hits.
   task automatic test_far_alias();
-    localparam int Latency = 40;
-    localparam int Width = 15;
-    localparam int Dfe = 300;
     int   count;
     int   old_slot;
     int   new_slot;
-    int   expired_base;
     tsx_t start;
     required = '{
         "far_mark",
@@ -547,48 +582,32 @@ module mel_match_buffer_tb
         "vector_with_hits"
     };
     count = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
-    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
-    stim.ready_permille = 1000;
-    run(Lookahead + 4);
-    wait_idle(5000);
-    run(Lookahead + 4);
-    copies_by_slot = '{default: 0};
-    markers_by_slot = '{default: 0};
-    expired_base = expired_seen;
-    stim.hold_bcast = 1;
+    start_far_case();
 
     // Older window and its hits
     start = tsx_add(stim.now, -60);
     old_slot = stim.slot;
     new_slot = (old_slot + 1) % NUM_SLOTS;
     stim.add_window(start);
-    for (int i = 0; i < count; i++)
-      stim.add_write(tsx_add(start, (3 * i) % (Width + 1)), 0, stim.random_payload());
+    write_window_hits(start, 0, count, 3, 0);
     run(2 * int'(DEPTH) + 20);
-    expect_count("entries of the older window", last_sample.used, count);
+    expect_entries("of the older window", count);
 
     // Younger hits on the same ticks 2^18 later, then their window
     run(1000);
-    run_until_now(tsx_add(start, Width + 5));
-    for (int i = 0; i < count; i++)
-      stim.add_write(tsx_add(start, (5 * i + 1) % (Width + 1)), 0, stim.random_payload());
-    run_until_now(tsx_add(start, Latency + Width));
-    stim.add_window(start);
+    run_until_now(tsx_add(start, FarWidth + 5));
+    write_window_hits(start, 0, count, 5, 1);
+    validate_window(start);
     run(int'(DEPTH) + 20);
-    expect_count("entries before the younger mark", last_sample.used, 2 * count);
+    expect_entries("before the younger mark", 2 * count);
 
     // Past the younger window's mark, then both go back to back
-    run(int'(FAR_AGE) - Latency - Width + 50);
-    expect_count("entries at the younger mark", last_sample.used, 2 * count);
-    stim.hold_bcast = 0;
-    run(HorizonHold + 3 * int'(DEPTH) + 60);
-    expect_count("copies of the older window", copies_by_slot[old_slot], count);
-    expect_count("markers of the older window", markers_by_slot[old_slot], 1);
-    expect_count("copies of the younger window", copies_by_slot[new_slot], count);
-    expect_count("markers of the younger window", markers_by_slot[new_slot], 1);
-    run(2 * int'(DEPTH) + 40);
-    expect_count("entries after the windows", last_sample.used, 0);
-    expect_count("expired after the windows", expired_seen - expired_base, 0);
+    run(int'(FAR_AGE) - FarLatency - FarWidth + 50);
+    expect_entries("at the younger mark", 2 * count);
+    send_held_broadcasts();
+    expect_window("older", old_slot, count);
+    expect_window("younger", new_slot, count);
+    expect_drained("after the windows", 0);
   endtask
 
   // A window held past its far mark finds places that it noted at the mark
@@ -597,15 +616,11 @@ module mel_match_buffer_tb
   // the mark. The far window must claim only its own hits, and a younger
   // window on the same ticks takes the new ones.
   task automatic test_far_reuse();
-    localparam int Latency = 40;
-    localparam int Width = 15;
-    localparam int Dfe = 300;
     int   count;
     int   reused;
     int   older_slot;
     int   far_slot;
     int   young_slot;
-    int   expired_base;
     tsx_t older_start;
     tsx_t start;
     required = '{
@@ -618,15 +633,7 @@ module mel_match_buffer_tb
     };
     count  = DEPTH < 8 ? 1 : int'(DEPTH) / 8;
     reused = int'(DEPTH) - count;
-    stim.set_epoch(0, Latency, Width, Dfe, ts_t'(stim.rng.next()));
-    stim.ready_permille = 1000;
-    run(Lookahead + 4);
-    wait_idle(5000);
-    run(Lookahead + 4);
-    copies_by_slot = '{default: 0};
-    markers_by_slot = '{default: 0};
-    expired_base = expired_seen;
-    stim.hold_bcast = 1;
+    start_far_case();
 
     // Older window just before the far one, and every place filled
     older_start = tsx_add(stim.now, -60);
@@ -636,51 +643,41 @@ module mel_match_buffer_tb
     young_slot = (older_slot + 2) % NUM_SLOTS;
     stim.add_window(older_start);
     stim.add_window(start);
-    for (int i = 0; i < reused; i++)
-      stim.add_write(tsx_add(older_start, i % (Width + 1)), 0, stim.random_payload());
-    for (int i = 0; i < count; i++)
-      stim.add_write(tsx_add(start, (7 * i) % (Width + 1)), 0, stim.random_payload());
+    write_window_hits(older_start, 0, reused, 1, 0);
+    write_window_hits(start, 0, count, 7, 0);
     run(2 * int'(DEPTH) + 20);
-    expect_count("entries of both windows", last_sample.used, int'(DEPTH));
+    expect_entries("of both windows", int'(DEPTH));
 
     // The older window goes with the copier stalled, so its hits die under
     // the far window's start but keep their places past its mark. Only the
     // first of them is freed, because the copier's output register already
     // holds its copy.
-    run_until_now(tsx_add(older_start, Width + Dfe + 2));
+    run_until_complete(older_start);
     stim.stall = 1;
     send_one_broadcast();
     run(HorizonHold + 2 * int'(DEPTH) + 40);
     expect_count("copies of the stalled window", copies_by_slot[older_slot], 0);
-    expect_count("entries behind the stalled copier", last_sample.used, int'(DEPTH) - 1);
+    expect_entries("behind the stalled copier", int'(DEPTH) - 1);
     run_until_now(tsx_add(start, int'(FAR_AGE) + 10));
-    expect_count("entries at the far mark", last_sample.used, int'(DEPTH) - 1);
+    expect_entries("at the far mark", int'(DEPTH) - 1);
     stim.stall = 0;
     run(HorizonHold + 2 * int'(DEPTH) + 40);
-    expect_count("copies of the older window", copies_by_slot[older_slot], reused);
-    expect_count("markers of the older window", markers_by_slot[older_slot], 1);
-    expect_count("entries after the older window", last_sample.used, count);
+    expect_window("older", older_slot, reused);
+    expect_entries("after the older window", count);
 
     // New hits on the far window's ticks one range later take the freed places
-    run_until_now(tsx_add(start, Width + 5));
-    for (int i = 0; i < reused; i++)
-      stim.add_write(tsx_add(start, (5 * i + 1) % (Width + 1)), 0, stim.random_payload());
-    run_until_now(tsx_add(start, Latency + Width));
-    stim.add_window(start);
+    run_until_now(tsx_add(start, FarWidth + 5));
+    write_window_hits(start, 0, reused, 5, 1);
+    validate_window(start);
     run(2 * int'(DEPTH) + 20);
-    expect_count("entries before the last windows", last_sample.used, int'(DEPTH));
+    expect_entries("before the last windows", int'(DEPTH));
 
     // Far and young window back to back
-    run_until_now(tsx_add(start, Width + Dfe + 2));
-    stim.hold_bcast = 0;
-    run(HorizonHold + 3 * int'(DEPTH) + 60);
-    expect_count("copies of the far window", copies_by_slot[far_slot], count);
-    expect_count("markers of the far window", markers_by_slot[far_slot], 1);
-    expect_count("copies of the young window", copies_by_slot[young_slot], reused);
-    expect_count("markers of the young window", markers_by_slot[young_slot], 1);
-    run(2 * int'(DEPTH) + 40);
-    expect_count("entries after the windows", last_sample.used, 0);
-    expect_count("expired after the windows", expired_seen - expired_base, 0);
+    run_until_complete(start);
+    send_held_broadcasts();
+    expect_window("far", far_slot, count);
+    expect_window("young", young_slot, reused);
+    expect_drained("after the windows", 0);
   endtask
 
   task automatic test_release();
