@@ -46,6 +46,7 @@ module mel_dc_buffer_fine_tb
   int                                 words_checked;
   int                                 reads_checked;
   int                                 resets;
+  int                                 round_slot;
 
   // Corners reached
   int                                 cov_later;
@@ -151,6 +152,18 @@ module mel_dc_buffer_fine_tb
   release_t  drive_rel;
   horizon_t  drive_horizon;
 
+  function automatic void clear_drives();
+    drive_valid = 1'b0;
+    drive_req   = '0;
+    drive_bcast = '0;
+    drive_rel   = '0;
+  endfunction
+
+  function automatic void clear_bank_model();
+    foreach (offset_model[b, r]) offset_model[b][r] = 0;
+    mask_model = '0;
+  endfunction
+
   // One cycle: apply the drives, sample and check at its end, and start the
   // next cycle from the defaults
   task automatic step();
@@ -186,10 +199,7 @@ module mel_dc_buffer_fine_tb
       check_word();
     end
     cycle++;
-    drive_valid = 1'b0;
-    drive_req   = '0;
-    drive_bcast = '0;
-    drive_rel   = '0;
+    clear_drives();
   endtask
 
   // A hit goes out only when the column is certain to take it. The column is
@@ -230,11 +240,15 @@ module mel_dc_buffer_fine_tb
     step();
   endtask
 
-  task automatic put_release(logic idx);
+  // The released index takes a copy of the other bank's offsets and masks
+  task automatic release_bank(logic idx);
     release_t r;
     r.valid = 1'b1;
     r.idx = idx;
     drive_rel = r;
+    step();
+    offset_model[idx] = offset_model[!idx];
+    mask_model[idx]   = mask_model[!idx];
   endtask
 
   task automatic read_all_offsets();
@@ -258,16 +272,16 @@ module mel_dc_buffer_fine_tb
     step();
   endtask
 
-  task automatic close_round(int start, int slot);
+  task automatic close_round(int start);
     int waited = 0;
     bcast_t b;
     repeat (6) step();
 
     // A vector with no match and no loss closes with no marker
-    marker_slot = slot;
+    marker_slot = round_slot;
     marker_seen = (expect_words.size() == 0);
     b.valid = 1'b1;
-    b.slot = SLOT_W'(slot);
+    b.slot = SLOT_W'(round_slot);
     for (int e = 0; e < 2; e++) begin
       b.win[e].claim = 1'b1;
       b.win[e].start = TSX_W'(start);
@@ -285,6 +299,7 @@ module mel_dc_buffer_fine_tb
       fail("no marker for the round");
       expect_words.delete();
     end
+    round_slot = (round_slot + 1) % NUM_SLOTS;
   endtask
 
   function automatic hit_plan_t make_hit(int pixel, logic epoch, int fine, int age);
@@ -303,7 +318,6 @@ module mel_dc_buffer_fine_tb
 
   task automatic run_directed();
     int start;
-    int slot = 0;
 
     // Reset values, then the edge offsets in regions 0 to 4 of both banks
     read_all_offsets();
@@ -325,8 +339,7 @@ module mel_dc_buffer_fine_tb
     open_round(start);
     while (tick_of(cycle) < (1 << TSX_W) - 6) step();
     for (int i = 0; i < 6; i++) send_hit(make_hit(i, 1'(i % 2), 0, i % 3));
-    close_round(start, slot);
-    slot++;
+    close_round(start);
 
     // Every edge offset with fine codes 0 and 15, at ages 0 and D_fe, with
     // the correction on, off, and on for epoch 0 only
@@ -343,8 +356,7 @@ module mel_dc_buffer_fine_tb
         send_hit(make_hit(i * REGION_PIXELS + 9, 1'b0, 3, Dfe + 1));
         send_hit(make_hit(3 * REGION_PIXELS + 2, 1'b1, 15, 1));
         send_hit(make_hit(3 * REGION_PIXELS + 2, 1'b0, 15, 1));
-        close_round(start, slot);
-        slot = (slot + 1) % NUM_SLOTS;
+        close_round(start);
       end
     end
 
@@ -357,14 +369,10 @@ module mel_dc_buffer_fine_tb
     send_hit(make_hit(5 * REGION_PIXELS + 1, 1'b0, 8, 2), 0);
     bus(1'b1, 1'b1, 1'b0, 5, 'h80);
     send_hit(make_hit(5 * REGION_PIXELS + 2, 1'b0, 8, 2), 0);
-    close_round(start, slot);
-    slot = (slot + 1) % NUM_SLOTS;
+    close_round(start);
 
     // Release copies the active bank into the shadow, with the masks
-    put_release(1'b1);
-    step();
-    offset_model[1] = offset_model[0];
-    mask_model[1]   = mask_model[0];
+    release_bank(1'b1);
     read_all_offsets();
     bus(1'b0, 1'b0, 1'b1, 3, 0);
     repeat (3) step();
@@ -375,8 +383,7 @@ module mel_dc_buffer_fine_tb
   task automatic reset_block();
     rst_n <= 1'b0;
     repeat (3) step();
-    foreach (offset_model[b, r]) offset_model[b][r] = 0;
-    mask_model = '0;
+    clear_bank_model();
     expect_words.delete();
     expect_rsp.delete();
     rst_n <= 1'b1;
@@ -387,7 +394,6 @@ module mel_dc_buffer_fine_tb
   // Random rounds, with bus traffic beside the hits
   task automatic run_random();
     int start;
-    int slot = 0;
     while (cycle < run_cycles) begin
       int   hits = $urandom_range(1, 12);
       logic reset_round = ($urandom_range(0, 39) == 0);
@@ -426,15 +432,8 @@ module mel_dc_buffer_fine_tb
         reset_block();
         continue;
       end
-      close_round(start, slot);
-      slot = (slot + 1) % NUM_SLOTS;
-      if ($urandom_range(0, 19) == 0) begin
-        logic idx = 1'($urandom());
-        put_release(idx);
-        step();
-        offset_model[idx] = offset_model[!idx];
-        mask_model[idx]   = mask_model[!idx];
-      end
+      close_round(start);
+      if ($urandom_range(0, 19) == 0) release_bank(1'($urandom()));
       if ($urandom_range(0, 9) == 0) read_all_offsets();
     end
   endtask
@@ -448,16 +447,13 @@ module mel_dc_buffer_fine_tb
     #1 rst_n = 1'b0;
     errors = 0;
     resets = 0;
+    round_slot = 0;
     cycle = -3;
     marker_seen = 1'b0;
     fine_en = 2'b00;
-    mask_model = '0;
-    foreach (offset_model[b, r]) offset_model[b][r] = 0;
-    drive_valid = 1'b0;
+    clear_bank_model();
+    clear_drives();
     drive_hit = '0;
-    drive_req = '0;
-    drive_bcast = '0;
-    drive_rel = '0;
     drive_horizon = '0;
     hot_tick = '0;
     time_info = '0;
