@@ -107,8 +107,11 @@ include dv/sweep.mk
 # Mutants, each planted in its own copy of the tree under build/mutants, or
 # all of them in one copy behind a run-time selector (mutants-table).
 # The copies keep modules apart, one C++ file each, so that ccache reuses
-# every module that a mutant leaves alone.
-MUTANT_SIM := $(TB_BUILD)/mutant/Vmel_tb_top
+# every module that a mutant leaves alone. The table copy is built once, so
+# run.sh clears MUTANT_VFLAGS there and the modules are inlined, which makes
+# its simulations about a fifth faster.
+MUTANT_SIM    := $(TB_BUILD)/mutant/Vmel_tb_top
+MUTANT_VFLAGS ?= -fno-inline --output-groups 0
 
 .PHONY: mutants mutants-all mutants-table mutants-ci mutants-schemata-check tb-mutant
 tb-mutant: $(MUTANT_SIM)
@@ -116,7 +119,7 @@ tb-mutant: $(MUTANT_SIM)
 # The old binary is removed so that a changed model library always relinks
 $(MUTANT_SIM): $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	rm -f $@
-	verilator $(TB_VFLAGS) -fno-inline --output-groups 0 -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
+	verilator $(TB_VFLAGS) $(MUTANT_VFLAGS) -Mdir $(@D) -GNUM_DC=8 -GNUM_SG=2 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
 mutants:

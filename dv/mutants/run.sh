@@ -159,6 +159,7 @@ run_test() {
     log=$dir/run/M$selector-$name.log
     select_args=("+mutant=$selector")
     unit_args=("UNIT_PLUSARGS=+mutant=$selector" "UNIT_LOGS=run/unit-M$selector")
+    [ "$selector" != 0 ] && unit_args+=("UNIT_STOP=1")
   fi
   if [ "$name" = unit_match_buffer ]; then
     make -C "$dir" --no-print-directory unit-test BUILD=build JOBS=1 "${unit_args[@]}" > "$log" 2>&1
@@ -234,9 +235,10 @@ build_stamp() {
     sha256sum | cut -d' ' -f1
 }
 
-BINARIES="build/tb/mutant/Vmel_tb_top build/unit/mb_d4/Vmel_match_buffer_tb
-build/unit/mb_d32/Vmel_match_buffer_tb build/unit/mb_d64/Vmel_match_buffer_tb
-build/unit/hot/Vmel_dc_buffer_hot_tb build/unit/fine/Vmel_dc_buffer_fine_tb"
+UNIT_BINARIES="build/unit/mb_d4/Vmel_match_buffer_tb build/unit/mb_d32/Vmel_match_buffer_tb
+build/unit/mb_d64/Vmel_match_buffer_tb build/unit/hot/Vmel_dc_buffer_hot_tb
+build/unit/fine/Vmel_dc_buffer_fine_tb"
+BINARIES="build/tb/mutant/Vmel_tb_top $UNIT_BINARIES"
 
 # copy <dir> [id]: a fresh copy of the tree with the row planted, or with
 # every row behind the selector when id is "schemata". The simulations of the
@@ -298,10 +300,12 @@ tidy() {
   rm -rf "$keep"
 }
 
-# build <copy> <target> <jobs>: prints the seconds it took, fails on a
-# build error. A simulation kept from an earlier run is not built again.
+# build <copy> <target> <jobs> [make variable ...]: prints the seconds it
+# took, fails on a build error. A simulation kept from an earlier run is not
+# built again.
 build() {
-  local dir=$1 target=$2 start=$SECONDS config missing=0 attempt
+  local dir=$1 target=$2 jobs_here=${3:-1} start=$SECONDS config missing=0 attempt
+  shift 3 2> /dev/null || shift $#
   case $target in
     tb-mutant) [ -f "$dir/build/tb/mutant/Vmel_tb_top" ] || missing=1 ;;
     *) for config in d4 d32 d64; do
@@ -314,7 +318,8 @@ build() {
   # one more try
   if [ $missing -eq 1 ]; then
     for attempt in 1 2; do
-      make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="${3:-1}" >> "$dir/build.log" 2>&1 && break
+      MAKEFILES=$dir/dv/mutants/unit_compile.mk \
+        make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="$jobs_here" "$@" >> "$dir/build.log" 2>&1 && break
       grep -qE '\] (Terminated|Killed)$' "$dir/build.log" && [ $attempt -eq 1 ] && continue
       return 1
     done
@@ -343,8 +348,13 @@ run_one() {
     seconds=$(build "$dir" unit-build) || { echo "$id NOBUILD $where unit-build"; return; }
     build_time=$((build_time + seconds))
   fi
+  # A row of the table run in a copy of its own builds without the ccache
+  # layout and optimisation, because nothing of the inlined table copy can
+  # be reused and its test is short
+  local flags=()
+  [ $schemata -eq 1 ] && flags=("MUTANT_VFLAGS=-CFLAGS -O0")
   if [ $build_only -eq 1 ] || [ "$tests" != unit_match_buffer ]; then
-    seconds=$(build "$dir" tb-mutant) || { echo "$id NOBUILD $where tb-mutant"; return; }
+    seconds=$(build "$dir" tb-mutant 1 "${flags[@]}") || { echo "$id NOBUILD $where tb-mutant"; return; }
     build_time=$((build_time + seconds))
   fi
   tidy "$dir"
@@ -442,6 +452,165 @@ run_table_row() {
   fi
 }
 
+# Rows of the table run by kind: proved rows run their proofs, rows that
+# schemata.py left out get copies of their own, and the guarded rows split
+# into those that run the unit tests and the rest
+classify_rows() {
+  local id file test
+  proved_ids=() own_ids=() guarded_ids=() unit_ids=()
+  for id in "${ids[@]}"; do
+    IFS=$'\t' read -r _ file _ _ _ _ test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    if [ "$(listed_status "$id")" = proved ]; then
+      proved_ids+=("$id")
+    elif [ -n "$(listed_status "$id")" ]; then
+      guarded_ids+=("$id")
+    elif ! awk -F'\t' -v id="$id" '$1 == id && $2 == "guarded" { found = 1 } END { exit !found }' \
+         "$table_copy/schemata.plan"; then
+      own_ids+=("$id")
+    elif [[ " $(echo $(row_tests "$test" "$file")) " == *" unit_match_buffer "* ]]; then
+      unit_ids+=("$id")
+    else
+      guarded_ids+=("$id")
+    fi
+  done
+}
+
+# Proofs need no simulation, so they start before the build and run beside
+# everything else, at most PROOF_JOBS at a time, because each can take a few
+# GB. Each chain takes the next row that no other chain has claimed, the
+# rows with most proof commands first.
+start_proofs() {
+  local chain claims=$out/proof-claims id
+  rm -rf "$claims"
+  mkdir -p "$claims"
+  mapfile -t proof_queue < <(for id in "${proved_ids[@]}"; do
+    echo "$(awk -v id="$id" '$1 == id' "$proofs" | wc -l) $id"; done | sort -s -k1,1nr | cut -d' ' -f2)
+  proof_pids=""
+  for ((chain = 0; chain < proof_jobs; chain++)); do
+    (
+      for id in "${proof_queue[@]}"; do
+        mkdir "$claims/$id" 2> /dev/null || continue
+        run_table_row "$id" > "$out/$id.result"
+      done
+    ) &
+    proof_pids="$proof_pids $!"
+  done
+}
+
+# unit_binaries_ready: waits for every unit testbench of the table copy and
+# fails when one did not build
+unit_binaries_ready() {
+  local binary marker
+  for binary in $UNIT_BINARIES; do
+    marker=$table_copy/$(dirname "$binary")/build.status
+    while [ ! -f "$marker" ]; do sleep 2; done
+    [ "$(cat "$marker")" = 0 ] || return 1
+  done
+}
+
+# One unit testbench of the table copy, built on one core, with the compile
+# options of unit_compile.mk added to the makefile that Verilator writes
+build_unit_binary() {
+  local binary=$1 status
+  mkdir -p "$table_copy/$(dirname "$binary")"
+  MAKEFILES=$table_copy/dv/mutants/unit_compile.mk \
+    make -C "$table_copy" --no-print-directory "$binary" BUILD=build JOBS=1 \
+    > "$table_copy/$(dirname "$binary")/make.log" 2>&1
+  status=$?
+  echo $status > "$table_copy/$(dirname "$binary")/build.status"
+}
+
+# A test at selector 0, whose result a row's kill needs
+selector_zero() {
+  local name=$1
+  if [ "$name" = unit_match_buffer ] && ! unit_binaries_ready; then
+    echo error > "$out/selector0/$name"
+    return
+  fi
+  run_test "$table_copy" "$name" 0 > "$out/selector0/$name"
+}
+
+# A guarded row that runs the unit tests waits for their testbenches
+unit_row() {
+  local id=$1 where
+  if ! unit_binaries_ready; then
+    where=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table_copy/schemata.plan")
+    echo "$id ERROR $where unit_match_buffer ended by a unit testbench that did not build"
+    return
+  fi
+  run_table_row "$id"
+}
+
+# Unit testbenches, the rows in copies of their own, the selector 0 tests
+# and the rows share one pool of JOBS slots, the longest kinds first. The
+# unit tests come last, when their testbenches are most likely built.
+run_table_pool() {
+  local binary name id
+  rm -rf "$out/selector0"
+  mkdir -p "$out/selector0"
+  # The proof chains run beside the pool and take none of its slots
+  pool_wait() {
+    local running
+    while :; do
+      running=$(jobs -rp | grep -vxF -f <(tr ' ' '\n' <<< "$proof_pids" | grep .) | wc -l)
+      [ "$running" -ge "$jobs" ] || return 0
+      wait -n
+    done
+  }
+  if [ $unit_needed -eq 1 ]; then
+    for binary in $UNIT_BINARIES; do
+      rm -f "$table_copy/$(dirname "$binary")/build.status"
+      pool_wait
+      build_unit_binary "$binary" &
+    done
+  fi
+  for id in "${own_ids[@]}"; do
+    pool_wait
+    run_table_row "$id" > "$out/$id.result" &
+  done
+  for name in $base_tests; do
+    [ "$name" = unit_match_buffer ] && continue
+    pool_wait
+    selector_zero "$name" &
+  done
+  for id in "${guarded_ids[@]}"; do
+    pool_wait
+    run_table_row "$id" > "$out/$id.result" &
+  done
+  if [ $unit_needed -eq 1 ]; then
+    pool_wait
+    selector_zero unit_match_buffer &
+  fi
+  for id in "${unit_ids[@]}"; do
+    pool_wait
+    unit_row "$id" > "$out/$id.result" &
+  done
+  wait
+
+  # A kill counts only where selector 0 passes the same test
+  local failed="" result word killer
+  for name in $base_tests; do
+    result=$(cat "$out/selector0/$name" 2> /dev/null)
+    [ "$result" = pass ] || failed="$failed $name (${result:-no result})"
+  done
+  for id in "${ids[@]}"; do
+    read -r _ word _ < "$out/$id.result" 2> /dev/null || continue
+    [ "$word" = KILLED ] || continue
+    killer=$(awk '{ for (i = 1; i < NF; i++) if ($i == "by") { print $(i + 1); exit } }' "$out/$id.result")
+    result=$(cat "$out/selector0/$killer" 2> /dev/null)
+    if [ "$result" != pass ]; then
+      echo "$id ERROR $(cut -d' ' -f3 "$out/$id.result") killed by $killer, which selector 0" \
+        "ended by ${result:-no result}" > "$out/$id.result"
+    fi
+  done
+  if [ -n "$failed" ]; then
+    echo "mutants: selector 0 fails$failed"
+    selector_failed=1
+  else
+    echo "selector 0 passes $(wc -w <<< "$base_tests") tests"
+  fi
+}
+
 start=$SECONDS
 
 # The generator, model and stimulus come from the unmutated tree
@@ -475,23 +644,23 @@ if [ $schemata -eq 1 ]; then
   unit_needed=0
   grep -qx unit_match_buffer <<< "$base_tests" && unit_needed=1
   build_start=$SECONDS
-  if ! build "$table_copy" tb-mutant "$jobs" > /dev/null ||
-     { [ $unit_needed -eq 1 ] && ! build "$table_copy" unit-build "$jobs" > /dev/null; }; then
-    echo "mutants: the table copy does not build, see $table_copy/build.log"
-    exit 1
-  fi
-  tidy "$table_copy"
-  echo "table copy built in $((SECONDS - build_start)) s"
-
-  if [ $build_only -eq 0 ]; then
-    test_start=$SECONDS
-    # shellcheck disable=SC2086
-    failed=$(failing_tests "$table_copy" 0 $base_tests)
-    if [ -n "$failed" ]; then
-      echo "mutants: selector 0 fails $failed"
+  if [ $build_only -eq 1 ]; then
+    if ! build "$table_copy" tb-mutant "$jobs" MUTANT_VFLAGS= > /dev/null ||
+       { [ $unit_needed -eq 1 ] && ! build "$table_copy" unit-build "$jobs" > /dev/null; }; then
+      echo "mutants: the table copy does not build, see $table_copy/build.log"
       exit 1
     fi
-    echo "selector 0 passes $(wc -w <<< "$base_tests") tests in $((SECONDS - test_start)) s"
+    tidy "$table_copy"
+    echo "table copy built in $((SECONDS - build_start)) s"
+  else
+    classify_rows
+    start_proofs
+    if ! build "$table_copy" tb-mutant "$jobs" MUTANT_VFLAGS= > /dev/null; then
+      echo "mutants: the table copy does not build, see $table_copy/build.log"
+      kill $proof_pids 2> /dev/null
+      exit 1
+    fi
+    echo "table copy testbench built in $((SECONDS - build_start)) s"
   fi
 else
   # The unmutated tree must pass every test, or no kill means anything
@@ -523,33 +692,7 @@ else
 fi
 
 if [ $schemata -eq 1 ] && [ $build_only -eq 0 ]; then
-  # Proofs run beside the tests, at most PROOF_JOBS at a time, because each
-  # can take a few GB. Rows in their own copies go next, since their builds
-  # take longest.
-  proved_ids=() own_ids=() guarded_ids=()
-  for id in "${ids[@]}"; do
-    if [ "$(listed_status "$id")" = proved ]; then
-      proved_ids+=("$id")
-    elif awk -F'\t' -v id="$id" '$1 == id && $2 == "guarded" { found = 1 } END { exit !found }' \
-         "$table_copy/schemata.plan"; then
-      guarded_ids+=("$id")
-    else
-      own_ids+=("$id")
-    fi
-  done
-  for ((chain = 0; chain < proof_jobs; chain++)); do
-    (
-      for ((index = chain; index < ${#proved_ids[@]}; index += proof_jobs)); do
-        run_table_row "${proved_ids[$index]}" > "$out/${proved_ids[$index]}.result"
-      done
-    ) &
-  done
-  chains=$(jobs -rp | wc -l)
-  for id in "${own_ids[@]}" "${guarded_ids[@]}"; do
-    while [ "$(jobs -rp | wc -l)" -ge $((jobs + chains)) ]; do wait -n; done
-    run_table_row "$id" > "$out/$id.result" &
-  done
-  wait
+  run_table_pool
 elif [ $schemata -eq 0 ]; then
   for id in "${ids[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
@@ -591,6 +734,7 @@ rows_with() {
 }
 
 status=0
+[ "${selector_failed:-0}" -eq 1 ] && status=1
 unfinished=$(rows_with ERROR AMBIGUOUS UNPARSED UNPROVED)
 [ -n "$unfinished" ] && echo "mutants: rows that ended in error: $unfinished"
 [ -n "$(rows_with UNPROVED)" ] && echo "mutants: rows whose proof failed: $(rows_with UNPROVED)"

@@ -35,6 +35,7 @@ TESTBENCH_TOPS = [
     ("dv/tb/mel_tb_top.sv", "mel_tb_top"),
     ("dv/unit/match_buffer/mel_match_buffer_tb.sv", "mel_match_buffer_tb"),
     ("dv/unit/hot_pixels/mel_dc_buffer_hot_tb.sv", "mel_dc_buffer_hot_tb"),
+    ("dv/unit/fine_time/mel_dc_buffer_fine_tb.sv", "mel_dc_buffer_fine_tb"),
 ]
 
 TOKEN = re.compile(r"""
@@ -137,6 +138,14 @@ def guard_group(numbers, old_line, new_text):
             if opener == "(" and text == ")":
                 pairs.append((start, index))
 
+    # A whole group replaced by a single operand is guarded where it stands
+    changed_new = new_tokens[first_changed:after_changed + shift]
+    if ((first_changed, after_changed - 1) in pairs and len(changed_new) == 1
+            and TOKEN.match(changed_new[0][0]).lastgroup in ("number", "name")):
+        old_expr = old_line[old_tokens[first_changed][1]:old_tokens[after_changed - 1][2]]
+        return (old_line[:old_tokens[first_changed][1]] + "(" + guard(numbers, changed_new[0][0], old_expr)
+                + ")" + old_line[old_tokens[after_changed - 1][2]:])
+
     candidates = sorted((close - start, start, close) for start, close in pairs
                         if start < first_changed and close >= after_changed)
     for _, start, close in candidates:
@@ -171,6 +180,81 @@ def split_statement(text):
             return text[:found[index][2]], text[found[index + 1][1]:found[-1][1]].strip()
         if token in ("?", "begin", "end"):
             return None
+    return None
+
+
+def split_return(text):
+    """The expression of 'return EXPR;', or None."""
+    found = tokens(text)
+    if len(found) < 3 or found[0][0] != "return" or found[-1][0] != ";":
+        return None
+    inner = [token for token, _, _ in found[1:-1]]
+    if not balanced(inner) or top_level(inner, {";"}):
+        return None
+    return text[found[1][1]:found[-1][1]].strip()
+
+
+def guard_open_group(numbers, lines, index, new_text):
+    """Guard a parenthesised group that opens on the line and closes on a later one.
+
+    The group goes onto the row's line and the lines it took stay blank, as a
+    joined statement does. Returns the lines touched, or None.
+    """
+    old_line = code_of(lines[index]).rstrip()
+    new_line = code_of(new_text).rstrip()
+    old_tokens = tokens(old_line)
+    new_tokens = tokens(new_line)
+    prefix, suffix = difference(old_tokens, new_tokens)
+
+    # Innermost opener left open at the end of the line, ahead of the change
+    stack = []
+    for position, (text, _, _) in enumerate(old_tokens):
+        if text in OPEN:
+            stack.append((text, position))
+        elif text in CLOSE:
+            if not stack:
+                return None
+            stack.pop()
+    openers = [position for text, position in stack if text == "(" and position < prefix]
+    if not openers or stack[-1][1] != openers[-1]:
+        return None
+    start = openers[-1]
+    if suffix != 0 and len(old_tokens) - suffix <= start:
+        return None
+
+    # The new line must leave the same group open
+    depth = 0
+    for text, _, _ in new_tokens[start:]:
+        depth += (text in OPEN) - (text in CLOSE)
+        if depth <= 0:
+            return None
+
+    # Follow the group to its closing parenthesis
+    tail = []
+    depth = 0
+    for text, _, _ in old_tokens[start:]:
+        depth += (text in OPEN) - (text in CLOSE)
+    for last in range(index + 1, min(index + 21, len(lines))):
+        code = code_of(lines[last]).rstrip()
+        for text, begin, end in tokens(code):
+            if text == ";":
+                return None
+            depth += (text in OPEN) - (text in CLOSE)
+            if depth == 0:
+                tail.append(code[:begin].strip())
+                inner_old = old_line[old_tokens[start][2]:] + " " + " ".join(tail)
+                inner_new = new_line[new_tokens[start][2]:] + " " + " ".join(tail)
+                for inner in (inner_old, inner_new):
+                    texts = [token for token, _, _ in tokens(inner)]
+                    if not balanced(texts) or top_level(texts, {","}):
+                        return None
+                indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+                lines[index] = (indent + old_line[:old_tokens[start][2]].lstrip()
+                                + guard(numbers, inner_new.strip(), inner_old.strip()) + code[begin:] + "\n")
+                for position in range(index + 1, last + 1):
+                    lines[position] = "\n"
+                return list(range(index, last + 1))
+        tail.append(code.strip())
     return None
 
 
@@ -284,6 +368,14 @@ def plant(numbers, lines, index, new_text):
         lines[index] = grouped + "\n"
         return "group", [index]
 
+    returned = split_return(code_of(old_line).strip())
+    if returned is not None:
+        new_returned = split_return(new_text)
+        if new_returned is None:
+            raise Refused("the fault changes the return statement")
+        lines[index] = f"{indent}return {guard(numbers, new_returned, returned)};\n"
+        return "statement", [index]
+
     whole = split_statement(code_of(old_line).strip())
     if whole is not None:
         new_whole = split_statement(new_text)
@@ -291,6 +383,10 @@ def plant(numbers, lines, index, new_text):
             raise Refused("the fault changes the left-hand side")
         lines[index] = f"{indent}{whole[0]} {guard(numbers, new_whole[1], whole[1])};\n"
         return "statement", [index]
+
+    touched = guard_open_group(numbers, lines, index, new_text)
+    if touched is not None:
+        return "joined", touched
 
     # A statement over several lines goes onto its first line, and the other
     # lines stay as blank lines so that every line number holds
@@ -360,9 +456,17 @@ def edit_unit_makefile(path):
         ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/", 3),
         ("+cycles=$$4 ", "+cycles=$$4 $(UNIT_PLUSARGS) ", 1),
         ("+cycles=$$3 ", "+cycles=$$3 $(UNIT_PLUSARGS) ", 2),
+        ("pass=0; fail=0; \\", "pass=0; fail=0; stop=0; \\", 1),
+        ("set -- $$(echo $$t | tr ':' ' '); \\",
+         "[ $$stop -eq 0 ] || continue; set -- $$(echo $$t | tr ':' ' '); \\", 3),
+        ("\t  else \\\n\t    echo \"FAIL ",
+         "\t  elif [ $$? -eq 124 ]; then \\\n\t    echo \"TIMEOUT $$t\"; fail=$$((fail + 1)); \\\n"
+         "\t  else \\\n\t    [ -z \"$(UNIT_STOP)\" ] || stop=1; \\\n\t    echo \"FAIL ", 3),
     ]
     # One edit for each testbench, the match core's, the hot-pixel stage's
-    # and the fine-time input checks
+    # and the fine-time input checks. A wall-clock time-out prints TIMEOUT,
+    # never FAIL, because it is no kill. With UNIT_STOP set, the cases after
+    # the first FAIL are skipped, since a row needs only one.
     for old, new, count in edits:
         if text.count(old) != count:
             sys.exit(f"schemata: {path} does not hold '{old}' exactly {count} times")
