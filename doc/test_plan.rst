@@ -17,7 +17,7 @@ and serializer models of the testbench. The testbench reports every
 accepted hit and every command bit to the model and feeds every received
 word to the checker. Below overflow the checker compares word for word. The
 tests at the stated load in validated mode (``fullload_1``, ``fullload_2``,
-the ``measure_`` runs, ``reconfig_1``, ``monitor_fullload_1`` and
+the ``measure_`` runs, ``reconfig_1``, ``reconfig_36_switches``, ``monitor_fullload_1`` and
 ``fullload_reject``) run in loss-covered mode instead. There every received hit must be
 expected, and every expected hit that is missing must be covered by a loss
 count of its source in that event. A refused validation that the model
@@ -65,7 +65,7 @@ counters 13 and 14 must agree with what the stream showed. Because skip and drai
 the same in the stream, per-source counter 2 is then accepted with or
 without the hits that only the rejected slot claimed.
 
-The tests at the stated load and the reconfiguration test keep HOT_LIMIT
+The tests at the stated load and the reconfiguration tests keep HOT_LIMIT
 at 0, so their loss, latency and reconfiguration figures are taken with
 automatic masking off. Only ``fullload_hot`` runs that load with hot pixels.
 
@@ -185,6 +185,23 @@ runner runs at full size unless it is put on that list. ``make test`` runs
 both shares, ``make test-full`` only the full-size one and ``make coverage``
 only the other.
 
+CI runs the full-size share through ``make test-ci``, which leaves out the
+long load runs because they take most of the time of that share. These are
+``fullload_2_3`` to ``fullload_2_8`` with the pool ``fullload_2`` of all
+eight runs, ``fullload_reject_1`` with its pool ``fullload_reject``,
+``reconfig_1`` and ``fullload_hot``. They are listed as ``LONG_TESTS`` in
+``dv/run_tests.sh``, and only ``make test-full`` runs them. Every other
+full-size test runs in both targets, and both run ``make slip-check`` and
+``make checker-test`` first. The runner of ``make test-ci`` names every test
+and pool that it left out in one line before its totals, so a long run
+never drops out of a result without notice.
+
+CI still measures the three stated targets, on shorter runs. The first two
+runs of ``fullload_2`` are pooled as ``fullload_2_pair`` for loss and
+latency, and ``reconfig_36_switches`` takes the reconfiguration profile
+through 36 switches. Both are described in the table below. ``make
+test-full`` runs them too, so it still holds every full-size test.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -275,8 +292,16 @@ only the other.
        (``+latency_file``), and ``dv/pool_load.py`` takes all eight
        together as one more result, ``fullload_2``. It fails when the pooled
        loss or 99th percentile misses the same limits, below 1,100
-       validations or 34,000 in-window hits in all, or when a latency file
-       is missing or cannot be read
+       validations or 34,000 in-window hits in all, when a latency file
+       is missing or cannot be read, or when the pool does not get exactly
+       its eight runs. Runs 3 to 8 and the pool of eight run only in
+       ``make test-full``
+   * - ``fullload_2_pair``
+     - The load measurement of CI. ``fullload_2_1`` and ``fullload_2_2``
+       are pooled by ``dv/pool_load.py`` as for ``fullload_2``, with the same
+       loss and latency limits, and the least sample sizes of the eight runs
+       scaled to two (275 validations and 8,500 in-window hits). It fails
+       unless it gets exactly those two runs
    * - ``measure_lanes_1``, ``measure_lanes_4``
      - The same load on one and on four lanes in one run each of 3.5
        million ticks on seed 2, run by ``make measure`` outside CI, with
@@ -286,7 +311,13 @@ only the other.
        changing latency, window, masks, ``D_fe``, mode and lane count. Any
        hit judged by the wrong epoch, any lost validation and a loss of 0.2%
        or more of the in-window hits fail the test. An expected hit that is
-       missing counts as lost even when a loss word covers it
+       missing counts as lost even when a loss word covers it. The
+       stimulus runs for 830,784 ticks, and only ``make test-full`` runs it
+   * - ``reconfig_36_switches``
+     - The reconfiguration run of CI. The profile of ``reconfig_1`` on
+       seed 2, with 36 epoch switches and one timestamp reset in 164,816
+       ticks of stimulus, changing the same settings under the stated load.
+       The checker fails it on the same three conditions as ``reconfig_1``
    * - ``fullload_fine``
      - The load, seeds and limits of ``fullload_2`` (runs
        ``fullload_fine_1`` to ``fullload_fine_8``, pooled as
@@ -938,7 +969,7 @@ only the other.
        leave whole, and the result line reports the latency with the hold.
        Like ``fullload_2`` it is a pool, here of one run
        (``fullload_reject_1``, seed 31, 800,000 ticks), so the run and the
-       pool each report a result
+       pool each report a result. Only ``make test-full`` runs them
    * - ``fullload_hot``
      - At full size, the stated load of ``fullload_1`` for 400,000 ticks on
        seed 41 with four injected pixels on four double columns at 500 kHz
@@ -949,7 +980,7 @@ only the other.
        word read after the traffic to show exactly the injected pixels, each
        from the cycle after its setting hit. The loss limit of ``fullload_2``
        applies to the remaining hits, and the result line reports the set
-       cycles and the hot discards
+       cycles and the hot discards. Only ``make test-full`` runs it
    * - ``free_order_triggerless``
      - Six hits of epoch 0 (``L`` 4,095, ``W`` 332) in double column 0,
        stamped 127 to 147, then a switch at 756 to a triggerless epoch

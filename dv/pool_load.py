@@ -82,14 +82,19 @@ def percentile(ordered, percent):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--name", required=True)
+    parser.add_argument("--runs", type=int, required=True)
     parser.add_argument("--min-validations", type=int, required=True)
     parser.add_argument("--min-hits", type=int, required=True)
-    parser.add_argument("files", nargs="+")
+    parser.add_argument("files", nargs="*")
     args = parser.parse_args()
 
     def result(passed, text):
         print(f"{'PASS' if passed else 'FAIL'} {args.name} runs={len(args.files)} {text}")
         return 0 if passed else 1
+
+    # A pool that lost a run would still measure something, so it fails
+    if len(args.files) != args.runs:
+        return result(False, f"the pool has {args.runs} runs")
 
     dumps = []
     for path in args.files:

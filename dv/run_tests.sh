@@ -10,6 +10,11 @@ gen=$build/gen/mel_gen
 cases=tests/cases
 seed_list=${SEED_LIST:-$cases/seeds.txt}
 known=dv/known_failures.txt
+test_set=${TEST_SET:-all}
+case $test_set in
+  all | ci) ;;
+  *) echo "FAIL test set $test_set unknown, all or ci expected"; exit 1 ;;
+esac
 
 # Full-size build, and the 8 + 2 coverage build with its coverage data
 declare -A sim_of work_of
@@ -62,20 +67,37 @@ stall_half_range far_record_expiry release_after_far_stall release_long_after_fe
 far_window_late_hit far_window_far_hit
 "
 
+# Load runs and pools that only make test-full runs, because CI cannot wait
+# for them. TEST_SET=ci leaves them out and names them at the end.
+LONG_TESTS="
+fullload_2 fullload_2_3 fullload_2_4 fullload_2_5 fullload_2_6 fullload_2_7 fullload_2_8
+fullload_reject fullload_reject_1 reconfig_1 fullload_hot
+"
+left_out=()
+
 size_of() {
   if [[ " ${SMALL_TESTS//$'\n'/ } " == *" $1 "* ]]; then echo small; else echo full; fi
 }
 
-# Selected when the name or its pool matches, and the build is part of this run
+# Selected when the name or one of its pools matches, the build is part of
+# this run and the test set holds it
 wanted() {
-  local name=$1 pool=${2:-}
-  [[ $name =~ $pattern ]] || { [ -n "$pool" ] && [[ $pool =~ $pattern ]]; } || return 1
-  [[ " $sizes " == *" $(size_of "$name") "* ]]
+  local name=$1 pool selected=0
+  [[ $name =~ $pattern ]] && selected=1
+  for pool in ${2:-}; do
+    [[ $pool =~ $pattern ]] && selected=1
+  done
+  [ "$selected" = 1 ] && [[ " $sizes " == *" $(size_of "$name") "* ]] || return 1
+  if [ "$test_set" = ci ] && [[ " ${LONG_TESTS//$'\n'/ } " == *" $name "* ]]; then
+    left_out+=("$name")
+    return 1
+  fi
 }
 
 for size in $sizes; do
   mkdir -p "${work_of[$size]}"
-  rm -f "${work_of[$size]}"/*.result "${work_of[$size]}"/*.latency "${work_of[$size]}"/*.dat
+  rm -f "${work_of[$size]}"/*.result "${work_of[$size]}"/*.latency "${work_of[$size]}"/*.dat \
+    "${work_of[$size]}"/*.times
 done
 
 names=()
@@ -105,33 +127,39 @@ fold_stim() {
        { print }' "$1" "$1" > "$2"
 }
 
-# pooled <name> <least validations> <least in-window hits>: one more result,
-# the loss and latency of the full-size runs named <name>_1, <name>_2 and so
-# on taken together
+# pooled <name> <least validations> <least in-window hits> <run>...: one more
+# result, the loss and latency of the full-size runs taken together. The pool
+# fails unless every one of its runs took part.
 pools=()
-declare -A pool_limits pool_runs
+declare -A pool_limits pool_members pool_runs
 pooled() {
   pools+=("$1")
   pool_limits[$1]="$2 $3"
+  pool_members[$1]="${*:4}"
 }
 
 pool_of() {
   local pool
   for pool in "${pools[@]}"; do
-    [[ $1 =~ ^${pool}_[0-9]+$ ]] && echo "$pool"
+    [[ " ${pool_members[$pool]} " == *" $1 "* ]] && echo "$pool"
   done
 }
 
-pooled fullload_2 1100 34000
+pooled fullload_2 1100 34000 fullload_2_{1..8}
+
+# The first two of those runs are the load measurement of CI, with the least
+# sample sizes of the eight scaled down to two runs
+pooled fullload_2_pair 275 8500 fullload_2_1 fullload_2_2
+
 # The fine-time load runs only from its own seed list (make load-fine)
-grep -q '^fullload_fine_' "$seed_list" && pooled fullload_fine 1100 34000
+grep -q '^fullload_fine_' "$seed_list" && pooled fullload_fine 1100 34000 fullload_fine_{1..8}
 
 # generated <name> <profile> <seed> <setting lines> [generator options]
 generated() {
-  local name=$1 profile=$2 seed=$3 settings=$4 pool size
+  local name=$1 profile=$2 seed=$3 settings=$4 run_pools pool size
   shift 4
-  pool=$(pool_of "$name")
-  wanted "$name" "$pool" || return 0
+  run_pools=$(pool_of "$name")
+  wanted "$name" "$run_pools" || return 0
   size=$(size_of "$name")
   local stim=${work_of[$size]}/$name.stim
   if ! "$gen" --profile "$profile" --seed "$seed" "$@" > "$stim.gen"; then
@@ -140,7 +168,9 @@ generated() {
   fi
   [ -n "$settings" ] && printf '%b\n' "$settings" >> "$stim.gen"
   if [ "$size" = small ]; then cut_stim "$stim.gen" "$stim"; else mv "$stim.gen" "$stim"; fi
-  [ -n "$pool" ] && pool_runs[$pool]+=" $name"
+  for pool in $run_pools; do
+    pool_runs[$pool]+=" $name"
+  done
   add "$name" "$seed" "$stim"
 }
 
@@ -167,7 +197,7 @@ done < "$seed_list"
 
 # Stated load with a 5 us L2_HOLD and 30 % of the VALIDATEs rejected. The
 # pool reports the latency of the kept events with the hold and checks their loss.
-pooled fullload_reject 170 5400
+pooled fullload_reject 170 5400 fullload_reject_1
 generated fullload_reject_1 fullload 31 "" --ticks 800000 --l2-hold 1667 --reject-percent 30
 
 # Loss-free traffic at a higher validation rate
@@ -359,6 +389,14 @@ if wanted reset_alone; then
   add reset_alone 5 "$stim"
 fi
 
+# CPU seconds, user and system, of the finished children of the shell that
+# wrote the output of times to the file. A command substitution is a new shell
+# with no children yet, so times itself must not run in one.
+children_cpu() {
+  awk 'NR == 2 { split($1, user, "m"); split($2, kernel, "m")
+                 printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' "$1"
+}
+
 # run <index>: one simulation, its result line goes to <name>.result
 run() {
   local name=${names[$1]} seed=${seeds[$1]} stim=${stims[$1]}
@@ -366,7 +404,9 @@ run() {
   size=$(size_of "$name")
   local sim=${sim_of[$size]} work=${work_of[$size]}
   local log=$work/$name.log
-  local start=$SECONDS
+  local start=$SECONDS cpu_start
+  times > "$work/$name.times"
+  cpu_start=$(children_cpu "$work/$name.times")
   [ "$size" = small ] && extra+=(+verilator+coverage+file+"$work/$name.dat")
   [[ " ${pool_runs[*]} " == *" $name "* ]] && extra+=(+latency_file="$work/$name.latency")
   # Fifteen minutes, and two more seconds for every thousand stimulus ticks
@@ -384,7 +424,10 @@ run() {
   elif [ $status -ne 0 ] && [[ $result == PASS* ]]; then
     result="FAIL $name seed=$seed exit status $status after PASS"
   fi
-  echo "$result ($((SECONDS - start))s)" | tee "$work/$name.result"
+  local cpu
+  times > "$work/$name.times"
+  cpu=$(($(children_cpu "$work/$name.times") - cpu_start))
+  echo "$result ($((SECONDS - start))s, CPU ${cpu}s)" | tee "$work/$name.result"
 }
 
 # Longest first, going by the END tick, so the two job slots finish together
@@ -410,18 +453,15 @@ wait
 
 # Pooled load measurements, each counted as one more test
 for pool in "${pools[@]}"; do
-  [[ $pool =~ $pattern ]] && [[ " $sizes " == *" full "* ]] || continue
+  wanted "$pool" || continue
   read -r least_validations least_hits <<< "${pool_limits[$pool]}"
+  read -r -a members <<< "${pool_members[$pool]}"
   files=()
   for name in ${pool_runs[$pool]:-}; do
     files+=("${work_of[full]}/$name.latency")
   done
-  if [ ${#files[@]} -eq 0 ]; then
-    echo "FAIL $pool no runs in the pool" | tee "${work_of[full]}/$pool.result"
-  else
-    python3 dv/pool_load.py --name "$pool" --min-validations "$least_validations" \
-      --min-hits "$least_hits" "${files[@]}" | tee "${work_of[full]}/$pool.result"
-  fi
+  python3 dv/pool_load.py --name "$pool" --runs "${#members[@]}" --min-validations "$least_validations" \
+    --min-hits "$least_hits" "${files[@]}" | tee "${work_of[full]}/$pool.result"
   names+=("$pool")
 done
 
@@ -442,6 +482,7 @@ for name in "${names[@]}"; do
   fi
 done
 failed=${#failures[@]}
+[ ${#left_out[@]} -gt 0 ] && echo "left to make test-full: ${left_out[*]}"
 echo "$known_failed known failures"
 [ "$failed" -gt 0 ] && echo "failed: ${failures[*]}"
 echo "$passed passed, $failed failed"

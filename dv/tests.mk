@@ -24,7 +24,7 @@ COV_BUILD  := $(BUILD)/cov
 COV_SIM    := $(COV_BUILD)/sim/Vmel_tb_top
 RUN_TESTS  := SMALL_SIM=$(COV_SIM) SMALL_WORK=$(COV_BUILD)/run dv/run_tests.sh $(TB_BUILD)
 
-.PHONY: test test-full measure load-fine tb-full tb-small tb-cov tb-gen tb-model slip-check checker-test
+.PHONY: test test-full test-ci measure load-fine tb-full tb-small tb-cov tb-gen tb-model slip-check checker-test
 
 tb-full: $(TB_BUILD)/full/Vmel_tb_top
 tb-small: $(TB_BUILD)/small/Vmel_tb_top
@@ -107,6 +107,10 @@ test: slip-check checker-test tb-full tb-cov tb-gen
 # Only the full-size tests. make coverage runs the others.
 test-full: slip-check checker-test tb-full tb-gen
 	TEST_SIZES=full $(RUN_TESTS)
+
+# The full-size tests of CI, which leave the long load runs to test-full
+test-ci: slip-check checker-test tb-full tb-gen
+	TEST_SET=ci TEST_SIZES=full $(RUN_TESTS)
 
 # The stated load on one and on four lanes, outside CI
 measure: tb-full tb-gen
