@@ -409,17 +409,28 @@ run() {
   cpu_start=$(children_cpu "$work/$name.times")
   [ "$size" = small ] && extra+=(+verilator+coverage+file+"$work/$name.dat")
   [[ " ${pool_runs[*]} " == *" $name "* ]] && extra+=(+latency_file="$work/$name.latency")
-  # Fifteen minutes, and two more seconds for every thousand stimulus ticks
+  # Fifteen CPU minutes, and four more seconds for every thousand stimulus
+  # ticks. The limit counts CPU time because a busy shared machine stretched
+  # full-load runs past a wall-clock limit, and at 2 s per thousand ticks a
+  # full-load run there needed more. Three times as much wall time stops a
+  # run that waits without working.
   local limit
-  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 500))
-  timeout "$limit" "$sim" +name="$name" +seed="$seed" +stim="$stim" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}" > "$log" 2>&1
+  limit=$((900 + $(awk '$1 == "END" { print $2 }' "$stim" | tail -1) / 250))
+  (
+    ulimit -S -t "$limit"
+    exec timeout $((3 * limit)) "$sim" +name="$name" +seed="$seed" +stim="$stim" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" "${extra[@]}"
+  ) > "$log" 2>&1
   local status=$?
   local result
   result=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
   if [ -z "$result" ]; then
     local reason
-    reason=$(grep -m1 -E '%Error|%Fatal|Assertion' "$log" || echo "no result, exit status $status")
+    case $status in
+      124) reason="wall-clock limit of $((3 * limit)) s reached" ;;
+      152) reason="CPU limit of $limit s reached" ;;
+      *) reason=$(grep -m1 -E '%Error|%Fatal|Assertion' "$log" || echo "no result, exit status $status") ;;
+    esac
     result="FAIL $name seed=$seed $reason"
   elif [ $status -ne 0 ] && [[ $result == PASS* ]]; then
     result="FAIL $name seed=$seed exit status $status after PASS"
