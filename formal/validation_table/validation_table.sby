@@ -33,15 +33,20 @@ cover: mode cover
 cover: depth 34
 reject_cover: mode cover
 reject_cover: depth 24
+# Cover traces are written to VCD by yosys sim from the witness, because
+# bitwuzla takes over a minute to read back one deep trace
+reject_cover: vcd_sim on
+# Each make formal task gets at least three times its time in a loaded
+# eight-core CI run, since a slower machine takes up to 1.5 times as long
 credit: timeout 120
 far: timeout 300
 order: timeout 300
 numbers: timeout 900
 reject: timeout 600
 horizon: timeout 400
-hz: timeout 600
+hz: timeout 900
 cover: timeout 1200
-reject_cover: timeout 300
+reject_cover: timeout 900
 
 [engines]
 free: smtbmc yices
