@@ -2,7 +2,12 @@
 #
 # Standalone use from the repository root: make -f dv/unit/unit.mk unit-test
 
+SHELL := /bin/bash
+JOBS ?= 2
 UNIT_BUILD ?= build/unit
+UNIT_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+UNIT_CXX_MK := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))unit_cxx.mk)
+
 UNIT_MB_DIR := dv/unit/match_buffer
 UNIT_MB_SV := rtl/mel_pkg.sv $(UNIT_MB_DIR)/mel_match_buffer_tb_pkg.sv \
               $(UNIT_MB_DIR)/mel_match_buffer_tb.sv
@@ -10,9 +15,17 @@ UNIT_MB_DEPS := $(UNIT_MB_SV) rtl/mel_match_buffer.sv $(wildcard rtl/prim/*.sv)
 
 # Random initial state needs --x-initial unique; each run then picks it with
 # +verilator+rand+reset+2 and its own seed.
-UNIT_VFLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-               --top-module mel_match_buffer_tb -y rtl -y rtl/prim -Idv/unit \
-               -CFLAGS -O1 rtl/lint/verilator.vlt
+UNIT_VFLAGS := --main --exe --timing --assert --x-assign unique --x-initial unique \
+               -y rtl -y rtl/prim -Idv/unit rtl/lint/verilator.vlt
+
+# Compiler cache for the C++ of every build, in the build folder unless the
+# caller names another
+ifneq ($(shell command -v ccache),)
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(UNIT_BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+endif
 
 # Configurations: depth and payload of each source that uses the core
 UNIT_MB_CONFIGS := d4 d32 d64
@@ -37,8 +50,6 @@ UNIT_HOT_SV := rtl/mel_pkg.sv $(UNIT_HOT_DIR)/mel_dc_buffer_hot_tb.sv
 UNIT_HOT_DEPS := $(UNIT_HOT_SV) dv/unit/mel_dc_buffer_bench.svh $(wildcard rtl/*.sv) \
                  $(wildcard rtl/prim/*.sv)
 UNIT_HOT_BIN := $(UNIT_BUILD)/hot/Vmel_dc_buffer_hot_tb
-UNIT_HOT_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
-                   --top-module mel_dc_buffer_hot_tb
 
 # Tests as test:seed:cycles
 UNIT_HOT_TESTS := directed:1:0 random:41:30000 random:42:30000 random:43:30000 random:44:30000
@@ -49,66 +60,86 @@ UNIT_FINE_SV := rtl/mel_pkg.sv $(UNIT_FINE_DIR)/mel_dc_buffer_fine_tb.sv
 UNIT_FINE_DEPS := $(UNIT_FINE_SV) dv/unit/mel_dc_buffer_bench.svh $(wildcard rtl/*.sv) \
                   $(wildcard rtl/prim/*.sv)
 UNIT_FINE_BIN := $(UNIT_BUILD)/fine/Vmel_dc_buffer_fine_tb
-UNIT_FINE_VFLAGS := $(filter-out --top-module mel_match_buffer_tb,$(UNIT_VFLAGS)) \
-                    --top-module mel_dc_buffer_fine_tb
 
 # Tests as test:seed:cycles
 UNIT_FINE_TESTS := directed:1:0 random:51:30000 random:52:30000
 
-.PHONY: unit-build unit-test
+UNIT_BINS := $(UNIT_MB_BINS) $(UNIT_HOT_BIN) $(UNIT_FINE_BIN)
 
-unit-build: $(UNIT_MB_BINS) $(UNIT_HOT_BIN) $(UNIT_FINE_BIN)
+.PHONY: unit-build unit-binaries unit-test
 
-$(UNIT_BUILD)/mb_%/Vmel_match_buffer_tb: $(UNIT_MB_DEPS)
+# Verilator writes the C++ and its makefile, and a sub-make compiles them in
+# the job slots of this make. The arguments are the top module, its options
+# and its sources.
+define unit_build
 	@mkdir -p $(@D)
-	verilator $(UNIT_VFLAGS) $(UNIT_MB_GEN_$*) -Mdir $(@D) $(UNIT_MB_SV) > $(@D)/build.log 2>&1 \
+	verilator $(UNIT_VFLAGS) --top-module $(1) $(2) -Mdir $(@D) $(3) > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
+	+$(MAKE) --no-print-directory -C $(@D) -f V$(1).mk -f $(UNIT_CXX_MK) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+endef
 
-unit-test: $(UNIT_MB_BINS) $(UNIT_HOT_BIN) $(UNIT_FINE_BIN)
+# Every build shares $(JOBS) job slots, whether or not make was given -j
+unit-build:
+	@$(MAKE) --no-print-directory -f $(UNIT_MAKEFILE) -j $(JOBS) unit-binaries
+
+unit-binaries: $(UNIT_BINS)
+
+$(UNIT_BUILD)/mb_%/Vmel_match_buffer_tb: $(UNIT_MB_DEPS) $(UNIT_CXX_MK)
+	$(call unit_build,mel_match_buffer_tb,$(UNIT_MB_GEN_$*),$(UNIT_MB_SV))
+
+$(UNIT_HOT_BIN): $(UNIT_HOT_DEPS) $(UNIT_CXX_MK)
+	$(call unit_build,mel_dc_buffer_hot_tb,,$(UNIT_HOT_SV))
+
+$(UNIT_FINE_BIN): $(UNIT_FINE_DEPS) $(UNIT_CXX_MK)
+	$(call unit_build,mel_dc_buffer_fine_tb,,$(UNIT_FINE_SV))
+
+# Runs go $(JOBS) at a time. Each writes its result line to a file of its
+# own, and the lines are printed in the order of the lists.
+unit-test: unit-build
 	@mkdir -p $(UNIT_BUILD)/logs; \
-	pass=0; fail=0; \
+	results=$$(mktemp -d); \
+	trap 'rm -rf "$$results"' EXIT; \
+	count=0; \
+	run() { \
+	  local name=$$1 log=$$2; shift 2; \
+	  if timeout 300 "$$@" > $$log 2>&1 && grep -q '^RESULT PASS' $$log; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name ($$log)"; \
+	  fi; \
+	}; \
+	slot() { \
+	  count=$$((count + 1)); \
+	  while [ $$(jobs -rp | wc -l) -ge $(JOBS) ]; do wait -n; done; \
+	}; \
 	for t in $(UNIT_TESTS); do \
 	  set -- $$(echo $$t | tr ':' ' '); \
 	  log=$(UNIT_BUILD)/logs/mb_$$1_$$2_$$3.log; \
-	  if timeout 300 $(UNIT_BUILD)/mb_$$1/Vmel_match_buffer_tb +test=$$2 +seed=$$3 \
-	       +cycles=$$4 +verilator+rand+reset+2 +verilator+seed+$$3 > $$log 2>&1 \
-	     && grep -q '^RESULT PASS' $$log; then \
-	    echo "PASS mb_$$1 $$2 seed $$3"; pass=$$((pass + 1)); \
-	  else \
-	    echo "FAIL mb_$$1 $$2 seed $$3 ($$log)"; fail=$$((fail + 1)); \
-	  fi; \
+	  slot; \
+	  run "mb_$$1 $$2 seed $$3" $$log $(UNIT_BUILD)/mb_$$1/Vmel_match_buffer_tb +test=$$2 +seed=$$3 \
+	    +cycles=$$4 +verilator+rand+reset+2 +verilator+seed+$$3 > $$results/$$count & \
 	done; \
 	for t in $(UNIT_HOT_TESTS); do \
 	  set -- $$(echo $$t | tr ':' ' '); \
 	  log=$(UNIT_BUILD)/logs/hot_$$1_$$2.log; \
-	  if timeout 300 $(UNIT_HOT_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
-	       +verilator+rand+reset+2 +verilator+seed+$$2 > $$log 2>&1 \
-	     && grep -q '^RESULT PASS' $$log; then \
-	    echo "PASS hot $$1 seed $$2"; pass=$$((pass + 1)); \
-	  else \
-	    echo "FAIL hot $$1 seed $$2 ($$log)"; fail=$$((fail + 1)); \
-	  fi; \
+	  slot; \
+	  run "hot $$1 seed $$2" $$log $(UNIT_HOT_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
+	    +verilator+rand+reset+2 +verilator+seed+$$2 > $$results/$$count & \
 	done; \
 	for t in $(UNIT_FINE_TESTS); do \
 	  set -- $$(echo $$t | tr ':' ' '); \
 	  log=$(UNIT_BUILD)/logs/fine_$$1_$$2.log; \
-	  if timeout 300 $(UNIT_FINE_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
-	       +verilator+rand+reset+2 +verilator+seed+$$2 > $$log 2>&1 \
-	     && grep -q '^RESULT PASS' $$log; then \
-	    echo "PASS fine $$1 seed $$2"; pass=$$((pass + 1)); \
-	  else \
-	    echo "FAIL fine $$1 seed $$2 ($$log)"; fail=$$((fail + 1)); \
-	  fi; \
+	  slot; \
+	  run "fine $$1 seed $$2" $$log $(UNIT_FINE_BIN) +test=$$1 +seed=$$2 +cycles=$$3 \
+	    +verilator+rand+reset+2 +verilator+seed+$$2 > $$results/$$count & \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
-
-$(UNIT_HOT_BIN): $(UNIT_HOT_DEPS)
-	@mkdir -p $(@D)
-	verilator $(UNIT_HOT_VFLAGS) -Mdir $(@D) $(UNIT_HOT_SV) > $(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; exit 1; }
-
-$(UNIT_FINE_BIN): $(UNIT_FINE_DEPS)
-	@mkdir -p $(@D)
-	verilator $(UNIT_FINE_VFLAGS) -Mdir $(@D) $(UNIT_FINE_SV) > $(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; exit 1; }
+	wait; \
+	pass=0; \
+	for n in $$(seq 1 $$count); do \
+	  line=$$(cat $$results/$$n 2> /dev/null); \
+	  echo "$${line:-FAIL run $$n left no result}"; \
+	  [[ $$line == PASS* ]] && pass=$$((pass + 1)); \
+	done; \
+	echo "$$pass passed, $$((count - pass)) failed"; \
+	test $$pass -eq $$count
