@@ -11,7 +11,8 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 50
-timeout 600
+# At least three times the longest time of prove in a loaded eight-core run
+timeout 900
 
 [engines]
 smtbmc yices

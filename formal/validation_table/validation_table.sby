@@ -36,15 +36,15 @@ reject_cover: depth 24
 # Cover traces are written to VCD by yosys sim from the witness, because
 # bitwuzla takes over a minute to read back one deep trace
 reject_cover: vcd_sim on
-# Each make formal task gets at least three times its time in a loaded
-# eight-core CI run, since a slower machine takes up to 1.5 times as long
+# Each make formal task gets at least three times its longest time in a
+# loaded eight-core run, since a slower machine takes up to 1.5 times as long
 credit: timeout 120
 far: timeout 300
-order: timeout 300
-numbers: timeout 900
-reject: timeout 600
+order: timeout 360
+numbers: timeout 1800
+reject: timeout 900
 horizon: timeout 400
-hz: timeout 900
+hz: timeout 1200
 cover: timeout 1200
 reject_cover: timeout 900
 
