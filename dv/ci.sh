@@ -13,11 +13,12 @@ for stage in prepare "${stages[@]}"; do
 done
 
 # run_stage <stage> <jobs>: one make target with its own log and result file.
-# The test stage runs the full-size tests, the coverage stage the others.
+# The test stage runs the full-size tests but the long load runs, the
+# coverage stage the 8 + 2 share.
 run_stage() {
   local stage=$1 jobs=$2 start=$SECONDS result target=$1 options=()
   case $stage in
-    test) target=test-full ;;
+    test) target=test-ci ;;
     mutants) target=mutants-ci ;;
     formal) options=(-j "$jobs") ;;
   esac

@@ -58,13 +58,16 @@ $(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h) dv/model/mel_crc.h
 # The full-size model is compiled in eight units whatever JOBS is. With one
 # unit per job, JOBS=2 leaves a 26 MB unit that gcc had not finished after 18
 # CPU minutes, and the whole build waits for it.
-# Its functions are split at 5000 statements instead of Verilator's 20000.
-# With the fine-time RTL, gcc spent 15 CPU minutes on the unit holding the
-# largest ones, and on the whole build 27. Split, the build takes 5, and the
-# simulations run a few percent slower.
+# Its functions are split at 5000 statements instead of Verilator's 20000,
+# because the unit holding the largest ones took gcc 15 CPU minutes.
+# It is compiled at -O2 instead of Verilator's -Os. With the split this cost
+# no more build CPU (about 1,900 s either way), and two runs took 33 to 38 %
+# less CPU with identical logs. Both were timed on a loaded machine, so the
+# gain is approximate.
 $(TB_BUILD)/full/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	rm -f $@
-	verilator $(TB_VFLAGS) --output-groups 8 --output-split-cfuncs 5000 -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
+	verilator $(TB_VFLAGS) --output-groups 8 --output-split-cfuncs 5000 -MAKEFLAGS OPT_FAST=-O2 \
+	  -Mdir $(@D) -GNUM_DC=64 -GNUM_SG=8 \
 	  $(RTL_FILES) $(TB_SV) $(CURDIR)/$(MODEL_LIB)
 
 $(TB_BUILD)/small/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)

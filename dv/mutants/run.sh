@@ -318,8 +318,7 @@ build() {
   # one more try
   if [ $missing -eq 1 ]; then
     for attempt in 1 2; do
-      MAKEFILES=$dir/dv/mutants/unit_compile.mk \
-        make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="$jobs_here" "$@" >> "$dir/build.log" 2>&1 && break
+      make -C "$dir" --no-print-directory "$target" BUILD=build JOBS="$jobs_here" "$@" >> "$dir/build.log" 2>&1 && break
       grep -qE '\] (Terminated|Killed)$' "$dir/build.log" && [ $attempt -eq 1 ] && continue
       return 1
     done
@@ -508,13 +507,11 @@ unit_binaries_ready() {
   done
 }
 
-# One unit testbench of the table copy, built on one core, with the compile
-# options of unit_compile.mk added to the makefile that Verilator writes
+# One unit testbench of the table copy, built on one core
 build_unit_binary() {
   local binary=$1 status
   mkdir -p "$table_copy/$(dirname "$binary")"
-  MAKEFILES=$table_copy/dv/mutants/unit_compile.mk \
-    make -C "$table_copy" --no-print-directory "$binary" BUILD=build JOBS=1 \
+  make -C "$table_copy" --no-print-directory "$binary" BUILD=build JOBS=1 \
     > "$table_copy/$(dirname "$binary")/make.log" 2>&1
   status=$?
   echo $status > "$table_copy/$(dirname "$binary")/build.status"
