@@ -456,17 +456,21 @@ def edit_unit_makefile(path):
         ("log=$(UNIT_BUILD)/logs/", "log=$(UNIT_LOGS)/", 3),
         ("+cycles=$$4 ", "+cycles=$$4 $(UNIT_PLUSARGS) ", 1),
         ("+cycles=$$3 ", "+cycles=$$3 $(UNIT_PLUSARGS) ", 2),
-        ("pass=0; fail=0; \\", "pass=0; fail=0; stop=0; \\", 1),
-        ("set -- $$(echo $$t | tr ':' ' '); \\",
-         "[ $$stop -eq 0 ] || continue; set -- $$(echo $$t | tr ':' ' '); \\", 3),
-        ("\t  else \\\n\t    echo \"FAIL ",
-         "\t  elif [ $$? -eq 124 ]; then \\\n\t    echo \"TIMEOUT $$t\"; fail=$$((fail + 1)); \\\n"
-         "\t  else \\\n\t    [ -z \"$(UNIT_STOP)\" ] || stop=1; \\\n\t    echo \"FAIL ", 3),
+        ("\t  if timeout 300 \"$$@\" > $$log 2>&1 && grep -q '^RESULT PASS' $$log; then \\\n"
+         "\t    echo \"PASS $$name\"; \\\n"
+         "\t  else \\\n",
+         "\t  timeout 300 \"$$@\" > $$log 2>&1; local status=$$?; \\\n"
+         "\t  if [ $$status -eq 0 ] && grep -q '^RESULT PASS' $$log; then \\\n"
+         "\t    echo \"PASS $$name\"; \\\n"
+         "\t  elif [ $$status -eq 124 ]; then \\\n"
+         "\t    echo \"TIMEOUT $$name ($$log)\"; \\\n"
+         "\t  else \\\n"
+         "\t    [ -z \"$(UNIT_STOP)\" ] || touch $$results/stop; \\\n", 1),
+        ("\t  slot; \\\n", "\t  [ ! -e $$results/stop ] || continue; slot; \\\n", 3),
     ]
-    # One edit for each testbench, the match core's, the hot-pixel stage's
-    # and the fine-time input checks. A wall-clock time-out prints TIMEOUT,
-    # never FAIL, because it is no kill. With UNIT_STOP set, the cases after
-    # the first FAIL are skipped, since a row needs only one.
+    # A wall-clock time-out prints TIMEOUT, never FAIL, because it is no
+    # kill. With UNIT_STOP set, no case starts after the first FAIL, since a
+    # row needs only one.
     for old, new, count in edits:
         if text.count(old) != count:
             sys.exit(f"schemata: {path} does not hold '{old}' exactly {count} times")
