@@ -121,10 +121,11 @@ It runs `lint` (Verilator -Wall and slang on the full build and on the
 8 double-column, 2 strip-group build), `elab` (Yosys with read_slang on both
 builds, failing on any latch, combinational loop, undriven or multiply
 driven net), `unit-test` (the match-core, hot-pixel and fine-time input
-testbenches), `test` (`make
-test-full`, which runs the command-line slip check, the checker self-tests
-and the top-level tests that run at full size, among them the load and
-reconfiguration measurements),
+testbenches), `test` (`make test-ci`, which runs the command-line slip
+check, the checker self-tests and the full-size top-level tests except the
+long load runs, with the loss and latency pooled over `fullload_2_1` and
+`fullload_2_2` as `fullload_2_pair` and a 36-switch reconfiguration run,
+`reconfig_36_switches`),
 `coverage` (the other top-level tests, on the 8 + 2 coverage build),
 `formal` and `mutants` (`make mutants-ci`, every row of the mutant table).
 Each test runs once, and `doc/test_plan.rst` lists which build runs it. `make test`
@@ -145,9 +146,8 @@ process may use, so `taskset` limits it. The test plan is in
 `doc/test_plan.rst`.
 
 The mutant stage builds one copy of the tree that carries every row of the
-mutant table but M32 (in the package's CRC function) and M244 and M246
-(whose faults the selector cannot guard), each planted in a copy of its
-own, behind a run-time selector, as mcy does with Yosys `mutate
+mutant table but M32 (in the package's CRC function, which a parameter
+calls, so it is planted in a copy of its own) behind a run-time selector, as mcy does with Yosys `mutate
 -ctrl`, and runs each row's test with the selector set to that row. The
 product RTL never holds the selector. Rows listed as proved equivalent run
 their proofs instead. The proofs marked `outside` in `dv/mutants/proofs.txt`
@@ -156,14 +156,19 @@ M14 on the full-size validation table. M40 is waived and its proofs do not
 run. `dv/mutants/README.rst` gives
 the method and its checks.
 
-Outside CI, `make measure` runs the stated load on one and four lanes,
+Outside CI, `make test-full` runs every full-size test, among them the
+long load runs that CI leaves out (`fullload_2_3` to `fullload_2_8` with
+the pool `fullload_2` of all eight runs, `fullload_reject_1` with its pool,
+`reconfig_1` and `fullload_hot`), `make measure` runs the stated load on
+one and four lanes,
 `make load-fine` runs it on two lanes with `FINE_EN` set, random fine codes
 and random offsets (eight pooled runs),
 `make sweep-fine` runs the fine-time seed sweep at 8 + 2 (test plan, Seed
 sweep),
 `make sweep-stall` runs random traffic with long lane stalls at 8 + 2
 (test plan, Lane-stall sweep),
-`make equiv-strip-group` proves the strip group equal to that of `EQUIV_REF`,
+`make equiv-strip-group` and `make equiv-match-buffer` prove the strip
+group and the match core equal to those of `EQUIV_REF`,
 `make mutants-table` runs the whole mutant table with every proof, `make
 mutants-all` plants every row in a copy of its own, `make
 mutants-schemata-check` proves in Yosys that the selector copy at each row
@@ -268,9 +273,11 @@ Every unit was laid out on the current RTL with this budget. The DC
 buffer, the strip group and the validation table ran on the RTL of commit
 75e1294. Since then only the text of the match core's far-candidate update
 changed, and `make equiv-match-buffer` proves that core equal to the one of
-75e1294 at the depth of the DC buffer and of the strip group (3 s and 12 s
-with ABC `dprove`, and unequal with `FAULT=1`), while `make
-equiv-strip-group` proves the whole strip group equal (119 s). The other
+75e1294 at the depth of the DC buffer and of the strip group (6 s and 24 s
+with ABC `dprove`, 301 s in all on a loaded machine, and unequal with
+`FAULT=1`), while `make equiv-strip-group` proves the whole strip group
+equal (231 s on the same loaded machine). Both run on `syn/equiv/equiv.sh`
+with a unit choice. The other
 seven units were laid out on earlier RTL whose logic has not changed since,
 because the package gained only a broadcast field and a function that they
 do not use. No ECO or metal change was made to any layout, so no ECO
