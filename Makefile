@@ -108,9 +108,9 @@ include dv/sweep.mk
 # Mutants, each planted in its own copy of the tree under build/mutants, or
 # all of them in one copy behind a run-time selector (mutants-table).
 # The copies keep modules apart, one C++ file each, so that ccache reuses
-# every module that a mutant leaves alone. The table copy is built once, so
-# run.sh clears MUTANT_VFLAGS there and the modules are inlined, which makes
-# its simulations about a fifth faster.
+# every module that a mutant leaves alone. The table copy keeps them apart
+# too: with its modules inlined, M168 survived corner_wrap, which kills it in
+# this layout, and the cause was not found.
 MUTANT_SIM    := $(TB_BUILD)/mutant/Vmel_tb_top
 MUTANT_VFLAGS ?= -fno-inline --output-groups 0
 

@@ -348,8 +348,8 @@ run_one() {
     build_time=$((build_time + seconds))
   fi
   # A row of the table run in a copy of its own builds without the ccache
-  # layout and optimisation, because nothing of the inlined table copy can
-  # be reused and its test is short
+  # layout and optimisation, because nothing of the table copy can be
+  # reused and a killed row stops at its first failure
   local flags=()
   [ $schemata -eq 1 ] && flags=("MUTANT_VFLAGS=-CFLAGS -O0")
   if [ $build_only -eq 1 ] || [ "$tests" != unit_match_buffer ]; then
@@ -642,7 +642,7 @@ if [ $schemata -eq 1 ]; then
   grep -qx unit_match_buffer <<< "$base_tests" && unit_needed=1
   build_start=$SECONDS
   if [ $build_only -eq 1 ]; then
-    if ! build "$table_copy" tb-mutant "$jobs" MUTANT_VFLAGS= > /dev/null ||
+    if ! build "$table_copy" tb-mutant "$jobs" > /dev/null ||
        { [ $unit_needed -eq 1 ] && ! build "$table_copy" unit-build "$jobs" > /dev/null; }; then
       echo "mutants: the table copy does not build, see $table_copy/build.log"
       exit 1
@@ -652,7 +652,7 @@ if [ $schemata -eq 1 ]; then
   else
     classify_rows
     start_proofs
-    if ! build "$table_copy" tb-mutant "$jobs" MUTANT_VFLAGS= > /dev/null; then
+    if ! build "$table_copy" tb-mutant "$jobs" > /dev/null; then
       echo "mutants: the table copy does not build, see $table_copy/build.log"
       kill $proof_pids 2> /dev/null
       exit 1
