@@ -116,6 +116,23 @@ def top_level(token_texts, wanted):
     return any(depth == 0 and text in wanted for text, depth in nesting(token_texts))
 
 
+def match_brackets(token_list):
+    """Parenthesis pairs of the tokens and the openers left open, or None
+    where a bracket closes with none open."""
+    pairs = []
+    stack = []
+    for index, (text, _, _) in enumerate(token_list):
+        if text in OPEN:
+            stack.append((text, index))
+        elif text in CLOSE:
+            if not stack:
+                return None
+            opener, start = stack.pop()
+            if opener == "(" and text == ")":
+                pairs.append((start, index))
+    return pairs, stack
+
+
 def guard_group(numbers, old_line, new_text):
     """Guard the innermost parenthesised group that holds the change, or None."""
     old_tokens = tokens(code_of(old_line))
@@ -126,17 +143,10 @@ def guard_group(numbers, old_line, new_text):
     shift = len(new_tokens) - len(old_tokens)
 
     # Pair every parenthesis of the old line
-    pairs = []
-    stack = []
-    for index, (text, _, _) in enumerate(old_tokens):
-        if text in OPEN:
-            stack.append((text, index))
-        elif text in CLOSE:
-            if not stack:
-                return None
-            opener, start = stack.pop()
-            if opener == "(" and text == ")":
-                pairs.append((start, index))
+    matched = match_brackets(old_tokens)
+    if matched is None:
+        return None
+    pairs = matched[0]
 
     # A whole group replaced by a single operand is guarded where it stands
     changed_new = new_tokens[first_changed:after_changed + shift]
@@ -207,14 +217,10 @@ def guard_open_group(numbers, lines, index, new_text):
     prefix, suffix = difference(old_tokens, new_tokens)
 
     # Innermost opener left open at the end of the line, ahead of the change
-    stack = []
-    for position, (text, _, _) in enumerate(old_tokens):
-        if text in OPEN:
-            stack.append((text, position))
-        elif text in CLOSE:
-            if not stack:
-                return None
-            stack.pop()
+    matched = match_brackets(old_tokens)
+    if matched is None:
+        return None
+    stack = matched[1]
     openers = [position for text, position in stack if text == "(" and position < prefix]
     if not openers or stack[-1][1] != openers[-1]:
         return None

@@ -193,15 +193,18 @@ the mutant builds.
 
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
-`make slip-check`, `make unit-test`, `make test-full`, `make checker-test`,
-`make coverage`, `make formal` and `make mutants-ci` come from the
-eight-core `.ci/run` of the current RTL. `make synth`, `make gls`, `make
-gls-test`, `make sweep-stall` and the three new layouts ran on the RTL of
-commit 75e1294, whose logic the current RTL keeps (Layout). `make measure`
-stopped at its wall-clock limit on that RTL and `make load-fine` was not
-run (Known issues), so their rows come from the RTL before the far
-candidates and the epoch turn, and `make mutants-all` and `make
-mutants-schemata-check` were not run on it either.
+`make slip-check`, `make unit-test`, `make test-ci`, `make checker-test`,
+`make coverage` and `make formal` come from the eight-core `.ci/run` of
+commit 0b29545, and the row of `make mutants-ci` from that target alone on
+a clean clone of the current tree (Known issues). The rows of `make
+test-full` come from the eight-core `.ci/run` of commit 9672cb3, on the
+same RTL, when CI still ran that target. `make synth`, `make gls` and `make
+gls-test` ran on the current RTL, and `make sweep-stall` and the three new
+layouts on the RTL of commit 75e1294, whose logic the current RTL keeps
+(Layout). `make measure` stopped at its wall-clock limit and `make
+load-fine` was not run (Known issues), so their rows come from the RTL
+before the far candidates and the epoch turn, and `make mutants-all` and
+`make mutants-schemata-check` were not run on the current RTL either.
 
 | What | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -209,7 +212,9 @@ mutants-schemata-check` were not run on it either.
 | Yosys elaboration, full and 8 + 2 builds | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Command-line slip detection, every slip of 1 to 15 bits, dropped or added, over every SYNC and IDLE mix | found without host action | 122,880 slips, lock lost by the sixth frame check (at most 93 ticks) and regained at most 303 ticks later | `make slip-check` |
 | Unit tests of the match core, the hot-pixel stage and the fine-time input checks | all pass | 38 of 38 (30 of the match core, among them `far_alias` and `far_reuse`, 5 of the hot-pixel stage, 3 of the fine-time input checks) | `make unit-test` |
-| Top-level tests against the reference model, and the checker's self-tests | all pass | 56 of 56 at full size (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), 148 of 148 on the 8 + 2 coverage build (among them the three `free_order_`, seven `stale_index_`, four stall and two `far_window_` tests of the repairs), every top-level test with the handover checks bound in, and 75 checker self-test and model self-test lines, no known failure among them | `make test-full`, `make coverage`, `make checker-test` |
+| Top-level tests against the reference model, and the checker's self-tests | all pass | in CI, 46 of 47 at full size (45 runs and the pooled `fullload_2_pair`), with `reconfig_36_switches` the one known failure (Known issues), and 148 of 148 on the 8 + 2 coverage build (among them the three `free_order_`, seven `stale_index_`, four stall and two `far_window_` tests of the repairs), every top-level test with the handover checks bound in, and 75 checker self-test and model self-test lines. Outside CI, `make test-full` passed 56 of 56 on the same RTL (45 tests, the eight `fullload_2` runs and their pooled result, and `fullload_reject` with its one run), before `fullload_2_pair` and `reconfig_36_switches` were added | `make test-ci`, `make coverage`, `make checker-test`, `make test-full` |
+| Loss and latency at the stated load, two lanes, in CI | loss below 0.2%, 99th-percentile latency below 2 us (667 cycles) | 0 of 9,727 in-window hits lost over 310 validations; latency median 246, 99th percentile 449, maximum 630 cycles | `make test-ci` (`fullload_2_pair`, the runs of seeds 21 and 22 of `fullload_2`, pooled) |
+| Reconfiguration under the stated load, in CI, 36 switches and one timestamp reset | no wrong-epoch hit, no lost validation, loss at the steady level | not measured: the run fails at tick 9,381 on the reference model's late cluster-table free, a known failure (Known issues) | `make test-ci` (`reconfig_36_switches`) |
 | Loss at the stated load in validated mode | below 0.2% | 1 of 36,379 in-window hits (0.0027%) over 1,160 validations, counting the hits that the reference model itself expects to be lost | `make test-full` (`fullload_2`, eight runs of 500,000 cycles on seeds 21 to 28, pooled) |
 | Latency, last bit of the VALIDATE frame to the lane strobe that takes the block holding the trailer's last bit, two lanes, 99th percentile | below 2 us (667 cycles) | 438 cycles (1.31 us), median 246, maximum 630, pooled over the eight runs | `make test-full` (`fullload_2`) |
 | Latency at the same load on one lane | none stated | at `HOT_LIMIT` 0 and with `FINE_EN` clear: median 449, 99th percentile 993, maximum 1,393 cycles, 1 of 33,971 in-window hits lost (0.0029%, one overflow, covered by its loss word) | `make measure` (`measure_lanes_1`) |
@@ -226,7 +231,7 @@ mutants-schemata-check` were not run on it either.
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 148 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 569 s on two jobs in the eight-core `.ci/run` of the current RTL. The table's own cover task runs only in `make formal-cover` | `make formal` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 2,157 s on two jobs in the eight-core `.ci/run`, on a machine that ran every job about 1.7 times slower than in earlier runs (Known issues). The table's own cover task runs only in `make formal-cover` | `make formal` |
 | Mutants, whole table in CI (249 rows, hand-written rows M250 to M253 for the far candidates, the far mark and the epoch turn among them) | every one killed, or proved equivalent by eqy or mcy with at most two waived | in the eight-core `.ci/run` of the current RTL: 249 rows, 238 killed, 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), M233 and M40 waived (Known issues), 0 errors; 3,426 s on two jobs | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
