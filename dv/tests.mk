@@ -61,9 +61,9 @@ $(TB_BUILD)/gen/%: dv/gen/%.c $(wildcard dv/gen/*.h) dv/model/mel_crc.h
 # Its functions are split at 5000 statements instead of Verilator's 20000,
 # because the unit holding the largest ones took gcc 15 CPU minutes.
 # It is compiled at -O2 instead of Verilator's -Os. With the split this cost
-# no more build CPU (about 1,900 s either way), and two runs took 33 to 38 %
-# less CPU with identical logs. Both were timed on a loaded machine, so the
-# gain is approximate.
+# no more build CPU (about 1,900 s either way on a loaded machine), and a
+# 50,000-tick load stimulus took 205 CPU s instead of 246 on an idle one,
+# with an identical log.
 $(TB_BUILD)/full/Vmel_tb_top: $(RTL_FILES) $(TB_DEPS) $(MODEL_LIB)
 	rm -f $@
 	verilator $(TB_VFLAGS) --output-groups 8 --output-split-cfuncs 5000 -MAKEFLAGS OPT_FAST=-O2 \
