@@ -235,7 +235,7 @@ before the far candidates and the epoch turn, and `make mutants-all` and
 | Mutants, whole table in CI (249 rows, hand-written rows M250 to M253 for the far candidates, the far mark and the epoch turn among them) | every one killed, or proved equivalent by eqy or mcy with at most two waived | `make mutants-ci` alone on a clean clone of commit de3f23d (whose planted table copy the current tree reproduces byte for byte): 249 rows, 238 killed, 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), M233 and M40 waived (Known issues), 0 errors; 1,144 s on four jobs with nothing else running, 5,087 CPU seconds | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
-| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the current RTL: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file). M32, M244 and M246 are not in the selector copy and run in copies of their own | `make mutants-schemata-check` |
+| Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the RTL before the far candidates and the epoch turn: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file), with M32, M244 and M246 then in copies of their own. On the current RTL only the rows whose guards are new or changed ran (`ROWS="M236 M244 M246 M252"`): all four the same logic as their own copies, and selector 0 the same as the product, in 1,867 s. M32 alone now runs in a copy of its own | `make mutants-schemata-check` |
 | Cells at 8 + 2 after synthesis (ASAP7, WC) | 75,000 to 100,000 | 559,055 cells and 80,532 flops (the full size, composed unit by unit, 3,542,424 cells) | `make synth` |
 | Cells of one DC buffer, hierarchy kept, before and after the hot-pixel stage | the specification's budget: about 5,000 cells more (17%) | 26,161 before and 35,100 after (34% more), the stage itself 9,419 cells and 1,360 flops | `make synth-unit UNIT=mel_dc_buffer` |
 | Cells of one DC buffer, hierarchy kept, before and after fine time | the specification's budget: about 3,000 cells more | 35,100 before and 38,662 after (3,562 more), the offset banks 1,951 cells | `make synth-unit UNIT=mel_dc_buffer` |
