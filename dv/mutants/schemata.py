@@ -229,17 +229,12 @@ def guard_open_group(numbers, lines, index, new_text):
         return None
 
     # The new line must leave the same group open
-    depth = 0
-    for text, _, _ in new_tokens[start:]:
-        depth += (text in OPEN) - (text in CLOSE)
-        if depth <= 0:
-            return None
+    if any(depth <= 0 for _, depth in nesting(text for text, _, _ in new_tokens[start:])):
+        return None
 
     # Follow the group to its closing parenthesis
     tail = []
-    depth = 0
-    for text, _, _ in old_tokens[start:]:
-        depth += (text in OPEN) - (text in CLOSE)
+    *_, (_, depth) = nesting(text for text, _, _ in old_tokens[start:])
     for last in range(index + 1, min(index + 21, len(lines))):
         code = code_of(lines[last]).rstrip()
         for text, begin, end in tokens(code):
