@@ -298,20 +298,43 @@ Words at the lanes
 
 The ports show when a strobe takes a block, not when the framer takes a
 word. Number the blocks of the striped stream (data and alignment blocks,
-not idle blocks) in the order in which they are sent, and let ``s_j`` be the
-cycle of the strobe that takes block ``j``. When the framer takes a word in
-cycle ``w`` and block ``k`` carries the word's last bit, then
+not idle blocks) in the order of the strobes that take them, blocks taken
+in one cycle in any order, and let ``s_j`` be the cycle of the strobe that
+takes block ``j``. When the framer takes a word in cycle ``w`` and block
+``k`` carries the word's last bit, then ``w <= s_k - 3``, the formation and
+holding-register delay of an empty lane.
+
+The blocks numbered before ``k`` give no lower bound on ``w``, and
+``s_(k - c) < w`` does not hold for every strobe pattern, whatever ``c``.
+While block ``k``'s lane is stalled, blocks that come after block ``k`` in
+the striped stream can be taken on the other lanes, and once the lane count
+drops below block ``k``'s lane they are not limited at all: that lane
+receives no further block until an alignment round that includes it.
+
+The lower bound comes from the blocks that come before block ``k`` in the
+striped stream. In cycle ``w`` each of them that has not been taken is held
+in a lane, two at most per lane, or is one of at most two blocks of the
+group ahead of block ``k`` that are still being filled. No alignment block
+ahead of block ``k`` is still to be formed, because a round starts only
+when the group is empty and the framer writes no word into an empty group
+while a round is due or running. So at most ``2U + 2`` of these blocks are
+taken in cycle ``w`` or later, where ``U`` is the number of lanes that hold
+blocks of the striped stream in cycle ``w``. ``U`` is at most the lane
+count while every lane above it has sent its last block, and never more
+than four. Number the blocks that come before block ``k`` in the striped
+stream alone, in the order of their strobes from the last one taken back,
+blocks taken in one cycle in any order, and let ``t_i`` be the cycle of the
+strobe that takes number ``i``. Then
 
 ::
 
-    s_(k - 2U - 3) < w <= s_k - 3
+    t_(2U + 3) < w <= s_k - 3
 
-where ``U`` is the number of lanes that hold blocks of the striped stream
-in cycle ``w``. ``U`` is the lane count while every lane above it has sent
-its last block, and never more than four, so ``s_(k - 11) < w`` holds in
-every case. The right side is the formation and holding-register delay of an
-empty lane. The left side counts two blocks held per lane and at most two
-blocks of the group ahead of block ``k`` that are still being filled.
+so ``t_11 < w`` holds in every case in which eleven or more blocks come
+before block ``k``. The strobe of the block eleven places before block
+``k`` in the striped stream is no such bound: after the lane count drops, a
+lane above the new count can still hold blocks from far back in the striped
+stream in cycle ``w``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -74,9 +74,12 @@ The testbench follows the due times that the SVC_INTERVAL writes give,
 including a change from one nonzero interval to another, which keeps the
 count. The ports do not show the cycle in which the framer takes a word, but
 the specification bounds it (Output lanes, Words at the lanes) by the
-strobes of the block that carries the word's last bit and of the block
-eleven places before it in the striped stream, which holds for every lane
-count. The testbench numbers the blocks as it receives them, and the
+strobe of the block that carries the word's last bit and by the eleventh
+latest strobe of the blocks before it in the striped stream. The testbench
+takes the strobe of the block eleven places before it in the striped stream
+as the lower bound instead, which can be later than the take after the lane
+count drops while a lane above the new count is stalled (Known issues in
+the README). The testbench numbers the blocks as it receives them, and the
 checker records the tick at which the model placed each slot, which gives
 the tick from which each slot's event waits (Output lanes, Word sources and
 priority). These checks run in exact mode only, except the second, which

@@ -218,8 +218,12 @@ class mel_lane_rx;
   endfunction
 
   // The framer takes a word in cycle w, whose last bit block k carries, with
-  // s_(k - 2U - 3) < w <= s_k - 3 (Output lanes, Words at the lanes). U is
-  // at most four lanes, so block k - 11 bounds every lane count.
+  // w <= s_k - 3, and the eleventh latest strobe of the blocks before block k
+  // in the striped stream is before w (Output lanes, Words at the lanes).
+  // take_first uses the strobe of block k - 11 in the striped stream instead,
+  // which can be later than w after the lane count drops while a lane above
+  // the new count is stalled, because that lane can still hold blocks from
+  // far back in the stream.
   function void unpack(logic [63:0] payload, longint tick);
     rx_word_t item;
     longint block;

@@ -115,8 +115,11 @@ package mel_tb_pkg;
 
   // A word recovered by the receiver, with the strobe that took its last bit,
   // the lane count it was striped over and whether a lane-count change came
-  // right before it. The framer took the word between take_first and
-  // take_last (take_first is -1 when the stream is too short to tell).
+  // right before it. The framer took the word by take_last. take_first is
+  // one cycle after the strobe of the block eleven places before the word's
+  // last block in the striped stream (-1 when the stream is too short), a
+  // lower bound on the take except after a drop in the lane count while a
+  // lane above the new count is stalled (see mel_lane_rx).
   typedef struct {
     word_t  word;
     longint strobe_tick;

@@ -416,6 +416,16 @@ weakness found by a test, a proof or by reading the design.
   its own `make pnr-unit` run.
 - The setup slacks of `make synth` are measured before placement (ideal
   clock, pin loads only), so they rank paths and do not show timing closure.
+- The testbench's service-frame checks (exact mode with register tracking)
+  take one cycle after the strobe of the block eleven places before a
+  word's last block in the striped stream as the earliest cycle in which
+  the framer took the word. The specification (Output lanes, Words at the
+  lanes) bounds the take by the eleventh latest strobe of all the blocks
+  before that block instead, because after the lane count drops a stalled
+  lane above the new count can still hold blocks from far back in the
+  stream. In that case the checks could report a service frame as taken
+  too late or ahead of a waiting event when it was not. The testbench was
+  not changed.
 - The netlist tests run on a 2 + 1 netlist with shortened stimulus (60,000
   ticks of loss-free traffic, 21 switches and one timestamp reset), because
   the testbench does not elaborate the 8 + 2 netlist in useful time. They use
