@@ -194,9 +194,9 @@ the mutant builds.
 Figures measured by the make targets named in each row, on fixed seeds.
 Cycle counts are 3 ns clock cycles. The rows of `make lint`, `make elab`,
 `make slip-check`, `make unit-test`, `make test-ci`, `make checker-test`,
-`make coverage` and `make formal` come from the eight-core `.ci/run` of
-commit 0b29545, and the row of `make mutants-ci` from that target alone on
-a clean clone of the current tree (Known issues). The rows of `make
+`make coverage`, `make formal` and `make mutants-ci` come from the
+eight-core `.ci/run` of commit 8cb028f, whose RTL and testbench logic the
+current tree keeps. The rows of `make
 test-full` come from the eight-core `.ci/run` of commit 9672cb3, on the
 same RTL, when CI still ran that target. `make synth`, `make gls` and `make
 gls-test` ran on the current RTL, and `make sweep-stall` and the three new
@@ -231,8 +231,8 @@ before the far candidates and the epoch turn, and `make mutants-all` and
 | Monitor counters against the model | every counter compared | the four counters of every source and the 18 global counters at the end of every test but `hang_watchdog` | `make test-full`, `make coverage` |
 | RTL line and branch coverage at 8 + 2 | 90% | 99.6% of lines, 99.0% of branches over the 148 tests of the coverage build | `make coverage` |
 | Cover points of the required corner cases, refusal kinds, lane counts, modes, truncation, the reject outcomes, the hot-pixel outcomes and the fine-time accesses and corrections | every bin hit | 55 of 55 bins hit | `make coverage` |
-| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 2,157 s on two jobs in the eight-core `.ci/run`, on a machine much slower than in earlier runs (Known issues). The table's own cover task runs only in `make formal-cover` | `make formal` |
-| Mutants, whole table in CI (249 rows, hand-written rows M250 to M253 for the far candidates, the far mark and the epoch turn among them) | every one killed, or proved equivalent by eqy or mcy with at most two waived | `make mutants-ci` alone on a clean clone of commit de3f23d (whose planted table copy the current tree reproduces byte for byte): 249 rows, 238 killed, 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), M233 and M40 waived (Known issues), 0 errors; 1,144 s on four jobs with nothing else running, 5,087 CPU seconds | `make mutants-ci` |
+| SymbiYosys proofs | all pass | every task of `make formal` passes: table credit, order and numbering rules by k-induction, table horizon by 1-induction split into ten tasks (while every horizon candidate keeps the specification's age rule, inside which the far marks are proved absent), handover and match core by k-induction (the match core with entries in place, copies checked against shadow age ranks), the reject outcomes, tag record and start, and the reject, handover and match-core cover tasks reached; 703 s on two jobs in the eight-core `.ci/run`. The table's own cover task runs only in `make formal-cover` | `make formal` |
+| Mutants, whole table in CI (249 rows, hand-written rows M250 to M253 for the far candidates, the far mark and the epoch turn among them) | every one killed, or proved equivalent by eqy or mcy with at most two waived | 249 rows, 238 killed, 7 proved by proofs run in the stage, 2 proved by proofs that run outside CI (M02, M14), M233 and M40 waived (Known issues), 0 errors; 1,572 s on two jobs in the eight-core `.ci/run` | `make mutants-ci` |
 | Mutants, survivors proved equivalent | every survivor proved, at most two waived | 9 of 11 survivors proved by `dv/mutants/prove.sh` (a Yosys miter from reset and ABC `dprove`, not eqy or mcy): M02, M14, M90, M91, M94, M104, M118, M129 and M243; M233 and M40 waived (Known issues). The proofs of M40 inside the match core, the DC buffer and the strip group, which passed on the RTL of commit f386474, are undecided on the current RTL | `make mutants-table`, `dv/mutants/prove.sh` |
 | Mutants, every row in a copy of its own | as above | on the current RTL, M229 to M249 and the four rows that moved with the repairs (M76, M112, M116, M221), each killed by its named test in a copy of its own (726 s), and M219 and M231 after their tests changed. The whole table in copies of their own ran on the RTL before fine time's slicer change (224 rows, 215 killed, 9 proved) and not since | `make mutants-all` |
 | Mutant table copy, with the selector at each row, against that row's own copy | the same logic | on the RTL before the far candidates and the epoch turn: 242 of 245 rows the same logic as their own copies, and the copy with every selector at 0 the same as the product, 0 unequal, 0 errors, in two runs of 4,561 s and 4,940 s side by side (the rows split by file), with M32, M244 and M246 then in copies of their own. On the current RTL only the rows whose guards are new or changed ran (`ROWS="M236 M244 M246 M252"`): all four the same logic as their own copies, and selector 0 the same as the product, in 1,867 s. M32 alone now runs in a copy of its own | `make mutants-schemata-check` |
@@ -246,7 +246,7 @@ before the far candidates and the epoch turn, and `make mutants-all` and
 | Configuration copy flips on the 2 + 1 netlist | outvoted, scrubbed and counted | 3 of 3 single flips, 218 corrections in `tmr_scrub` | `make gls-test` (`tmr_flip`, `tmr_scrub`) |
 | Gate-level reset from X, 8 + 2 netlist in Icarus | every control output known | known for 400 cycles after reset | `make gls` |
 | `.ci/run` on a clone with no earlier build and an empty HOME, limited to two cores (`taskset -c 0,1`, so `JOBS=2`) | under 75 minutes, the project's CI budget on two cores | not run on the current tree (Known issues). On the RTL of commit f386474: 68 minutes (4,085 s) | `.ci/run` (`make ci`) |
-| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on commit 0b29545: 67 minutes (4,038 s), 232 tests passed and 0 failed, one known failure (`reconfig_36_switches`); lint 410 s, elab 658 s, unit-test 950 s, test 4,030 s on four jobs, coverage 3,127 s and formal 2,157 s on two, on a machine that ran the full-size model at about 200 ticks per second against about 550 in earlier runs (Known issues); the mutant stage failed on M168 in a table copy built with inlined modules, which the current tree no longer uses (Known issues) | `.ci/run` (`make ci`) |
+| `.ci/run` on all eight cores, on a clone with no earlier build and an empty HOME | about 30 minutes | on commit 8cb028f, with nothing else running: 26 minutes (1,581 s), every stage passed, 232 tests passed and 0 failed, one known failure (`reconfig_36_switches`); lint 129 s, elab 267 s, unit-test 441 s, test 1,352 s on four jobs, coverage 1,301 s, formal 703 s and mutants 1,572 s on two; 10,476 CPU seconds. The project's CI machine took 74 minutes (4,423 s) for commit 5ce4b4e (Known issues) | `.ci/run` (`make ci`) |
 
 ### Layout
 
@@ -644,27 +644,17 @@ weakness found by a test, a proof or by reading the design.
   entries and stopped undecided after about 25 minutes at 64 entries and in
   the DC buffer, because no invariant states that the matrix is a strict
   order.
-- The eight-core `.ci/run` of commit 0b29545 took 67 minutes (4,038 s),
-  against the aim of about 30. This was the second attempt at that aim, so
-  it stays a listed miss. Every stage passed but the mutant stage, in which
-  M168 survived `corner_wrap` in a table copy built with its modules
-  inlined. The table copy keeps its modules apart again, and `make
-  mutants-ci` alone then passed on a clean clone (1,144 s on four jobs),
-  but `.ci/run` was not run again. The machine was much slower in that run
-  than in the 87-minute run of commit 9672cb3: `fullload_2_1` took 1,527
-  CPU s against 904 s there, and after the run, with nothing else running,
-  the full-size model of the earlier build ran a 50,000-tick load stimulus
-  at about 200 ticks per second, against about 550 in the 87-minute run.
-  The netlist test also ran on two of its cores for the first 14 minutes. The test stage was the longest (4,030 s on four jobs,
-  the full-size build and the two runs of `fullload_2_pair` at 1,780 s
-  each making most of it). Since the 87-minute run, CI leaves the
-  eight-run load pool, `fullload_reject`, `reconfig_1` and `fullload_hot`
-  to `make test-full`, the full-size model is compiled at -O2, the
-  match-core unit testbench's test sequence at -O0, and the mutant stage
-  runs its builds, its selector-0 tests and its rows in one pool.
-- The two-core `.ci/run` was not run. The stages of the eight-core run used
-  about 25,400 CPU seconds at that run's speed, so two cores would
-  need well over three hours, far past the 75-minute budget.
+- The eight-core `.ci/run` of commit 8cb028f took 26 minutes (1,581 s)
+  on this machine with nothing else running, inside the aim of about 30,
+  but the project's CI machine took 74 minutes (4,423 s) for commit
+  5ce4b4e, whose RTL and test set are the same. The time depends strongly
+  on the machine's speed: in the 67-minute local run of commit 0b29545 the
+  full-size model ran a 50,000-tick load stimulus at about 200 ticks per
+  second, against about 550 in the 87-minute run of commit 9672cb3. The
+  aim is therefore met only on a fast, idle machine.
+- The two-core `.ci/run` was not run on the current tree. The stages of
+  the eight-core run of commit 8cb028f used 10,476 CPU seconds, which two
+  cores cannot finish in under 87 minutes, past the 75-minute budget.
 - `make measure` stopped both runs (3.5 million ticks each) at the
   runner's wall-clock limit of 7,900 s twice, on the RTL of commit 75e1294
   and on the current RTL, both times on a machine loaded with other builds
