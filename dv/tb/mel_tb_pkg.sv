@@ -115,11 +115,9 @@ package mel_tb_pkg;
 
   // A word recovered by the receiver, with the strobe that took its last bit,
   // the lane count it was striped over and whether a lane-count change came
-  // right before it. The framer took the word by take_last. take_first is
-  // one cycle after the strobe of the block eleven places before the word's
-  // last block in the striped stream (-1 when the stream is too short), a
-  // lower bound on the take except after a drop in the lane count while a
-  // lane above the new count is stalled (see mel_lane_rx).
+  // right before it. The framer took the word by take_last, and take_first
+  // is the earliest take that mel_lane_rx's unpack derives, with its limit
+  // given there (-1 when the stream is too short to tell).
   typedef struct {
     word_t  word;
     longint strobe_tick;
